@@ -7,6 +7,7 @@ import signal
 import subprocess
 import sys
 import time
+from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 HEADER = [
@@ -64,7 +65,7 @@ def mutations(line):
 
 
 def unit_files(unit):
-    filelist = Path("rtl") / unit / f"{unit}.f"
+    filelist = Path("rtl") / unit / (f"vb_{unit}.f" if unit == "top" else f"{unit}.f")
     files = []
     for line in filelist.read_text().splitlines():
         line = line.strip()
@@ -149,11 +150,14 @@ def draw(args):
     control = sum(1 for row in existing if row["kind"] == "control")
     control_wanted = min(args.count, max(0, total - total // 2 - control))
     wanted = {"control": control_wanted, "datapath": args.count - control_wanted}
+    # a unit short of control lines gives the rest to its other lines
     drawn = []
     for kind in ("control", "datapath"):
         picks = shuf(pools[kind], wanted[kind], args.random_source)
         if len(picks) < wanted[kind]:
             print(f"draw: only {len(picks)} {kind} lines available", file=sys.stderr)
+            if kind == "control":
+                wanted["datapath"] += wanted[kind] - len(picks)
         drawn.extend((kind, pick) for pick in picks)
 
     next_id = 1 + max((int(row["id"][1:]) for row in existing), default=0)
@@ -165,8 +169,7 @@ def draw(args):
         names = [name for name, _ in choices]
         name = shuf(names, 1, args.random_source)[0]
         new = dict(choices)[name]
-        target = args.target or (f"test-{unit}" if Path(f"dv/unit/{unit}/test.mk").exists()
-                                 else "test-tb")
+        target = args.target
         lines.append("\t".join([f"M{next_id:03d}", kind, path, number, text, new, target]))
         print(f"M{next_id:03d} {kind:8} {path}:{number} {name}")
         next_id += 1
@@ -215,29 +218,50 @@ def known_test(name, known):
     return name in known or re.sub(r"_s\d+$", "", name) in known
 
 
-def run_one(row, work, jobs, timeout, known):
+def run_test(copy, test, timeout):
+    # the status of one test in the copy, or None after a wall-clock time-out
+    command = ["make", "test-results", f"SELECTED={test}", "JOBS=1", "BUILD=build"]
+    log = copy / f"mutant.{test}.log"
+    if run_command(command, copy, timeout, log) is None:
+        return None
+    result = copy / "build/results" / f"{test}.result"
+    return result.read_text().strip() if result.exists() else "FAIL not run"
+
+
+def verdict(status):
+    # A build error or a time-out is no kill, the cycle watchdog is one.
+    if status is None:
+        return "timeout", "no result within the time limit"
+    if status == "FAIL build":
+        return "no-build", "the test did not build"
+    if status == "FAIL timeout":
+        return "timeout", "the test ran out of wall-clock time"
+    if status.startswith("FAIL"):
+        return "killed", status
+    return "survived", "the test passed"
+
+
+def run_one(row, work, timeout, known):
     copy = work / row["id"]
     if not make_copy(row, copy):
         return "line gone", "the line no longer matches the table"
+    test = row["target"]
+    if known_test(test, known):
+        return "no test", f"{test} is a known issue, so it is no evidence"
+    status, detail = verdict(run_test(copy, test, timeout))
+    return status, f"{test}: {detail}"
 
-    command = ["make", row["target"], f"JOBS={jobs}", "BUILD=build"]
-    if run_command(command, copy, timeout, copy / "mutant.log") is None:
-        return "timeout", f"no result within {timeout} s"
 
-    # a test that fails on the unchanged tree too is no evidence
-    results = {path.stem: path.read_text().strip()
-               for path in (copy / "build/results").glob("*.result")}
-    statuses = [status for name, status in results.items() if not known_test(name, known)]
-    killed = [f"{name}: {status}" for name, status in sorted(results.items())
-              if not known_test(name, known) and status.startswith("FAIL")
-              and status not in ("FAIL build", "FAIL timeout")]
-    if killed:
-        return "killed", killed[0]
-    if any(s == "FAIL build" for s in statuses) or not statuses:
-        return "no-build", "a test did not build"
-    if any(s == "FAIL timeout" for s in statuses):
-        return "timeout", "a test ran out of wall-clock time"
-    return "survived", f"{len(statuses)} tests passed"
+def finish_row(row, work, args, known):
+    start = time.monotonic()
+    status, detail = run_one(row, work, args.timeout, known)
+    if status == "survived" and proof_files(row):
+        status, detail = prove_one(row, work, 1, args.proof_timeout)
+    if status == "survived" and f"mutant:{row['id']}" in known:
+        status, detail = "waived", known[f"mutant:{row['id']}"]
+    if status in ("killed", "equivalent") and not args.keep:
+        shutil.rmtree(work / row["id"], ignore_errors=True)
+    return status, detail, round(time.monotonic() - start)
 
 
 def run(args):
@@ -251,22 +275,46 @@ def run(args):
     work = Path(args.work)
     work.mkdir(parents=True, exist_ok=True)
     counts = {}
-    report = []
-    for row in rows:
-        start = time.monotonic()
-        status, detail = run_one(row, work, args.jobs, args.timeout, known)
-        if status == "survived" and proof_files(row):
-            status, detail = prove_one(row, work, args.jobs, args.proof_timeout)
-        if status == "survived" and f"mutant:{row['id']}" in known:
-            status, detail = "waived", known[f"mutant:{row['id']}"]
-        seconds = round(time.monotonic() - start)
-        counts[status] = counts.get(status, 0) + 1
-        report.append(f"{row['id']}\t{status}\t{seconds}\t{detail}")
-        print(f"{row['id']} {status:10} {seconds:5d} s {row['file']}:{row['line']} {detail}",
-              flush=True)
-    (work / "results.tsv").write_text("\n".join(report) + "\n")
+    report = {}
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {pool.submit(finish_row, row, work, args, known): row for row in rows}
+        for future in as_completed(futures):
+            row = futures[future]
+            status, detail, seconds = future.result()
+            counts[status] = counts.get(status, 0) + 1
+            report[row["id"]] = f"{row['id']}\t{status}\t{seconds}\t{detail}"
+            print(f"{row['id']} {status:10} {seconds:5d} s {row['file']}:{row['line']} {detail}",
+                  flush=True)
+    (work / "results.tsv").write_text("\n".join(report[row["id"]] for row in rows) + "\n")
     print("mutants: " + ", ".join(f"{count} {status}" for status, count in sorted(counts.items())))
     return 0 if set(counts) <= {"killed", "equivalent", "waived"} else 1
+
+
+def find(args):
+    # Runs each row's candidate tests one at a time, cheapest build first, and
+    # prints the first test that kills it, for the target column.
+    rows = [row for row in read_table(Path(args.table)) if row["id"] in args.ids]
+    known = read_known()
+    work = Path(args.work)
+    work.mkdir(parents=True, exist_ok=True)
+
+    def search(row):
+        copy = work / f"{row['id']}_find"
+        if not make_copy(row, copy):
+            return row, "line gone", ""
+        for test in args.tests:
+            if known_test(test, known):
+                continue
+            status, detail = verdict(run_test(copy, test, args.timeout))
+            if status == "killed":
+                shutil.rmtree(copy, ignore_errors=True)
+                return row, test, detail
+        return row, "survived", ", ".join(args.tests)
+
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, test, detail in pool.map(search, rows):
+            print(f"{row['id']}\t{test}\t{detail}", flush=True)
+    return 0
 
 
 def read_known():
@@ -350,7 +398,7 @@ def main():
     draw_parser.add_argument("--table", default="dv/mutants.tsv")
     draw_parser.add_argument("--units", nargs="+", required=True)
     draw_parser.add_argument("--count", type=int, required=True)
-    draw_parser.add_argument("--target")
+    draw_parser.add_argument("--target", required=True)
     draw_parser.add_argument("--random-source")
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--table", default="dv/mutants.tsv")
@@ -359,6 +407,14 @@ def main():
     run_parser.add_argument("--jobs", type=int, default=2)
     run_parser.add_argument("--timeout", type=int, default=1800)
     run_parser.add_argument("--proof-timeout", type=int, default=1800)
+    run_parser.add_argument("--keep", action="store_true")
+    find_parser = commands.add_parser("find")
+    find_parser.add_argument("--table", default="dv/mutants.tsv")
+    find_parser.add_argument("--work", default="build/mutants")
+    find_parser.add_argument("--ids", nargs="+", required=True)
+    find_parser.add_argument("--tests", nargs="+", required=True)
+    find_parser.add_argument("--jobs", type=int, default=2)
+    find_parser.add_argument("--timeout", type=int, default=1800)
     prove_parser = commands.add_parser("prove")
     prove_parser.add_argument("--table", default="dv/mutants.tsv")
     prove_parser.add_argument("--work", default="build/mutants")
@@ -371,6 +427,8 @@ def main():
         return 0
     if args.command == "prove":
         return prove(args)
+    if args.command == "find":
+        return find(args)
     return run(args)
 
 
