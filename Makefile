@@ -179,14 +179,16 @@ endef
 $(SIM)/%/build.rc: FORCE
 	@$(shell mkdir -p $(@D))
 	@$(file >$(@D)/watchdog.sv,$(call watchdog_source,$(BUILD_TOP_$*)))
-	@if $(VERILATOR) $(VERILATOR_TEST_FLAGS) $(if $(COVERAGE),$(COVERAGE_FLAGS)) \
+	@start=$$(date +%s); \
+	if $(VERILATOR) $(VERILATOR_TEST_FLAGS) $(if $(COVERAGE),$(COVERAGE_FLAGS)) \
 	    --top-module $(BUILD_TOP_$*) --Mdir $(@D)/obj -o sim $(WAIVERS) \
 	    $(addprefix -f ,$(BUILD_FILELISTS_$*)) $(BUILD_SOURCES_$*) $(@D)/watchdog.sv \
 	    $(BUILD_FLAGS_$*) > $(@D)/build.log 2>&1; then \
 	  echo 0 > $@; echo "built   $*"; \
 	else \
 	  echo 1 > $@; tail -n 30 $(@D)/build.log; echo "BUILD FAILED $*, see $(@D)/build.log"; \
-	fi
+	fi; \
+	echo $$(($$(date +%s) - start)) > $(@D)/build.seconds
 
 $(RESULTS)/%.result: $(SIM)/$$(TEST_BUILD_$$*)/build.rc FORCE
 	@mkdir -p $(@D); \
@@ -194,11 +196,12 @@ $(RESULTS)/%.result: $(SIM)/$$(TEST_BUILD_$$*)/build.rc FORCE
 	if [ "$$(cat $<)" != 0 ]; then \
 	  status="FAIL build"; \
 	else \
-	  rc=0; \
+	  rc=0; start=$$(date +%s); \
 	  timeout -k 10 $(TEST_TIMEOUT) $(SIM)/$(TEST_BUILD_$*)/obj/sim \
 	    +verilator+seed+$(TEST_SEED_$*) +verilator+rand+reset+2 \
 	    $(if $(COVERAGE),+verilator+coverage+file+$(RESULTS)/$*.dat) $(TEST_ARGS_$*) \
 	    > $$log 2>&1 || rc=$$?; \
+	  echo $$(($$(date +%s) - start)) > $(RESULTS)/$*.seconds; \
 	  if [ $$rc = 124 ] || [ $$rc = 137 ]; then status="FAIL timeout"; \
 	  elif grep -q "watchdog:" $$log; then status="FAIL watchdog"; \
 	  elif [ $$rc != 0 ]; then status="FAIL exit $$rc"; \
@@ -225,10 +228,13 @@ $(MODEL_RESULT): FORCE
 test-results: $(foreach t,$(SELECTED),$(RESULTS)/$(t).result) $(if $(WITH_MODEL),$(MODEL_RESULT))
 
 test:
-	@rm -f $(RESULTS)/*.result $(RESULTS)/*.dat $(MODEL_RESULT)
+	@rm -f $(RESULTS)/*.result $(RESULTS)/*.dat $(RESULTS)/*.seconds $(MODEL_RESULT)
 	@$(MAKE) -j$(JOBS) -k test-results SELECTED="$(TESTS)" WITH_MODEL=1 || true
 	@$(PYTHON) scripts/report.py test --results $(RESULTS) --known $(KNOWN_ISSUES) \
 	  $(if $(wildcard $(MODEL_DIR)),--model $(RESULTS)) $(TESTS)
+
+list-tests:
+	@echo $(if $(GROUP),$(GROUP_TESTS_$(GROUP)),$(TESTS))
 
 $(addprefix test-,$(TEST_GROUPS)): test-%:
 	@rm -f $(foreach t,$(GROUP_TESTS_$*),$(RESULTS)/$(t).result $(RESULTS)/$(t).dat)
@@ -265,17 +271,21 @@ coverage-report:
 SBY_FILES := $(sort $(shell find dv/formal -name '*.sby' 2>/dev/null))
 FORMAL_JOBS := $(subst /,__,$(patsubst dv/formal/%.sby,%,$(SBY_FILES)))
 
+# A proof listed as formal:<name> in the known issues is reported, never passed.
+FORMAL_TIMEOUT ?= 3600
+
 formal:
 	@if [ -z "$(SBY_FILES)" ]; then echo "formal: no .sby files under dv/formal"; exit 1; fi
-	@$(MAKE) -j$(JOBS) -k $(addprefix formal.,$(FORMAL_JOBS))
+	@$(MAKE) -j$(JOBS) -k $(addprefix formal.,$(FORMAL_JOBS)) || true
+	@$(PYTHON) scripts/report.py formal --results $(BUILD)/formal --known $(KNOWN_ISSUES) $(SBY_FILES)
 
 formal.%: FORCE
 	@sby_file=dv/formal/$(subst __,/,$*).sby; dir=$(BUILD)/formal/$*; \
-	rm -rf $$dir; mkdir -p $(BUILD)/formal; \
-	$(SBY) -f -d $$dir $$sby_file > $(BUILD)/formal/$*.log 2>&1 || true; \
+	rm -rf $$dir; mkdir -p $(BUILD)/formal; start=$$(date +%s); \
+	timeout -k 10 $(FORMAL_TIMEOUT) $(SBY) -f -d $$dir $$sby_file > $(BUILD)/formal/$*.log 2>&1 || true; \
 	status=$$(awk '{print $$1}' $$dir/status 2>/dev/null || true); \
-	if [ "$$status" = PASS ]; then echo "PASS    $$sby_file"; \
-	else tail -n 20 $(BUILD)/formal/$*.log; echo "FAIL    $$sby_file ($${status:-no status})"; exit 1; fi
+	echo "$${status:-no status} $$sby_file $$(($$(date +%s) - start)) s"; \
+	if [ "$$status" != PASS ]; then tail -n 20 $(BUILD)/formal/$*.log; exit 1; fi
 
 # synth: one module to ASAP7 gates at the slow corner, timed with OpenSTA
 FLOW_HOME ?= /opt/orfs/flow

@@ -70,6 +70,14 @@ def report_tests(args):
             else:
                 blocking += 1
                 print(f"FAIL    {test}: {status}, log {results}/{test}.log")
+    # the longest builds and runs, where the wall time of the target goes
+    timed = []
+    for path in list(results.glob("*.seconds")) + list((results.parent / "sim").glob("*/build.seconds")):
+        name = f"build {path.parent.name}" if path.name == "build.seconds" else path.stem
+        if path.read_text().strip().isdigit():
+            timed.append((int(path.read_text()), name))
+    if timed:
+        print("longest: " + ", ".join(f"{name} {seconds} s" for seconds, name in sorted(timed)[-8:][::-1]))
     print(f"test: {passed} passed, {failed} failed")
     return 1 if blocking else 0
 
@@ -226,6 +234,48 @@ def report_synth(args):
     return 0
 
 
+def proof_method(sby):
+    # the method and depth a proof states, from its .sby options and engine
+    text = Path(sby).read_text()
+    mode = re.search(r"^mode\s+(\w+)", text, re.M)
+    depth = re.search(r"^depth\s+(\d+)", text, re.M)
+    engine = re.search(r"^\[engines\]\s*\n\s*(.+)$", text, re.M)
+    mode = mode.group(1) if mode else "?"
+    depth = int(depth.group(1)) if depth else 20
+    engine = engine.group(1).strip() if engine else "?"
+    if mode == "bmc":
+        return f"bounded, {depth} cycles from reset ({engine})"
+    if "pdr" in engine:
+        return f"unbounded ({engine})"
+    if mode == "prove":
+        return f"k-induction at depth {depth} ({engine})"
+    return f"{mode}, depth {depth} ({engine})"
+
+
+def report_formal(args):
+    known = read_known_issues(Path(args.known))
+    blocking = passed = 0
+    for sby in args.proofs:
+        proof = Path(sby).with_suffix("").relative_to("dv/formal").as_posix()
+        name = proof.replace("/", "__")
+        status_file = Path(args.results) / name / "status"
+        words = status_file.read_text().split() if status_file.exists() else []
+        status = words[0] if words else "no status"
+        reason = known.get(f"formal:{proof}")
+        method = proof_method(sby)
+        if status == "PASS":
+            passed += 1
+            note = "  (listed as a known issue but passes)" if reason else ""
+            print(f"PASS    {sby}: {method}{note}")
+        elif reason:
+            print(f"KNOWN   {sby}: {status}, {method}, known issue: {reason}")
+        else:
+            blocking += 1
+            print(f"FAIL    {sby}: {status}, {method}, log {args.results}/{name}.log")
+    print(f"formal: {passed} passed, {len(args.proofs) - passed} failed")
+    return 1 if blocking else 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     commands = parser.add_subparsers(dest="command", required=True)
@@ -241,13 +291,18 @@ def main():
     coverage.add_argument("--results", required=True)
     coverage.add_argument("tests", nargs="*")
     coverage.add_argument("--minimum", type=float, default=90.0)
+    formal = commands.add_parser("formal")
+    formal.add_argument("--results", required=True)
+    formal.add_argument("--known", required=True)
+    formal.add_argument("proofs", nargs="*")
     synth = commands.add_parser("synth")
     synth.add_argument("--dir", required=True)
     synth.add_argument("--unit", required=True)
     synth.add_argument("--filelist", default="")
     synth.add_argument("--params", default="")
     args = parser.parse_args()
-    handlers = {"test": report_tests, "coverage": report_coverage, "synth": report_synth}
+    handlers = {"test": report_tests, "coverage": report_coverage, "synth": report_synth,
+                "formal": report_formal}
     sys.exit(handlers[args.command](args))
 
 

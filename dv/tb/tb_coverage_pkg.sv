@@ -222,13 +222,16 @@ package tb_coverage_pkg;
     endgroup
 
     covergroup cg_burst;
-      cp_beats: coverpoint burst_beats {
+      // A read is at most 8 beats (256 bytes), so only writes have a long bin.
+      cp_read_beats: coverpoint burst_beats iff (!burst_write) {
+        bins one = {1}; bins few = {[2 : 7]}; bins eight = {8};
+      }
+      cp_write_beats: coverpoint burst_beats iff (burst_write) {
         bins one = {1}; bins few = {[2 : 7]}; bins eight = {8}; bins long_burst = {[9 : 256]};
       }
       cp_write: coverpoint burst_write;
       cp_unaligned: coverpoint burst_unaligned;
       cp_response: coverpoint response {bins okay = {0}; bins slverr = {2}; bins decerr = {3};}
-      x_beats_write: cross cp_beats, cp_write;
       x_response_write: cross cp_response, cp_write;
     endgroup
 
