@@ -232,6 +232,8 @@ def verdict(status):
     # A build error or a time-out is no kill, the cycle watchdog is one.
     if status is None:
         return "timeout", "no result within the time limit"
+    if status == "FAIL not run":
+        return "no result", "the test wrote no result, check its name"
     if status == "FAIL build":
         return "no-build", "the test did not build"
     if status == "FAIL timeout":
@@ -276,6 +278,12 @@ def run(args):
     work.mkdir(parents=True, exist_ok=True)
     counts = {}
     report = {}
+    listed = subprocess.run(["make", "-s", "list-tests"], capture_output=True, text=True,
+                            env=clean_environment()).stdout.split()
+    for row in [row for row in rows if row["target"] not in listed]:
+        rows.remove(row)
+        counts["no test"] = counts.get("no test", 0) + 1
+        print(f"{row['id']} no test    {row['target']} is not a test of make test", flush=True)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(finish_row, row, work, args, known): row for row in rows}
         for future in as_completed(futures):
@@ -285,7 +293,7 @@ def run(args):
             report[row["id"]] = f"{row['id']}\t{status}\t{seconds}\t{detail}"
             print(f"{row['id']} {status:10} {seconds:5d} s {row['file']}:{row['line']} {detail}",
                   flush=True)
-    (work / "results.tsv").write_text("\n".join(report[row["id"]] for row in rows) + "\n")
+    (work / "results.tsv").write_text("".join(report[row["id"]] + "\n" for row in rows))
     print("mutants: " + ", ".join(f"{count} {status}" for status, count in sorted(counts.items())))
     return 0 if set(counts) <= {"killed", "equivalent", "waived"} else 1
 
