@@ -274,7 +274,7 @@ def run(args):
         print("mutants: no rows to run")
         return 1
     known = read_known()
-    work = Path(args.work)
+    work = Path(args.work).resolve()
     work.mkdir(parents=True, exist_ok=True)
     counts = {}
     report = {}
@@ -303,7 +303,7 @@ def find(args):
     # prints the first test that kills it, for the target column.
     rows = [row for row in read_table(Path(args.table)) if row["id"] in args.ids]
     known = read_known()
-    work = Path(args.work)
+    work = Path(args.work).resolve()
     work.mkdir(parents=True, exist_ok=True)
 
     def search(row):
@@ -388,7 +388,7 @@ def prove(args):
     if not rows:
         print("mutants: no proofs to run")
         return 1
-    work = Path(args.work)
+    work = Path(args.work).resolve()
     work.mkdir(parents=True, exist_ok=True)
     failed = 0
     for row in rows:
