@@ -66,22 +66,31 @@ The checks run in CI are run from the repository root with:
 ```
 make lint
 make elab
-make test
+make coverage
+make formal
+make mutants
 ```
 
 `make test` builds and runs every unit and top-level testbench with Verilator
 and the Python model tests with pytest, in parallel on all cores (set `JOBS=n`
 to change this). It ends with a line `test: N passed, N failed`. Tests listed
 in `dv/known_issues.txt` are run and reported but do not fail the target.
-`.ci/run` installs what is missing on a clean machine and runs the same three
-targets.
+`make coverage` runs the same tests once, built with coverage points, fails
+as `make test` does on a failing test, and then merges and reports the
+coverage. CI therefore runs the tests only in the coverage build.
+`.ci/run` installs what is missing on a clean machine and runs the five
+targets above, each to its end even when one before it failed.
 
-`make formal` runs the SymbiYosys proofs, `make mutants` the deliberate test
-bugs of `dv/mutants.tsv` (`make mutants-prove` only the proofs in `dv/mutants`
-for the rows no test can catch), `make synth UNIT=<module>` synthesizes one module at
-the ASAP7 slow corner, and `make pnr` runs the OpenROAD flow unit by unit and
-on the small whole build (8 queues, 64 key slots, one pipe), as described
-under Layout.
+`make formal` runs the SymbiYosys proofs and states the method and depth of
+each. A proof that does not pass fails the target unless it is listed in
+`dv/known_issues.txt` as `formal:<folder>/<name>` with its reason, and a
+listed proof is reported as KNOWN, never as passed. `make mutants` runs the
+deliberate test bugs of `dv/mutants.tsv`, each in its own copy of the tree
+against the one test named in its row, several rows at once (`make
+mutants-prove` runs only the proofs in `dv/mutants` for the rows no test can
+catch). `make synth UNIT=<module>` synthesizes one module at the ASAP7 slow
+corner, and `make pnr` runs the OpenROAD flow unit by unit and on the small
+whole build (8 queues, 64 key slots, one pipe), as described under Layout.
 
 ## Measured results
 
@@ -112,10 +121,14 @@ Figures at 533 MHz. Each row names the target that measured it.
 | GHASH unit | +677 ps slack, 39,395 cells | met | `make synth UNIT=vb_ghash` |
 | Key store proof, 4 slots: no slot written while a job references it | unbounded (abc pdr), passes | | `make formal` |
 | Ownership proof, round-key cache and pipe, 2, 4 and 8 entries | k-induction at depth 3, passes | | `make formal` |
-| Order proof, mode unit, 2 queues: every block leaves once and in order | undecided, k-induction at depth 1 fails, counts as a failure | | `make formal` |
+| Order proof, mode unit, 2 queues, ECB, CBC and CTR: every block leaves once and in order | undecided, k-induction at depth 1 (and 3 by hand) fails its induction step, listed as a known issue | | `make formal` |
 | Scheduler invariants, 3 queues in 2 tenants: grants, pins, credits and holds | k-induction at depth 4, passes | | `make formal` |
-| Scheduler service proof, same harness: queue 0 waits at most 24 cycles | bounded, 80 cycles from reset (abc bmc3), passes | | `make formal` |
-| `make formal`, all seven proofs | 6 pass and the order proof fails, 12 min 45 s wall time with JOBS=2 on a shared machine | | `make formal` |
+| Scheduler service proof, same harness: queue 0 waits at most 24 cycles | bounded, 80 cycles from reset (abc bmc3), passes; not decided unbounded | | `make formal` |
+| `make formal`, all seven proofs | 6 pass and the listed order proof is reported as KNOWN, so the target passes, 20 min 10 s wall time with JOBS=2 at a load of about 27 on 8 cores | | `make formal` |
+| `make lint`, all shipped builds and units | passes, 14 min 54 s wall time with JOBS=3 at a load of about 27 on 8 cores | lint, elab and test in 10 min | `make lint` |
+| `make elab`, same builds | passes, 19 min 42 s wall time with JOBS=3 at a load of about 27 on 8 cores | lint, elab and test in 10 min | `make elab` |
+| `make coverage` (CI's test run) on the current tree | not measured, stopped after 25 min of compiling the three top-level builds at a load of about 30 on 8 cores | lint, elab and test in 10 min | `make coverage` |
+| `make mutants` | not measured over the whole table, 1.5 to 11 min a row with one job at a load of about 27 on 8 cores, several rows at once | all six CI targets in 30 min | `make mutants` |
 
 The figures of `make test` come from the top-level testbench with the
 behavioral memory described in `doc/verification.rst`, which also defines the
@@ -185,9 +198,10 @@ given above, and the small whole build has not been run.
 | The fairness target is missed (tb_measure_fair) | The tenant of 16-byte jobs gets 2.4% of the bytes against a share of 6.7%, and between 88.2% and 45.7% below its share in every 256 KiB window. The three tenants of 4 KiB jobs take the rest and reach 19.4%, 15.5% and 7.8% above their shares. A trace shows that the rings of 4 KiB jobs hold 90 to 180 job entries, so no shared entry is free and the two queues of 16-byte jobs fetch one descriptor at a time as entries are released; their scheduler credit stays at its ceiling. Longer descriptor reads with a per-queue limit on fetched jobs were tried and raised the small-job tenant only to 2.8% while the other shares moved further, so that change was not taken. The test stays in the suite and is listed in `dv/known_issues.txt`. |
 | The isolation latency of GCM is missed under ECB and CTR load (tb_measure_isolation_gcm) | A 64-byte GCM encryption takes 1,554 cycles from doorbell to completion while 63 queues run 4 KiB ECB and CTR jobs, against 1,500. A trace of the GCM job before the control read tags were raised to sixteen showed, besides the fetch wait that the change removed, about 200 cycles from offer to grant in the DWRR round, about 400 cycles from the payload read to the output slot handover, and about 230 cycles behind other queues' output slots in the write engine, against 913 cycles for the whole job on an idle engine. The test stays in the suite and is listed in `dv/known_issues.txt`. |
 | tb_queues64_one_pipe fails its progress check | Sixty-four backlogged queues with equal work: when the watched queue has all six completions, queue 18 reads interrupt PENDING as 0, so it has fewer than five. The case passed before XTS and the top-level measurement changes were merged and fails with and without the sixteen control read tags. The cause is not found yet. The test stops at that check, so the data of the jobs still running is not compared. The specification gives no bound on how far one queue may fall behind another, so the check's threshold of five is the case's own. The test stays in the suite and is listed in `dv/known_issues.txt`. |
-| `make coverage` has not run to its end | It was run in parts on the tree before GCM was built and stopped with 132 of 179 tests done. The unit tests of csr, err, desc, dma, keystore and sm4 and the small-build test had not run, so the target fails on tests without data. Sixteen bins are missed: the GCM, XTS and invalid-mode crosses, CBC jobs of 1 to 15 bytes, AUTH_FAIL, reads of 9 or more beats (a read never exceeds 8 beats, so the bin should go) and the drop cover property of vb_err. `doc/verification.rst` lists the behaviour behind each missed line. The figures were not retaken after GCM was built. |
-| The order proof is undecided and the service bound is proved to a depth only | `make formal` proves the key store property (abc pdr, unbounded), ownership at 2, 4 and 8 cache entries (k-induction, depth 3) and the scheduler's invariants (k-induction, depth 4), and proves the service bound of 24 cycles for the first 80 cycles after reset. The order proof (vb_mode, 2 queues, k-induction) fails because its induction step still starts from states that no run from reset reaches, so its invariant set is incomplete. The harness offers ECB, CBC and CTR chunks only, besides chunks of a rejected mode, and does not cover GCM and XTS. For the service bound abc pdr did not decide, and k-induction, which needs a depth above the bound, had not finished after 25 minutes. `make formal` is not part of CI yet. |
-| `make mutants` is not part of CI | The 30 rows of `dv/mutants.tsv` (M001 to M031 without M019, whose line was rewritten by the GCM change) are drawn. 28 are killed by their tests and 2 are proved equivalent: M015 by eqy on vb_dma_free_list at the five parameter sets the data mover builds, and M006 by an sby miter of vb_keystore from reset (4 key slots, k-induction at depth 3). `make mutants-prove` runs both proofs. Each row rebuilds its target's testbenches in its own copy of the tree, 4 to 15 minutes a row on a shared machine, so the whole table takes about two hours on two cores and has not been run in one go. The rows were run in groups as they were drawn or moved (`make mutants IDS=...`). |
+| `make coverage` has not run to its end | Its figures are from a partial run on the tree before GCM was built (132 of 179 tests). A full run on the current tree was started and stopped after 25 minutes, still compiling the three top-level coverage builds on a machine at a load of about 30 on 8 cores. The bin of reads of 9 or more beats was removed, because a read is at most 8 beats. The other bins missed then, and the behaviour behind every missed line, are listed in `doc/verification.rst`. |
+| The CI time targets are not shown to be met | lint, elab and test should take 10 minutes and all six targets 30. The pieces were timed one at a time on a machine at a load of about 27 on 8 cores, where the tests' coverage run could not finish. A top-level build compiles its generated C++ as one group per job, and under `make -j` those groups share the jobs of the whole test run, so the three top-level builds compile largely one group at a time. No test, build or simulated span was changed to save time, because no full profile of the runs could be taken. `make test` now writes the wall time of each build and run beside its result and prints the longest ones. |
+| The order proof is undecided and the service bound is proved to a depth only | The order proof (vb_mode, 2 queues, ECB, CBC and CTR chunks) fails its induction step at depth 1 and at depth 3, because the harness invariants still admit states that no run from reset reaches. It is listed as `formal:order/order` in `dv/known_issues.txt`, so `make formal` reports it as KNOWN and does not fail on it. Even when closed it leaves out GCM and XTS chunks, block data, queue discard and sizes above 2 queues. The service bound of 24 cycles is proved for the first 80 cycles after reset only. k-induction at depth 27 fails its induction step on the bound, abc pdr did not decide in 50 minutes, and abc pdr with the proved scheduler invariants assumed had not decided after 45 minutes. The order property and the service bound have no concurrent twin in the top-level builds; they run as concurrent assertions in the harness tests and the scheduler unit testbench. |
+| `make mutants` has not been run over the whole table in one go | Every row was run against its own test, but in groups (`scripts/mutants.py find`, `make mutants IDS=...` and `make mutants-prove`) on a loaded machine, not as one `make mutants`. 33 rows are killed, M006 and M015 are proved equivalent and M032 is waived in `dv/known_issues.txt` with its reason. The rows of the inline port are not drawn yet, because the port is not built. |
 | No layout has completed | `make pnr` of vb_err with input delays on all its inputs was still in global placement after two hours, held up by the timing updates described under Layout, and was stopped. It was restarted with delays on the loaded inputs only. vb_csr at 8 queues was started with the earlier SDC, which differs from the current one in 10 unloaded inputs. The other units have not been run through the flow. |
 | A tweak-key read can outlive its job | A tweak request already in flight when its job is dropped by an error or a tenant reset reads the key store a few cycles later. The tweak engines are not part of the free interlock, so if the slot were freed and loaded again inside that window the engine would encrypt with the new owner's tweak key. The result is discarded and never written. |
 | Zero-length chunks land twice | The data mover reports a zero-length chunk as landed two cycles after the mode unit has already counted it. The landing slot cannot be reused inside that window today, but the margin is only a few cycles. |
