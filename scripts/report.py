@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import glob
 import re
 import sys
 import xml.etree.ElementTree as ElementTree
@@ -94,14 +95,40 @@ def read_points(path):
     return points
 
 
+def conditional_blocks(name, kind, macro):
+    # first and last line of every `ifdef or `ifndef block on the macro
+    blocks, stack = [], []
+    for number, text in enumerate(Path(name).read_text().splitlines(), 1):
+        directive = re.match(r"\s*`(ifdef|ifndef|elsif|else|endif)\b\s*(\w*)", text)
+        if not directive:
+            continue
+        if directive.group(1) in ("ifdef", "ifndef"):
+            stack.append((number, directive.group(1), directive.group(2)))
+        elif directive.group(1) == "endif" and stack:
+            first, word, name_used = stack.pop()
+            if word == kind and name_used == macro:
+                blocks.append((first, number))
+    return blocks
+
+
 def read_exclusions(path):
-    # file, first-last and a reason. A range must still cover a whole
-    # conditional block, so an edit that moves the block fails here.
+    # Either a file, first-last and a reason, where the range must still cover
+    # a whole conditional block, so an edit that moves the block fails here.
+    # Or a file pattern, ifdef:MACRO or ifndef:MACRO and a reason, which
+    # covers every such block in the matching files.
     ranges = {}
     for number, line in enumerate(Path(path).read_text().splitlines(), 1):
         if not line.strip() or line.startswith("#"):
             continue
         name, span, reason = (line.split(None, 2) + ["", ""])[:3]
+        if ":" in span:
+            kind, _, macro = span.partition(":")
+            files = sorted(glob.glob(name, recursive=True))
+            if not reason or kind not in ("ifdef", "ifndef") or not macro or not files:
+                raise SystemExit(f"coverage: exclusion {path}:{number} matches no file or is malformed")
+            for match in files:
+                ranges.setdefault(match, []).extend(conditional_blocks(match, kind, macro))
+            continue
         first, _, last = span.partition("-")
         source = Path(name).read_text().splitlines() if Path(name).exists() else []
         if not reason or not first.isdigit() or not last.isdigit() or int(last) > len(source) \
