@@ -443,8 +443,11 @@ time with one job each, which gave the tests in the table. M037 was run with
 ``scripts/mutants.py run --ids M037``, the command behind ``make mutants``, in
 11 minutes, most of it the one-job build of the
 min configuration, and the proofs of M006 and M015 with ``make
-mutants-prove`` in 2 min 14 s. ``make mutants`` has not been run over
-the whole table in one go.
+mutants-prove`` in 2 min 14 s. Nine rows (M001, M006, M009, M012, M017,
+M022, M024, M033 and M034) were then run again with ``make mutants JOBS=3
+IDS=...`` in 10 min 37 s. They took 41 s (M034) to 6 min 25 s (M022) each,
+193 s on average, and gave the same outcomes. ``make mutants`` has not been run
+over the whole table in one go.
 
 Formal proofs
 -------------

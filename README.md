@@ -128,7 +128,7 @@ Figures at 533 MHz. Each row names the target that measured it.
 | `make lint`, all shipped builds and units | passes, 14 min 54 s wall time with JOBS=3 at a load of about 27 on 8 cores | lint, elab and test in 10 min | `make lint` |
 | `make elab`, same builds | passes, 19 min 42 s wall time with JOBS=3 at a load of about 27 on 8 cores | lint, elab and test in 10 min | `make elab` |
 | `make coverage` (CI's test run) on the current tree | not measured, stopped after 25 min of compiling the three top-level builds at a load of about 30 on 8 cores | lint, elab and test in 10 min | `make coverage` |
-| `make mutants` | not measured over the whole table, 1.5 to 11 min a row with one job at a load of about 27 on 8 cores, several rows at once | all six CI targets in 30 min | `make mutants` |
+| `make mutants` | not measured over the whole table; 9 rows in 10 min 37 s with JOBS=3 (41 s to 6 min 25 s a row) and M037 alone in 11 min, at a load of about 27 on 8 cores | all six CI targets in 30 min | `make mutants` |
 
 The figures of `make test` come from the top-level testbench with the
 behavioral memory described in `doc/verification.rst`, which also defines the
