@@ -79,7 +79,10 @@ in `dv/known_issues.txt` are run and reported but do not fail the target.
 as `make test` does on a failing test, and then merges and reports the
 coverage. CI therefore runs the tests only in the coverage build.
 `.ci/run` installs what is missing on a clean machine and runs the five
-targets above, each to its end even when one before it failed.
+targets above, each to its end even when one before it failed. The five share
+a time budget of 100 minutes (`CI_BUDGET_MINUTES`). A target still running
+when it is spent is stopped and fails, and the targets after it fail without
+running.
 
 `make formal` runs the SymbiYosys proofs and states the method and depth of
 each. A proof that does not pass fails the target unless it is listed in
