@@ -271,7 +271,8 @@ coverage-report:
 SBY_FILES := $(sort $(shell find dv/formal -name '*.sby' 2>/dev/null))
 FORMAL_JOBS := $(subst /,__,$(patsubst dv/formal/%.sby,%,$(SBY_FILES)))
 
-# A proof listed as formal:<name> in the known issues is reported, never passed.
+# A proof listed as formal:<folder>/<name> in the known issues is reported,
+# never passed.
 FORMAL_TIMEOUT ?= 3600
 
 formal:
