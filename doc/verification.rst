@@ -500,8 +500,8 @@ above the longest wait. The bound of 24 cycles is proved only for the first
   an unreachable state.
 * abc pdr on the same harness had not decided after 50 minutes.
 * abc pdr with the invariants of ``sched_safety`` turned into assumptions
-  (sound, because ``sched_safety`` proves them)
-  had not decided after 45 minutes.
+  (sound, because ``sched_safety`` proves them) had not decided after 45
+  minutes.
 
 The order harness accepts ECB, CBC and CTR chunks and chunks of a mode the
 unit rejects, lands them in any order, and models the pipe as a 34-cycle delay
@@ -509,9 +509,10 @@ of the slot tags followed by the unit's exit register. The proof does not
 decide, so it is listed in ``dv/known_issues.txt``. Its induction step at
 depth 1 still starts from states that no run from reset reaches, so the
 invariant set is incomplete. A run at depth 3 fails its induction step the
-same way, on ``a_lemma_queue``, so more depth alone does not close it. The harness invariants relate the chunk lists,
-the dispatcher's head of each queue, the issues on their way to the pipe, the
-slots in the pipe and the output slots. Even once it closes, the proof leaves
+same way, on ``a_lemma_queue``, so more depth alone does not close it. The
+harness invariants relate the chunk lists, the dispatcher's head of each
+queue, the issues on their way to the pipe, the slots in the pipe and the
+output slots. Even once it closes, the proof leaves
 out the following:
 
 * GCM and XTS chunks, because the harness does not model their AAD and
@@ -526,13 +527,15 @@ out the following:
 The ownership and order harnesses also build under Verilator with random
 inputs, where the same checks and invariants are concurrent assertions
 (``make test-ownership`` and ``make test-order``, also part of ``make
-test``). These harness twins are not bound into the top-level builds. In the
-top-level builds the key store proof has its concurrent counterparts in
-``vb_keystore`` (``a_load_to_empty_slot``, ``a_zero_after_quiet`` and
-``a_zero_no_admission``), the ownership proof in ``vb_keycache``
-(``a_hit_same_tenant``), and the scheduler invariants in the assertions of
-``vb_sched``. The order property and the service bound have no twin in the
-top-level builds. The service bound is checked in simulation by the
+test``). These harness twins are not bound into the top-level builds, and no
+proof's own property runs there. The top-level builds carry related
+assertions of the units themselves, which check parts of the properties from
+inside the unit: ``a_load_to_empty_slot``, ``a_zero_after_quiet`` and
+``a_zero_no_admission`` of ``vb_keystore`` for the key store proof,
+``a_hit_same_tenant`` of ``vb_keycache`` for the ownership proof, and the
+grant, pin and candidate assertions of ``vb_sched`` for the scheduler
+invariants. The order property and the service bound have nothing related in
+the top-level builds. The service bound is checked in simulation by the
 scheduler's unit testbench (``sched_*_service`` runs), against a bound that
 the testbench works out from the weights and quanta.
 
@@ -572,13 +575,16 @@ test list and the ``rtl/`` folders, so the target needs no change for them.
 Exclusions
 ~~~~~~~~~~
 
-``dv/coverage_exclusions.txt`` lists the line ranges that never run in a
-shipped build, one range per line with its file and reason. They are the
-```ifndef SYNTHESIS`` blocks that hold assertions and the registers only the
-assertions read, and the ```ifdef VB_RAM_RANDOM_INIT`` blocks that fill RAMs
-with random data at time zero. A range must start on the conditional directive
-and end on its ```endif``, and the report fails when an edit has moved the
-block. The behavioral views of the RAM macros and the clock gate are counted.
+``dv/coverage_exclusions.txt`` lists the code that never runs in a shipped
+build, one rule per line with its reason. Two rules cover every
+```ifndef SYNTHESIS`` block, which holds assertions and the registers only the
+assertions read, and every ```ifdef VB_RAM_RANDOM_INIT`` block, which fills a
+RAM with random data at time zero, in every file under ``rtl/``. The report
+finds the blocks itself, so they need no update when lines move or units are
+added. A line can also name one file and a line range, which must start on a
+conditional directive and end on its ```endif``, and the report fails when an
+edit has moved it. The behavioral views of the RAM macros and the clock gate
+are counted.
 
 Results
 ~~~~~~~
