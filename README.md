@@ -201,7 +201,7 @@ given above, and the small whole build has not been run.
 | The fairness target is missed (tb_measure_fair) | The tenant of 16-byte jobs gets 2.4% of the bytes against a share of 6.7%, and between 88.2% and 45.7% below its share in every 256 KiB window. The three tenants of 4 KiB jobs take the rest and reach 19.4%, 15.5% and 7.8% above their shares. A trace shows that the rings of 4 KiB jobs hold 90 to 180 job entries, so no shared entry is free and the two queues of 16-byte jobs fetch one descriptor at a time as entries are released; their scheduler credit stays at its ceiling. Longer descriptor reads with a per-queue limit on fetched jobs were tried and raised the small-job tenant only to 2.8% while the other shares moved further, so that change was not taken. The test stays in the suite and is listed in `dv/known_issues.txt`. |
 | The isolation latency of GCM is missed under ECB and CTR load (tb_measure_isolation_gcm) | A 64-byte GCM encryption takes 1,554 cycles from doorbell to completion while 63 queues run 4 KiB ECB and CTR jobs, against 1,500. A trace of the GCM job before the control read tags were raised to sixteen showed, besides the fetch wait that the change removed, about 200 cycles from offer to grant in the DWRR round, about 400 cycles from the payload read to the output slot handover, and about 230 cycles behind other queues' output slots in the write engine, against 913 cycles for the whole job on an idle engine. The test stays in the suite and is listed in `dv/known_issues.txt`. |
 | tb_queues64_one_pipe fails its progress check | Sixty-four backlogged queues with equal work: when the watched queue has all six completions, queue 18 reads interrupt PENDING as 0, so it has fewer than five. The case passed before XTS and the top-level measurement changes were merged and fails with and without the sixteen control read tags. The cause is not found yet. The test stops at that check, so the data of the jobs still running is not compared. The specification gives no bound on how far one queue may fall behind another, so the check's threshold of five is the case's own. The test stays in the suite and is listed in `dv/known_issues.txt`. |
-| `make coverage` has not run to its end | Its figures are from a partial run on the tree before GCM was built (132 of 179 tests). A full run on the current tree was started and stopped after 25 minutes, still compiling the three top-level coverage builds on a machine at a load of about 30 on 8 cores. The bin of reads of 9 or more beats was removed, because a read is at most 8 beats. The other bins missed then, and the behaviour behind every missed line, are listed in `doc/verification.rst`. |
+| `make coverage` has not run to its end | Its figures are from a partial run on the tree before GCM was built (132 of 179 tests). A full run on the current tree was started and stopped after 25 minutes, still compiling the three top-level coverage builds on a machine at a load of about 30 on 8 cores. Six line ranges of `dv/coverage_exclusions.txt` had moved with RTL edits, which would have stopped the report, so the exclusions are now two rules that find every `ifndef SYNTHESIS` and `ifdef VB_RAM_RANDOM_INIT` block themselves. The bin of reads of 9 or more beats was removed, because a read is at most 8 beats. The other bins missed then, and the behaviour behind every missed line, are listed in `doc/verification.rst`. |
 | The CI time targets are not shown to be met | lint, elab and test should take 10 minutes and all six targets 30. The pieces were timed one at a time on a machine at a load of about 27 on 8 cores, where the tests' coverage run could not finish. A top-level build compiles its generated C++ as one group per job, and under `make -j` those groups share the jobs of the whole test run, so the three top-level builds compile largely one group at a time. No test, build or simulated span was changed to save time, because no full profile of the runs could be taken. `make test` now writes the wall time of each build and run beside its result and prints the longest ones. |
 | The order proof is undecided and the service bound is proved to a depth only | The order proof (vb_mode, 2 queues, ECB, CBC and CTR chunks) fails its induction step at depth 1 and at depth 3, because the harness invariants still admit states that no run from reset reaches. It is listed as `formal:order/order` in `dv/known_issues.txt`, so `make formal` reports it as KNOWN and does not fail on it. Even when closed it leaves out GCM and XTS chunks, block data, queue discard and sizes above 2 queues. The service bound of 24 cycles is proved for the first 80 cycles after reset only. k-induction at depth 27 fails its induction step on the bound, abc pdr did not decide in 50 minutes, and abc pdr with the proved scheduler invariants assumed had not decided after 45 minutes. The order property and the service bound have no concurrent twin in the top-level builds; they run as concurrent assertions in the harness tests and the scheduler unit testbench. |
 | `make mutants` has not been run over the whole table in one go | Every row was run against its own test, but in groups (`scripts/mutants.py find`, `make mutants IDS=...` and `make mutants-prove`) on a loaded machine, not as one `make mutants`. 33 rows are killed, M006 and M015 are proved equivalent and M032 is waived in `dv/known_issues.txt` with its reason. The rows of the inline port are not drawn yet, because the port is not built. |
