@@ -67,6 +67,9 @@ Command                             Action
                                     the command is reached
 ``lat RMIN RMAX WMIN WMAX``         read and write response latency ranges in cycles
                                     (decimal), drawn per transaction
+``lat_range LO HI R0 R1 W0 W1``     read latency R0 to R1 and write latency W0 to W1
+                                    (decimal) of accesses touching [LO, HI), ahead of
+                                    ``lat``
 ``bp AR R AW W B``                  percentage of cycles each channel is stalled
                                     (decimal): ready low on AR, AW, W, valid held back
                                     on R and B
@@ -119,6 +122,14 @@ Command                             Action
 ``latency NAME ADDR LIMIT``         waits for the completion entry at ADDR and prints
                                     the cycles from the last host write, fails above
                                     LIMIT (decimal)
+``job NAME ADDR BYTES``             a job of group NAME, rung by the last host write,
+                                    completes at the entry ADDR and moves BYTES
+                                    (decimal)
+``compare BASE OTHER TPUT LAT``     prints throughput and mean completion latency of
+                                    the job groups BASE and OTHER, fails when OTHER
+                                    loses more than TPUT percent of the throughput of
+                                    BASE or has a mean latency more than LAT percent
+                                    above it (both decimal)
 ``end``                             runs the final checks and ends the test
 ==================================  ===================================================
 
@@ -177,6 +188,8 @@ The memory is a sparse byte array in which unwritten bytes read as zero. Until
 the program says otherwise it answers after 4 to 16 cycles, with no stalls and
 no interleaving.
 
+* An access that touches a ``lat_range`` range takes its latency from the
+  first such range, and any other access from ``lat``.
 * A read may return its first beat once its latency has passed. Reads of
   different IDs are answered in random order and reads of one ID in order.
   Between two beats of a burst the memory switches to another ready ID in the

@@ -19,6 +19,12 @@ module tb_top
     int line;
   } expectation_t;
 
+  typedef struct {
+    address_t entry;
+    longint unsigned doorbell;
+    longint unsigned bytes;
+  } timed_job_t;
+
   logic                                clk;
   logic                                rst_n;
 
@@ -122,6 +128,7 @@ module tb_top
   expectation_t                        expectations   [$];
   longint unsigned                     measure_starts [string];
   int unsigned                         share_weights  [int unsigned];
+  timed_job_t                          timed_jobs     [string][$];
   // a missed target fails the test at the end, after every other check has run
   string                               target_misses  [$];
 
@@ -575,11 +582,14 @@ module tb_top
       "interleave", "wait", "reset": return arguments == 1;
       "mem", "allow", "csr_w", "key_w", "irq", "expect", "check", "share", "backlog":
       return arguments == 2;
-      "config", "err", "csr_r", "key_r", "track", "fairness", "latency": return arguments == 3;
+      "config", "err", "csr_r", "key_r", "track", "fairness", "latency", "job":
+      return arguments == 3;
       "measure": return arguments == 3 || arguments == 4;
       "lat", "inline_in", "csr_w_resp", "key_w_resp", "csr_r_resp", "key_r_resp", "csr_poll", "key_poll":
       return arguments == 4;
       "bp": return arguments == 5;
+      "lat_range": return arguments == 6;
+      "compare": return arguments == 4;
       "expect_any": return arguments >= 3;
       "outstanding": return arguments >= 2 && arguments % 2 == 0;
       default: return 1'b0;
@@ -636,6 +646,11 @@ module tb_top
         read_latency_max  = int'(values[1]);
         write_latency_min = int'(values[2]);
         write_latency_max = int'(values[3]);
+      end
+      "lat_range": begin
+        if (!operands(words, "hhdddd", values)) return;
+        u_memory.add_latency_range(values[0], values[1], int'(values[2]), int'(values[3]),
+                                   int'(values[4]), int'(values[5]));
       end
       "bp": begin
         if (!operands(words, "ddddd", values)) return;
@@ -801,6 +816,18 @@ module tb_top
         if (!operands(words, "-hd", values)) return;
         wait_latency(words[1], values[1], values[2]);
       end
+      "job": begin
+        timed_job_t job;
+        if (!operands(words, "-hd", values)) return;
+        job.entry    = values[1];
+        job.doorbell = u_host.write_taken_cycle;
+        job.bytes    = values[2];
+        timed_jobs[words[1]].push_back(job);
+      end
+      "compare": begin
+        if (!operands(words, "--dd", values)) return;
+        compare_groups(words[1], words[2], values[3], values[4]);
+      end
       "inline_in": begin
         inline_user_t user;
         if (!operands(words, "hhh", values) || !bytes(words[4], data)) return;
@@ -941,6 +968,80 @@ module tb_top
                               "latency %s: %0d cycles, above %0d", name, done - start, limit));
     end
   endtask
+
+  // throughput from the first doorbell to the last completion, and mean latency
+  function automatic bit group_figures(input string name, output real gbps, output real latency);
+    longint unsigned first = '1;
+    longint unsigned last = 0;
+    longint unsigned bytes = 0;
+    longint unsigned total = 0;
+    if (!timed_jobs.exists(name)) begin
+      fail($sformatf("line %0d: no job of group %s", command_line, name));
+      return 1'b0;
+    end
+    foreach (timed_jobs[name][i]) begin
+      timed_job_t job = timed_jobs[name][i];
+      longint unsigned done = 0;
+      bit seen = 1'b0;
+      if (completion_cycles.exists(job.entry)) begin
+        foreach (completion_cycles[job.entry][c]) begin
+          if (!seen && completion_cycles[job.entry][c] >= job.doorbell) begin
+            done = completion_cycles[job.entry][c];
+            seen = 1'b1;
+          end
+        end
+      end
+      if (!seen) begin
+        fail($sformatf("group %s: no completion at %h after its doorbell", name, job.entry));
+        return 1'b0;
+      end
+      if (job.doorbell < first) first = job.doorbell;
+      if (done > last) last = done;
+      bytes += job.bytes;
+      total += done - job.doorbell;
+    end
+    gbps = real'(bytes) * 8.0 * CLOCK_MHZ / real'(last - first) / 1000.0;
+    latency = real'(total) / real'(timed_jobs[name].size());
+    $display("MEASURE %s jobs=%0d bytes=%0d cycles=%0d gbps=%0.3f mean_latency=%0.1f", name,
+             timed_jobs[name].size(), bytes, last - first, gbps, latency);
+    return 1'b1;
+  endfunction
+
+  // the second group may lose at most the given percentages against the first
+  function automatic void compare_groups(input string base, input string other,
+                                         input longint unsigned throughput_percent,
+                                         input longint unsigned latency_percent);
+    real base_gbps;
+    real base_latency;
+    real other_gbps;
+    real other_latency;
+    real throughput_change;
+    real latency_change;
+    if (!group_figures(base, base_gbps, base_latency)) return;
+    if (!group_figures(other, other_gbps, other_latency)) return;
+    throughput_change = 100.0 * (other_gbps / base_gbps - 1.0);
+    latency_change = 100.0 * (other_latency / base_latency - 1.0);
+    $display("MEASURE %s against %s throughput=%0.2f%% limit=-%0d%% latency=%0.2f%% limit=+%0d%%",
+             other, base, throughput_change, throughput_percent, latency_change, latency_percent);
+    if (-throughput_change > real'(throughput_percent)) begin
+      target_misses.push_back($sformatf(
+                              "%s: throughput %0.2f%% against %s, below -%0d%%",
+                              other,
+                              throughput_change,
+                              base,
+                              throughput_percent
+                              ));
+    end
+    if (latency_change > real'(latency_percent)) begin
+      target_misses.push_back($sformatf(
+                              "%s: mean completion latency %0.2f%% against %s, above +%0d%%",
+                              other,
+                              latency_change,
+                              base,
+                              latency_percent
+                              ));
+    end
+  endfunction
 
   // final checks of the end command
   task automatic end_checks();

@@ -34,6 +34,9 @@ ARITY = {
     "backlog": 2,
     "fairness": 3,
     "latency": 3,
+    "lat_range": 6,
+    "job": 3,
+    "compare": 4,
     "end": 0,
 }
 
@@ -366,6 +369,14 @@ def test_case_generates_a_wellformed_program(case):
         if name == "latency":
             int(args[1], 16)
             int(args[2])
+            continue
+        if name == "job":
+            int(args[1], 16)
+            int(args[2])
+            continue
+        if name == "compare":
+            int(args[2])
+            int(args[3])
             continue
         if name in ("track", "backlog"):
             int(args[-1])

@@ -34,6 +34,7 @@ FAIRNESS_WINDOW_BYTES = 262144
 FAIRNESS_PERCENT = 5
 LATENCY_WAIT_CYCLES = 2000
 LATENCY_LIMIT_CYCLES = 1500
+COMPARE_PERCENT = (10, 20)
 
 
 class CaseError(Exception):
@@ -248,6 +249,8 @@ class Generator:
         self.read_ranges = {}
         self.turns = {}
         self.cq_ranges = []
+        self.regions = {}
+        self.timing_groups = {}
         self.cycles_per_byte = case.get("cycles_per_byte", 8)
 
     # setup
@@ -263,6 +266,8 @@ class Generator:
             p.emit("bp", *memory["backpressure"])
         if "interleave" in memory:
             p.emit("interleave", memory["interleave"])
+        for entry in memory.get("range", []):
+            p.emit("lat_range", f"{entry['low']:x}", f"{entry['high']:x}", *entry["latency"])
         self.setup()
         steps = {}
         for group in self.case.get("jobs", []):
@@ -363,6 +368,9 @@ class Generator:
                 if queue not in self.queue_config:
                     raise CaseError(f"jobs for queue {queue}, which the case does not set up")
                 jobs = [self.make_job(group, queue) for _ in range(group.get("count", 1))]
+                if "group" in group:
+                    for job in jobs:
+                        self.timing_groups[job.cookie] = group["group"]
                 pending.setdefault(queue, []).extend(jobs)
         measure = options.get("measure")
         measure_bytes = sum(job.length for jobs in pending.values() for job in jobs)
@@ -428,6 +436,8 @@ class Generator:
         if measure:
             minimum = [options["measure_minimum"]] if "measure_minimum" in options else []
             p.emit("measure", measure, "stop", measure_bytes, *minimum)
+        if "compare" in options:
+            p.emit("compare", *options["compare"], *options.get("compare_percent", COMPARE_PERCENT))
         if "fairness" in options:
             window = options.get("fairness_window", FAIRNESS_WINDOW_BYTES)
             p.emit("fairness", options["fairness"], window, options.get("fairness_percent", FAIRNESS_PERCENT))
@@ -443,10 +453,16 @@ class Generator:
             state = self.engine.queues[queue]
             config = self.queue_config[queue]
             tail = state.sq_tail
+            entry = state.cq_tail
             for job in jobs:
                 p.mem(config["sq_base"] + 64 * tail, job.encode())
                 tail = (tail + 1) % config["sq_size"]
             p.csr_w(queue_register(queue, regs.Q_SQ_TAIL), tail)
+            for job in jobs:
+                if job.cookie in self.timing_groups:
+                    address = config["cq_base"] + 16 * entry
+                    p.emit("job", self.timing_groups[job.cookie], f"{address:x}", job.length)
+                entry = (entry + 1) % config["cq_size"]
 
     def mark_fairness(self, batch, pending):
         """Tell the testbench whose destinations are whose and where each queue's backlog ends."""
@@ -983,10 +999,18 @@ class Generator:
             sizes.insert(rng.randrange(len(sizes) + 1), 0)
         return sizes
 
-    def take(self, length, group):
+    def take(self, length, group, base=None):
         """A flat buffer or SGL element, crossing a page or aligned as the group asks."""
         cross = "page_cross" in group and self.rng.random() < group["page_cross"]
-        return self.allocator.take(length, group.get("buffer_align", 1), cross)
+        return self.region(base).take(length, group.get("buffer_align", 1), cross)
+
+    def region(self, base):
+        """The shared data allocator, or one of its own for a group's region of memory."""
+        if base is None:
+            return self.allocator
+        if base not in self.regions:
+            self.regions[base] = Allocator(self.rng, (base,))
+        return self.regions[base]
 
     def place_streams(self, descriptor, group, source, in_place, error=None):
         rng = self.rng
@@ -1027,12 +1051,12 @@ class Generator:
             garbage = rng.randbytes(dst_length)
             sizes = self.split(dst_length, group, self.stream_cuts(descriptor, group, "dst"))
             descriptor.dst, descriptor.dst_count, segments = self.place_sgl(
-                garbage, sizes, group, short_side == "dst"
+                garbage, sizes, group, short_side == "dst", group.get("dst_base"), group.get("dst_table_base")
             )
             self.dst_ranges[descriptor.cookie] = segments
             reads.append((descriptor.dst, 16 * descriptor.dst_count))
         else:
-            descriptor.dst = self.take(dst_length, group)
+            descriptor.dst = self.take(dst_length, group, group.get("dst_base"))
             self.program.mem(descriptor.dst, rng.randbytes(dst_length))
             self.dst_ranges[descriptor.cookie] = [(descriptor.dst, dst_length)]
 
@@ -1053,7 +1077,7 @@ class Generator:
                 raise CaseError(f"unknown cut {name}")
         return cuts
 
-    def place_sgl(self, data, sizes, group=None, short=False):
+    def place_sgl(self, data, sizes, group=None, short=False, base=None, table_base=None):
         group = group or {}
         if short:
             # the table ends one to all bytes of its last element before the stream does
@@ -1063,14 +1087,14 @@ class Generator:
         entries = []
         position = 0
         for size in sizes:
-            address = self.take(size, group)
+            address = self.take(size, group, base)
             if size:
                 self.program.mem(address, data[position : position + size])
             entries.append((address, size))
             position += size
         if self.rng.random() < 0.2 and not short:
             entries.append((self.allocator.take(16), 16))
-        table = self.allocator.take(16 * len(entries), align=16)
+        table = self.region(table_base).take(16 * len(entries), align=16)
         self.program.mem(table, encode_sgl(entries))
         return table, len(entries), [(a, n) for a, n in entries[: len(sizes)] if n]
 
