@@ -87,6 +87,14 @@ $(eval $(call tb_generated,measure_isolation_cbc,default,1))
 $(eval $(call tb_generated,measure_isolation_gcm,default,1))
 $(eval $(call tb_generated,measure_treset,default,1))
 $(eval $(call tb_generated,measure_xts16,default,1))
+$(eval $(call tb_generated,measure_fair_w8,default,1))
+$(eval $(call tb_generated,measure_isolation_gcm_cbc,default,1))
+$(eval $(call tb_generated,measure_isolation_gcm_xts,default,1))
+$(eval $(call tb_generated,measure_isolation_gcm_gcm,default,1))
+
+# other tenants beside one whose destination tables or writes answer after 5 us
+$(eval $(call tb_generated,measure_slow_sgl,default,1))
+$(eval $(call tb_generated,measure_slow_write,default,1))
 
 # abort, tenant reset and key FREE while jobs run
 $(eval $(call tb_generated,abort,default,1 2))
