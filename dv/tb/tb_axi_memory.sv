@@ -50,15 +50,6 @@ module tb_axi_memory
   localparam logic [1:0] BURST_INCR = 2'b01;
   localparam logic [3:0] CACHE_MODIFIABLE_BUFFERABLE = 4'b0011;
 
-  typedef struct {
-    address_t    low;
-    address_t    high;
-    int unsigned read_min;
-    int unsigned read_max;
-    int unsigned write_min;
-    int unsigned write_max;
-  } latency_range_t;
-
   read_txn  read_queue   [AXI_IDS] [$];
   write_txn write_queue  [AXI_IDS] [$];
   write_txn write_pairing[      $];
@@ -66,8 +57,6 @@ module tb_axi_memory
   read_txn  r_txn;
   write_txn b_txn;
   bit       in_reset;
-  // the first range an access touches sets its latency, the lat command the rest
-  latency_range_t latency_ranges[$];
 
   function automatic address_t beat_base(input address_t address);
     return address & ~64'h1F;
@@ -93,10 +82,21 @@ module tb_axi_memory
     o_bresp      = '0;
   endfunction
 
-  function automatic void add_latency_range(input address_t low, input address_t high,
-                                         input int unsigned read_min, input int unsigned read_max,
-                                         input int unsigned write_min,
-                                         input int unsigned write_max);
+  typedef struct {
+    address_t    low;
+    address_t    high;
+    int unsigned read_min;
+    int unsigned read_max;
+    int unsigned write_min;
+    int unsigned write_max;
+  } latency_range_t;
+
+  // the first range an access touches sets its latency, the lat command the rest
+  latency_range_t latency_ranges[$];
+
+  function automatic void add_latency_range(
+      input address_t low, input address_t high, input int unsigned read_min,
+      input int unsigned read_max, input int unsigned write_min, input int unsigned write_max);
     latency_range_t range;
     range.low       = low;
     range.high      = high;
@@ -111,12 +111,12 @@ module tb_axi_memory
                                           input address_t high);
     foreach (latency_ranges[i]) begin
       if (low < latency_ranges[i].high && latency_ranges[i].low < high) begin
-        return is_write ? draw(latency_ranges[i].write_min, latency_ranges[i].write_max) :
-            draw(latency_ranges[i].read_min, latency_ranges[i].read_max);
+        if (is_write) return draw(latency_ranges[i].write_min, latency_ranges[i].write_max);
+        return draw(latency_ranges[i].read_min, latency_ranges[i].read_max);
       end
     end
-    return is_write ? draw(write_latency_min, write_latency_max) :
-        draw(read_latency_min, read_latency_max);
+    if (is_write) return draw(write_latency_min, write_latency_max);
+    return draw(read_latency_min, read_latency_max);
   endfunction
 
   // address phase rules shared by AR and AW
@@ -160,9 +160,8 @@ module tb_axi_memory
     txn.beats = int'(i_arlen) + 1;
     txn.next_beat = 0;
     txn.taken_cycle = cycle;
-    txn.ready_cycle = cycle + longint'(latency(
-        1'b0, beat_base(i_araddr), beat_base(i_araddr) + 64'(MEMORY_BEAT_BYTES * txn.beats)
-    ));
+    txn.ready_cycle = cycle + longint'(latency(1'b0, beat_base(i_araddr), beat_base(i_araddr) +
+                                               64'(MEMORY_BEAT_BYTES * txn.beats)));
     txn.response = access_response(beat_base(i_araddr),
                                    beat_base(i_araddr) + 64'(MEMORY_BEAT_BYTES * txn.beats));
     read_queue[id].push_back(txn);
@@ -202,7 +201,7 @@ module tb_axi_memory
                                           input longint unsigned taken_before);
     foreach (read_queue[id]) begin
       foreach (read_queue[id][i]) begin
-        read_txn txn = read_queue[id][i];
+        read_txn  txn = read_queue[id][i];
         address_t last = beat_base(txn.address) + 64'(MEMORY_BEAT_BYTES * txn.beats);
         if (txn.taken_cycle < taken_before && txn.address < high && last > low) return 1'b1;
       end
@@ -222,9 +221,9 @@ module tb_axi_memory
              ));
       end
       record_write(txn);
-      txn.ready_cycle = cycle + longint'(latency(
-          1'b1, beat_base(txn.address), beat_base(txn.address) + 64'(MEMORY_BEAT_BYTES * txn.beats)
-      ));
+      txn.ready_cycle = cycle +
+          longint'(latency(1'b1, beat_base(txn.address),
+                           beat_base(txn.address) + 64'(MEMORY_BEAT_BYTES * txn.beats)));
       txn.response = access_response(beat_base(txn.address),
                                      beat_base(txn.address) + 64'(MEMORY_BEAT_BYTES * txn.beats));
       write_queue[int'(txn.id)].push_back(txn);

@@ -126,9 +126,10 @@ module tb_top
   int                                  previous_line;
   string                               command_name;
   expectation_t                        expectations   [$];
+  expectation_t                        refusals       [$];
   longint unsigned                     measure_starts [string];
   int unsigned                         share_weights  [int unsigned];
-  timed_job_t                          timed_jobs     [string][$];
+  timed_job_t                          timed_jobs     [string]       [$];
   // a missed target fails the test at the end, after every other check has run
   string                               target_misses  [$];
 
@@ -460,6 +461,25 @@ module tb_top
          ));
   endfunction
 
+  // no whole 16-byte block may hold the refused bytes
+  function automatic void check_refusal(input expectation_t refusal);
+    byte_queue_t refused = refusal.alternatives[0];
+    for (int block = 0; block + 16 <= refused.size(); block += 16) begin
+      bit same = 1'b1;
+      for (int i = block; i < block + 16; i++) begin
+        if (memory_read(refusal.address + 64'(i)) != refused[i]) same = 1'b0;
+      end
+      if (same) begin
+        fail($sformatf(
+             "refuse at %h (line %0d): the block at %h holds the refused bytes",
+             refusal.address,
+             refusal.line,
+             refusal.address + 64'(block)
+             ));
+      end
+    end
+  endfunction
+
   function automatic void check_writes();
     range_t merged[$];
     int reported = 0;
@@ -582,8 +602,9 @@ module tb_top
       "interleave", "wait", "reset": return arguments == 1;
       "mem", "allow", "csr_w", "key_w", "irq", "expect", "check", "share", "backlog":
       return arguments == 2;
-      "config", "err", "csr_r", "key_r", "track", "fairness", "latency", "job":
-      return arguments == 3;
+      "config", "err", "csr_r", "key_r", "track", "fairness", "latency": return arguments == 3;
+      "refuse": return arguments == 2;
+      "job": return arguments == 3;
       "measure": return arguments == 3 || arguments == 4;
       "lat", "inline_in", "csr_w_resp", "key_w_resp", "csr_r_resp", "key_r_resp", "csr_poll", "key_poll":
       return arguments == 4;
@@ -765,6 +786,14 @@ module tb_top
                previous_line
                ));
         end
+      end
+      "refuse": begin
+        expectation_t refusal;
+        if (!operands(words, "h", values) || !bytes(words[2], data)) return;
+        refusal.address = values[0];
+        refusal.line    = command_line;
+        refusal.alternatives.push_back(data);
+        refusals.push_back(refusal);
       end
       "check": begin
         byte_queue_t alternatives[$];
@@ -1051,6 +1080,7 @@ module tb_top
       compare_memory(expectations[i].alternatives.size() > 1 ? "expect_any" : "expect",
                      expectations[i].address, expectations[i].alternatives);
     end
+    foreach (refusals[i]) check_refusal(refusals[i]);
     check_writes();
     foreach (target_misses[i]) fail(target_misses[i]);
     tb_coverage_pkg::collector.finish();

@@ -37,6 +37,7 @@ ARITY = {
     "lat_range": 6,
     "job": 3,
     "compare": 4,
+    "refuse": 2,
     "end": 0,
 }
 

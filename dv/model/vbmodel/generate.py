@@ -364,6 +364,8 @@ class Generator:
         p = self.program
         pending = {}
         for group in groups:
+            if group.get("after_swap"):
+                continue
             for queue in group_queues(group):
                 if queue not in self.queue_config:
                     raise CaseError(f"jobs for queue {queue}, which the case does not set up")
@@ -422,10 +424,21 @@ class Generator:
             self.ring_doorbells({queue: jobs for queue, jobs in batch.items() if queue in late})
             if first_batch and "cfg_write" in options:
                 self.config_write_during(batch, options["cfg_write"])
+            swap = None
+            if first_batch and "swap" in options:
+                deferred = [group for group in groups if group.get("after_swap")]
+
+                def swap(dropped, batch=batch, deferred=deferred, cycles=cycles):
+                    self.swap_key(batch, options, deferred, cycles, dropped)
+
             if first_batch and "abort" in options:
-                self.abort_during(batch, options, held, cycles)
+                self.abort_during(batch, options, held, cycles, swap)
+                swap = None
             if first_batch and "treset" in options:
-                self.tenant_reset_during(batch, options)
+                self.tenant_reset_during(batch, options, swap)
+                swap = None
+            if swap is not None:
+                swap(False)
             if first_batch and "progress" in options:
                 self.check_progress(batch, options["progress"], cycles)
             for queue, jobs in batch.items():
@@ -563,6 +576,59 @@ class Generator:
         self.key_values[slot] = (data_key, tweak_key)
         self.ring_doorbells({queue: batch[queue] for queue in options.get("after_load", []) if batch.get(queue)})
 
+    def swap_key(self, batch, options, deferred, cycles, dropped):
+        """FREE a slot once its jobs are admitted, or right after the write that drops them, LOAD it for
+        another tenant the moment the FREE completes and ring that tenant's jobs on it. No block the
+        old owner's jobs write may be the output of the new key."""
+        p = self.program
+        slot = options["swap"]
+        if slot not in self.keys:
+            raise CaseError(f"slot {slot} holds no key to swap")
+        owner = options["swap_owner"]
+        old_keys = self.key_values[slot]
+        old_jobs = [job for job in self.engine.jobs if job.queue in batch and job.descriptor.key_slot == slot]
+        if not dropped:
+            for queue, jobs in batch.items():
+                if any(job.key_slot == slot for job in jobs):
+                    p.csr_poll(queue_register(queue, regs.Q_SQ_HEAD), 0xFFFF, cycles)
+            p.emit("wait", ADMIT_WAIT_CYCLES + pick_range(self.rng, options.get("swap_wait", 0)))
+            self.engine.mark_admitted()
+        self.free_key(slot)
+        p.key_poll(regs.KEY_STATUS, 0x1, cycles)
+        p.key_r(regs.KEY_STATUS, 0xF01)
+        new_keys = (self.rng.randbytes(16), self.rng.randbytes(16))
+        self.key_values.pop(slot)
+        self.load_key({"slot": slot, "owner": owner, "data": new_keys[0].hex(), "tweak": new_keys[1].hex()})
+        if self.keys.get(slot) != owner:
+            raise CaseError(f"slot {slot} was not loaded for tenant {owner}")
+        self.freed.pop(slot, None)
+        late = {}
+        for group in deferred:
+            for queue in group_queues(group):
+                late.setdefault(queue, []).extend(self.make_job(group, queue) for _ in range(group.get("count", 1)))
+        self.ring_doorbells(late)
+        for queue, jobs in late.items():
+            batch.setdefault(queue, []).extend(jobs)
+        for job in old_jobs:
+            self.refuse_key(job, old_keys, new_keys)
+
+    def refuse_key(self, job, old_keys, new_keys):
+        """Refuse every whole block of the job's destination as it would be under the new key."""
+        descriptor = job.descriptor
+        if descriptor.mode != Mode.XTS or descriptor.src_sgl or descriptor.dst_sgl or descriptor.dst == descriptor.src:
+            return
+        source = self.engine.memory.read(descriptor.src, descriptor.length)
+        function = modes.xts_decrypt if descriptor.decrypt else modes.xts_encrypt
+        number = int.from_bytes(descriptor.iv, "little")
+        unit = regs.XTS_DATA_UNIT_BYTES[descriptor.data_unit]
+        pairs = ((old_keys[0], new_keys[1]), (new_keys[0], old_keys[1]), new_keys)
+        for data_key, tweak_key in pairs:
+            image = function(Sm4(data_key), Sm4(tweak_key), number, source, unit)
+            whole = len(image) - len(image) % 16
+            for offset in range(0, whole, LINE_BYTES):
+                piece = image[offset : min(whole, offset + LINE_BYTES)]
+                self.program.emit("refuse", f"{descriptor.dst + offset:x}", hex_bytes(piece))
+
     def config_write_during(self, batch, queues):
         """A configuration write to an enabled queue is dropped and logged."""
         p = self.program
@@ -582,7 +648,7 @@ class Generator:
             p.csr_r(regs.REG_IRQ_STATUS, regs.IRQ_CFG_IGNORED)
             p.emit("irq", 64, int(self.engine.err_irq()))
 
-    def abort_during(self, batch, options, held, cycles):
+    def abort_during(self, batch, options, held, cycles, swap=None):
         """Abort queues while their jobs run, once the engine has fetched every descriptor rung so far."""
         p = self.program
         queues = [queue for queue in options["abort"] if batch.get(queue)]
@@ -598,6 +664,8 @@ class Generator:
             if held.get(queue):
                 p.comment(f"doorbell of queue {queue} during its abort")
                 self.ring_doorbells({queue: held[queue]})
+        if swap is not None:
+            swap(True)
         for queue in queues:
             p.csr_poll(queue_register(queue, regs.Q_CTRL), regs.Q_CTRL_ABORT | regs.Q_CTRL_ENABLE, cycles)
             if options.get("first_access"):
@@ -612,7 +680,7 @@ class Generator:
         for queue in queues:
             batch[queue] = []
 
-    def tenant_reset_during(self, batch, options):
+    def tenant_reset_during(self, batch, options, swap=None):
         """Reset a tenant in the middle of traffic, check its queues, then enable them on new rings."""
         p = self.program
         tenant = options["treset"]
@@ -624,6 +692,8 @@ class Generator:
         p.csr_w(tenant_register(tenant, regs.T_RESET), 1)
         if options.get("treset_outstanding"):
             self.check_outstanding(batch, queues)
+        if swap is not None:
+            swap(True)
         p.csr_poll(tenant_register(tenant, regs.T_RESET), 0x1, options.get("treset_cycles", TENANT_RESET_CYCLES))
         p.emit("measure", name, "stop", 0)
         if options.get("first_access"):
