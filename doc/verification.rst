@@ -125,6 +125,8 @@ Command                             Action
 ``job NAME ADDR BYTES``             a job of group NAME, rung by the last host write,
                                     completes at the entry ADDR and moves BYTES
                                     (decimal)
+``refuse ADDR BYTES``               at the end, no whole 16-byte block of memory at ADDR
+                                    may equal the same block of BYTES
 ``compare BASE OTHER TPUT LAT``     prints throughput and mean completion latency of
                                     the job groups BASE and OTHER, fails when OTHER
                                     loses more than TPUT percent of the throughput of
@@ -332,6 +334,57 @@ tb_measure_isolation_gcm_s1    1,554 cycles                                     
 tb_measure_treset_s1           448 cycles, other tenants' output unchanged                   yes
 tb_measure_xts16_s1            120.8 Gb/s (148,033 cycles for 4 MiB)                          yes
 =============================  ============================================================  ======
+
+Further isolation scenarios
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The fairness and latency targets are also run with other traffic beside the
+measured tenant or queue, and the slow tenant tests check that one tenant
+whose memory answers late does not slow the others.
+
+=================================  ============================================  ===============
+Test                               Scenario                                      Target
+=================================  ============================================  ===============
+tb_measure_fair_w8_s1              as tb_measure_fair_s1 with the 16-byte        within 5% of
+                                   tenant at weight 8 and the 4 KiB tenants at   the share in
+                                   1, 2 and 4 (two queues each of 32, 64 and     every 256 KiB
+                                   128 jobs), four queues of 4,400 jobs of 16    window
+                                   bytes, so that the 16-byte tenant stays
+                                   backlogged for two windows at its share
+tb_measure_isolation_gcm_cbc_s1    as tb_measure_isolation_gcm_s1 with two CBC   1,500 cycles
+                                   encryptions of 4 KiB on each of queues 0 to
+                                   62
+tb_measure_isolation_gcm_xts_s1    the same with two XTS jobs of 4 KiB with      1,500 cycles
+                                   4 KiB data units on each queue
+tb_measure_isolation_gcm_gcm_s1    the same with two GCM jobs of 4 KiB on each   1,500 cycles
+                                   queue (AAD of 0 to 64 bytes, tags of 4 to
+                                   16 bytes, both directions)
+tb_measure_slow_sgl_s1             twelve queues of six tenants run eight ECB    throughput
+                                   or CTR jobs of 4 KiB each, half of them with  within 10%,
+                                   a destination SGL, alone and then beside a    mean latency
+                                   seventh tenant with 48 jobs of 256 to 512     within 20% of
+                                   bytes whose destination SGL tables answer     the first run
+                                   reads after 2,665 cycles (5 us)
+tb_measure_slow_write_s1           the same with flat destinations, and the      as above
+                                   seventh tenant's destinations answer writes
+                                   after 2,665 cycles
+=================================  ============================================  ===============
+
+The slow tenant tests time each job of the six tenants from its doorbell to
+its completion entry. The throughput of a run is its payload bytes over the
+cycles from its first doorbell to its last completion, and its latency is the
+mean over its 96 jobs. Both runs are in one simulation with the same memory,
+so the first run is the baseline of the second. The margins are set as
+follows. The slow tenant moves at most 24 KiB, 6.25 % of the 384 KiB of the
+other tenants, so even if it were served at full speed beside them it would
+take at most that part of the pipes and the data mover. The remaining 3.75 %
+covers the random read and write latency order between the two runs. The
+mean latency of jobs rung together is about half the run, so it grows with
+the lost throughput and also with the slow tenant's job entries, descriptor
+reads and completion writes, which the other jobs queue behind. It is allowed
+twice the throughput margin. A design in which the slow tenant holds a shared
+resource for its 5 us waits, such as an SGL lookup or a write slot, loses
+far more than either margin.
 
 Coverage
 ~~~~~~~~

@@ -108,6 +108,7 @@ $(eval $(call tb_generated,treset_early,default,1 2))
 $(eval $(call tb_generated,abort_stress,default,1 2))
 $(eval $(call tb_generated,abort_min,min,1))
 $(eval $(call tb_generated,key_free_min,min,1 2))
+$(eval $(call tb_generated,tweak_window,default,1 2))
 
 # corner cases of the modes
 $(eval $(call tb_generated,xts_tail,default,1))
