@@ -1213,7 +1213,8 @@ class Generator:
             p.csr_r(queue_register(queue, regs.Q_CQ_TAIL), 0xFFFF)
         p.csr_r(regs.REG_QUEUE_ERROR_LO)
         p.csr_r(regs.REG_QUEUE_ERROR_HI)
-        p.csr_r(regs.REG_LOG_STATUS, 0x1F)
+        if not self.case.get("log_refusals", False):
+            p.csr_r(regs.REG_LOG_STATUS, 0x1F)
         for queue in sorted(self.queue_config):
             level = self.engine.queue_irq(queue)
             if level is not None:
