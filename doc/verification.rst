@@ -386,6 +386,51 @@ twice the throughput margin. A design in which the slow tenant holds a shared
 resource for its 5 us waits, such as an SGL lookup or a write slot, loses
 far more than either margin.
 
+Key slot reuse
+~~~~~~~~~~~~~~
+
+``tb_tweak_window`` (seeds 1 and 2) drops XTS jobs of tenant 1 on one key
+slot while their tweak keys may still be read, and gives the slot to tenant 9
+as soon as it can. Each of three steps uses its own slot and drops the jobs in
+its own way:
+
+1. Every job of the queue has an error response on one random source byte.
+   The FREE is written 200 cycles after the descriptors were fetched, so the
+   jobs have been admitted and the FREE completes when the last of them ends.
+2. The queue is aborted 0 to 200 cycles after its descriptors were fetched,
+   and the FREE is written right after the abort.
+3. Tenant 1 is reset 100 to 400 cycles after the doorbells, and the FREE is
+   written right after the reset.
+
+In each step KEY_STATUS is polled until the FREE completes, the slot is then
+loaded with new keys for tenant 9, and tenant 9 rings eight XTS jobs on it.
+Twelve queues of six other tenants run XTS jobs on 24 slots meanwhile, so the
+key SRAM port and the round-key cache stay busy. The outputs of tenant 9 and
+of the other tenants are compared with the model. For every XTS job of tenant
+1 on the slot, the generator computes the output under the new data key with
+the old tweak key, the old data key with the new tweak key, and both new keys,
+and ``refuse`` fails the test if any whole 16-byte block of the job's
+destination equals one of them. A refused key read is logged as KEY_REFUSED
+only when a stale read meets the reload, so the case does not compare the
+error log count (``log_refusals``).
+
+Queue progress
+~~~~~~~~~~~~~~
+
+``tb_queues64_one_pipe`` runs six jobs of 768 bytes on each of 64 queues of
+16 tenants, every weight 1. Interrupt coalescing is set to two completions.
+Once queue 63, rung last, has all six completions, every queue must read
+PENDING. The interface specification bounds the difference in granted bytes
+between two ready queues of different tenants of equal weight at 2,944 bytes
+with four ready queues per tenant. Queue 63 has been granted 4,608 bytes, so
+every other queue has been granted at least 1,664 bytes, which covers its
+first two jobs. A completion trails the last grant of its job by a payload
+read, the pipe and a payload write, so two jobs granted at the same time can
+complete up to about 600 cycles apart with the latencies and stalls of the
+case. The PENDING reads therefore start 1,000 cycles after queue 63's last
+completion, in which each queue is granted about 500 more bytes. The check
+fails when a queue trails queue 63 by more than about 3,400 bytes.
+
 Coverage
 ~~~~~~~~
 

@@ -440,7 +440,7 @@ class Generator:
             if swap is not None:
                 swap(False)
             if first_batch and "progress" in options:
-                self.check_progress(batch, options["progress"], cycles)
+                self.check_progress(batch, options["progress"], cycles, options.get("progress_wait", 0))
             for queue, jobs in batch.items():
                 if jobs:
                     tail = p.csr_poll(queue_register(queue, regs.Q_CQ_TAIL), 0xFFFF, cycles)
@@ -807,13 +807,15 @@ class Generator:
                 p.key_poll(regs.KEY_STATUS, 0x1, cycles)
             self.free_key(slot)
 
-    def check_progress(self, batch, queue, cycles):
+    def check_progress(self, batch, queue, cycles, wait=0):
         """Once one queue has finished its batch, every other queue of the batch has a completion."""
         p = self.program
         if not batch.get(queue):
             raise CaseError(f"the progress queue {queue} has no jobs in the first batch")
         p.comment(f"progress once queue {queue} is done")
         p.csr_poll(queue_register(queue, regs.Q_CQ_TAIL), 0xFFFF, cycles)
+        if wait:
+            p.emit("wait", wait)
         for other, jobs in batch.items():
             if jobs:
                 p.csr_r(queue_register(other, regs.Q_IRQ_STATUS), 0x1)
