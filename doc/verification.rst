@@ -256,7 +256,7 @@ doorbell               the later of the AW and W handshakes of the SQ_TAIL write
 completion             the W handshake of the beat that carries the job's 16-byte
                        completion entry (a write on IDs 64 to 71 with all 16 strobes
                        set), or the AW handshake of that write if it is later
-payload beat           the same rule for a W beat of a payload write (IDs 0 to 31)
+payload beat           the same rule for a W beat of a payload write (IDs 0 to 63)
 backlog end            the AR handshake of the first payload read that covers the last
                        source byte of the last job of any queue of the tenant
 =====================  ==================================================================

@@ -42,9 +42,9 @@ module tb_axi_memory
   import tb_coverage_pkg::collector;
 
   localparam int unsigned PAYLOAD_READ_IDS = 64;
-  localparam int unsigned PAYLOAD_WRITE_IDS = 32;
+  localparam int unsigned PAYLOAD_WRITE_IDS = 64;
   localparam int unsigned CONTROL_ID_LOW = 64;
-  localparam int unsigned CONTROL_READ_ID_HIGH = 80;
+  localparam int unsigned CONTROL_READ_ID_HIGH = 96;
   localparam int unsigned CONTROL_WRITE_ID_HIGH = 72;
   localparam logic [2:0] BEAT_SIZE = 3'd5;
   localparam logic [1:0] BURST_INCR = 2'b01;
