@@ -855,7 +855,7 @@ module tb_top
       end
       "compare": begin
         if (!operands(words, "--dd", values)) return;
-        compare_groups(words[1], words[2], values[3], values[4]);
+        compare_groups(words[1], words[2], values[2], values[3]);
       end
       "inline_in": begin
         inline_user_t user;
