@@ -397,9 +397,9 @@ its own way:
 1. Every job of the queue has an error response on one random source byte.
    The FREE is written 200 cycles after the descriptors were fetched, so the
    jobs have been admitted and the FREE completes when the last of them ends.
-2. The queue is aborted 0 to 200 cycles after its descriptors were fetched,
-   and the FREE is written right after the abort.
-3. Tenant 1 is reset 100 to 400 cycles after the doorbells, and the FREE is
+2. The queue is aborted 200 to 400 cycles after its descriptors were
+   fetched, and the FREE is written right after the abort.
+3. Tenant 1 is reset 300 to 600 cycles after the doorbells, and the FREE is
    written right after the reset.
 
 In each step KEY_STATUS is polled until the FREE completes, the slot is then

@@ -592,7 +592,9 @@ class Generator:
                 if any(job.key_slot == slot for job in jobs):
                     p.csr_poll(queue_register(queue, regs.Q_SQ_HEAD), 0xFFFF, cycles)
             p.emit("wait", ADMIT_WAIT_CYCLES + pick_range(self.rng, options.get("swap_wait", 0)))
-            self.engine.mark_admitted()
+        # a dropping step starts at least ADMIT_WAIT_CYCLES after the fetch, and a job that is dropped
+        # must keep its undefined destination rather than gain the images of a refused admission
+        self.engine.mark_admitted()
         self.free_key(slot)
         p.key_poll(regs.KEY_STATUS, 0x1, cycles)
         p.key_r(regs.KEY_STATUS, 0xF01)
