@@ -102,6 +102,8 @@ Figures at 533 MHz. Each row names the target that measured it.
 | 64-byte GCM encryption from an idle queue, 63 queues of XTS, 500 ns reads and writes | 1,554 cycles, missed | 1,500 cycles | `make test` (tb_measure_isolation_gcm_xts) |
 | 64-byte GCM encryption from an idle queue, 63 queues of GCM, 500 ns reads and writes | 2,400 cycles, missed | 1,500 cycles | `make test` (tb_measure_isolation_gcm_gcm) |
 | Six tenants' throughput and mean completion latency beside a tenant whose destination SGL tables answer after 5 us, against the same jobs alone | -87.3% and +1,012%, missed | within -10% and +20% | `make test` (tb_measure_slow_sgl) |
+| Six tenants' throughput and mean completion latency beside a tenant whose destinations answer writes after 5 us, against the same jobs alone | -59.3% and +225%, missed | within -10% and +20% | `make test` (tb_measure_slow_write) |
+| Bytes per tenant over every 256 KiB window, weights 8:1:2:4, 16-byte jobs at weight 8, 500 ns reads and writes | worst windows: weight 8 -99.3% (0.7% of the bytes against 53.3%), weight 1 +251.6%, weight 2 +215.7%, weight 4 +43.6%, missed | within 5% of the share | `make test` (tb_measure_fair_w8) |
 | 64-byte ECB job, then 64-byte CTR job, from an idle queue, 63 queues of ECB and CTR, 500 ns reads and writes | 1,498 and 1,059 cycles | 1,500 cycles (for GCM) | `make test` (tb_measure_isolation_ecb) |
 | 64-byte ECB job, then 64-byte CTR job, from an idle queue, 63 queues of CBC encryption, 500 ns reads and writes | 1,183 and 1,071 cycles | 1,500 cycles (for GCM) | `make test` (tb_measure_isolation_cbc) |
 | 64-byte ECB job, then 64-byte CTR job, on an idle engine, 500 ns reads and writes | 913 and 915 cycles | none | `make test` (tb_measure_latency_idle) |
@@ -190,6 +192,8 @@ given above, and the small whole build has not been run.
 | The isolation latency of GCM is missed under ECB and CTR load (tb_measure_isolation_gcm) | A 64-byte GCM encryption takes 1,554 cycles from doorbell to completion while 63 queues run 4 KiB ECB and CTR jobs, against 1,500. A trace of the GCM job before the control read tags were raised to sixteen showed, besides the fetch wait that the change removed, about 200 cycles from offer to grant in the DWRR round, about 400 cycles from the payload read to the output slot handover, and about 230 cycles behind other queues' output slots in the write engine, against 913 cycles for the whole job on an idle engine. The test stays in the suite and is listed in `dv/known_issues.txt`. |
 | The isolation latency of GCM is missed under XTS and GCM load (tb_measure_isolation_gcm_xts, tb_measure_isolation_gcm_gcm) | The same 64-byte GCM encryption takes 1,554 cycles while the other 63 queues run 4 KiB XTS jobs and 2,400 cycles while they run 4 KiB GCM jobs, against 1,500. Under CBC encryption load it takes 1,368 cycles. The tests stay in the suite and are listed in `dv/known_issues.txt`. |
 | A tenant whose destination SGL tables answer late slows the others (tb_measure_slow_sgl) | Twelve queues of six tenants run 384 KiB at 56.6 Gb/s alone and at 7.2 Gb/s beside a seventh tenant whose destination SGL tables answer reads after 5 us, and their mean completion latency rises from 17,686 to 196,593 cycles, against limits of 10% and 20%. The test stays in the suite and is listed in `dv/known_issues.txt`. |
+| A tenant whose destinations answer writes late slows the others (tb_measure_slow_write) | The same six tenants run at 95.0 Gb/s alone and at 38.7 Gb/s beside a seventh tenant whose destinations answer writes after 5 us, and their mean completion latency rises from 9,803 to 31,816 cycles, against limits of 10% and 20%. The test stays in the suite and is listed in `dv/known_issues.txt`. |
+| The fairness target is missed with the 16-byte jobs at weight 8 (tb_measure_fair_w8) | With weights 8, 1, 2 and 4 the tenant of 16-byte jobs gets 0.7% of the bytes against a share of 53.3%, between 99.3% and 97.9% below its share in every 256 KiB window, and the tenants of 4 KiB jobs reach 251.6%, 215.7% and 43.6% above theirs. The test stays in the suite and is listed in `dv/known_issues.txt`. |
 | `make coverage` has not run to its end | It was run in parts on the tree before GCM was built and stopped with 132 of 179 tests done. The unit tests of csr, err, desc, dma, keystore and sm4 and the small-build test had not run, so the target fails on tests without data. Sixteen bins are missed: the GCM, XTS and invalid-mode crosses, CBC jobs of 1 to 15 bytes, AUTH_FAIL, reads of 9 or more beats (a read never exceeds 8 beats, so the bin should go) and the drop cover property of vb_err. `doc/verification.rst` lists the behaviour behind each missed line. The figures were not retaken after GCM was built. |
 | The order proof is undecided and the service bound is proved to a depth only | `make formal` proves the key store property (abc pdr, unbounded), ownership at 2, 4 and 8 cache entries (k-induction, depth 3) and the scheduler's invariants (k-induction, depth 4), and proves the service bound of 24 cycles for the first 80 cycles after reset. The order proof (vb_mode, 2 queues, k-induction) fails because its induction step still starts from states that no run from reset reaches, so its invariant set is incomplete. The harness offers ECB, CBC and CTR chunks only, besides chunks of a rejected mode, and does not cover GCM and XTS. For the service bound abc pdr did not decide, and k-induction, which needs a depth above the bound, had not finished after 25 minutes. `make formal` is not part of CI yet. |
 | `make mutants` is not part of CI | The 30 rows of `dv/mutants.tsv` (M001 to M031 without M019, whose line was rewritten by the GCM change) are drawn. 28 are killed by their tests and 2 are proved equivalent: M015 by eqy on vb_dma_free_list at the five parameter sets the data mover builds, and M006 by an sby miter of vb_keystore from reset (4 key slots, k-induction at depth 3). `make mutants-prove` runs both proofs. Each row rebuilds its target's testbenches in its own copy of the tree, 4 to 15 minutes a row on a shared machine, so the whole table takes about two hours on two cores and has not been run in one go. The rows were run in groups as they were drawn or moved (`make mutants IDS=...`). |
