@@ -386,6 +386,34 @@ twice the throughput margin. A design in which the slow tenant holds a shared
 resource for its 5 us waits, such as an SGL lookup or a write slot, loses
 far more than either margin.
 
+Results of these tests at seed 1, run on the tree of this section:
+
+=================================  ==============================================  ======
+Test                               Figure                                          Met
+=================================  ==============================================  ======
+tb_measure_fair_w8_s1              28,667 windows, lowest and highest deviation:   no
+                                   weight 8 -99.3% and -97.9% (0.7% of the bytes
+                                   over the span against 53.3%), weight 1 +204.7%
+                                   and +251.6%, weight 2 +201.0% and +215.7%,
+                                   weight 4 +31.3% and +43.6%
+tb_measure_isolation_gcm_cbc_s1    1,368 cycles                                    yes
+tb_measure_isolation_gcm_xts_s1    1,554 cycles                                    no
+tb_measure_isolation_gcm_gcm_s1    2,400 cycles                                    no
+tb_measure_slow_sgl_s1             alone 56.6 Gb/s and a mean latency of 17,686    no
+                                   cycles, beside the slow tables 7.2 Gb/s
+                                   (-87.3%) and 196,593 cycles (+1,012%)
+tb_measure_slow_write_s1           alone 95.0 Gb/s and 9,803 cycles, beside the    no
+                                   slow writes 38.7 Gb/s (-59.3%) and 31,816
+                                   cycles (+225%)
+=================================  ==============================================  ======
+
+The two runs of each slow tenant test compare equal work, but the first run of
+``tb_measure_slow_sgl_s1`` sends half its jobs through destination SGLs and so
+runs slower than that of ``tb_measure_slow_write_s1``. On a machine shared by
+several builds ``tb_measure_fair_w8_s1`` and ``tb_measure_slow_sgl_s1`` each
+took about 30 minutes of wall time (236,072 and 264,857 cycles), beyond the
+900-second limit of ``make test``.
+
 Key slot reuse
 ~~~~~~~~~~~~~~
 
@@ -414,6 +442,10 @@ destination equals one of them. A refused key read is logged as KEY_REFUSED
 only when a stale read meets the reload, so the case does not compare the
 error log count (``log_refusals``).
 
+``tb_tweak_window_s1`` and ``tb_tweak_window_s2`` pass: no whole block of
+tenant 1's destinations was the output of tenant 9's keys, and every output
+compared with the model was correct.
+
 Queue progress
 ~~~~~~~~~~~~~~
 
@@ -430,6 +462,7 @@ complete up to about 600 cycles apart with the latencies and stalls of the
 case. The PENDING reads therefore start 1,000 cycles after queue 63's last
 completion, in which each queue is granted about 500 more bytes. The check
 fails when a queue trails queue 63 by more than about 3,400 bytes.
+``tb_queues64_one_pipe_s1`` passes this check.
 
 Coverage
 ~~~~~~~~
