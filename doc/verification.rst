@@ -386,7 +386,7 @@ twice the throughput margin. A design in which the slow tenant holds a shared
 resource for its 5 us waits, such as an SGL lookup or a write slot, loses
 far more than either margin.
 
-Results of these tests at seed 1, run on the tree of this section:
+Results of these tests at seed 1:
 
 =================================  ==============================================  ======
 Test                               Figure                                          Met
@@ -407,9 +407,8 @@ tb_measure_slow_write_s1           alone 95.0 Gb/s and 9,803 cycles, beside the 
                                    cycles (+225%)
 =================================  ==============================================  ======
 
-The two runs of each slow tenant test compare equal work, but the first run of
-``tb_measure_slow_sgl_s1`` sends half its jobs through destination SGLs and so
-runs slower than that of ``tb_measure_slow_write_s1``. On a machine shared by
+The first runs of the two slow tenant tests differ in that half the jobs of
+``tb_measure_slow_sgl_s1`` have destination SGLs. On a machine shared by
 several builds ``tb_measure_fair_w8_s1`` and ``tb_measure_slow_sgl_s1`` each
 took about 30 minutes of wall time (236,072 and 264,857 cycles), beyond the
 900-second limit of ``make test``.
