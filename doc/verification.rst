@@ -67,6 +67,9 @@ Command                             Action
                                     the command is reached
 ``lat RMIN RMAX WMIN WMAX``         read and write response latency ranges in cycles
                                     (decimal), drawn per transaction
+``lat_range LO HI R0 R1 W0 W1``     read latency R0 to R1 and write latency W0 to W1
+                                    (decimal) of accesses touching [LO, HI), ahead of
+                                    ``lat``
 ``bp AR R AW W B``                  percentage of cycles each channel is stalled
                                     (decimal): ready low on AR, AW, W, valid held back
                                     on R and B
@@ -119,6 +122,16 @@ Command                             Action
 ``latency NAME ADDR LIMIT``         waits for the completion entry at ADDR and prints
                                     the cycles from the last host write, fails above
                                     LIMIT (decimal)
+``job NAME ADDR BYTES``             a job of group NAME, rung by the last host write,
+                                    completes at the entry ADDR and moves BYTES
+                                    (decimal)
+``refuse ADDR BYTES``               at the end, no whole 16-byte block of memory at ADDR
+                                    may equal the same block of BYTES
+``compare BASE OTHER TPUT LAT``     prints throughput and mean completion latency of
+                                    the job groups BASE and OTHER, fails when OTHER
+                                    loses more than TPUT percent of the throughput of
+                                    BASE or has a mean latency more than LAT percent
+                                    above it (both decimal)
 ``end``                             runs the final checks and ends the test
 ==================================  ===================================================
 
@@ -177,6 +190,8 @@ The memory is a sparse byte array in which unwritten bytes read as zero. Until
 the program says otherwise it answers after 4 to 16 cycles, with no stalls and
 no interleaving.
 
+* An access that touches a ``lat_range`` range takes its latency from the
+  first such range, and any other access from ``lat``.
 * A read may return its first beat once its latency has passed. Reads of
   different IDs are answered in random order and reads of one ID in order.
   Between two beats of a burst the memory switches to another ready ID in the
@@ -241,7 +256,7 @@ doorbell               the later of the AW and W handshakes of the SQ_TAIL write
 completion             the W handshake of the beat that carries the job's 16-byte
                        completion entry (a write on IDs 64 to 71 with all 16 strobes
                        set), or the AW handshake of that write if it is later
-payload beat           the same rule for a W beat of a payload write (IDs 0 to 31)
+payload beat           the same rule for a W beat of a payload write (IDs 0 to 63)
 backlog end            the AR handshake of the first payload read that covers the last
                        source byte of the last job of any queue of the tenant
 =====================  ==================================================================
@@ -319,6 +334,134 @@ tb_measure_isolation_gcm_s1    1,554 cycles                                     
 tb_measure_treset_s1           448 cycles, other tenants' output unchanged                   yes
 tb_measure_xts16_s1            120.8 Gb/s (148,033 cycles for 4 MiB)                          yes
 =============================  ============================================================  ======
+
+Further isolation scenarios
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The fairness and latency targets are also run with other traffic beside the
+measured tenant or queue, and the slow tenant tests check that one tenant
+whose memory answers late does not slow the others.
+
+=================================  ============================================  ===============
+Test                               Scenario                                      Target
+=================================  ============================================  ===============
+tb_measure_fair_w8_s1              as tb_measure_fair_s1 with the 16-byte        within 5% of
+                                   tenant at weight 8 and the 4 KiB tenants at   the share in
+                                   1, 2 and 4 (two queues each of 32, 64 and     every 256 KiB
+                                   128 jobs), four queues of 4,400 jobs of 16    window
+                                   bytes, so that the 16-byte tenant stays
+                                   backlogged for two windows at its share
+tb_measure_isolation_gcm_cbc_s1    as tb_measure_isolation_gcm_s1 with two CBC   1,500 cycles
+                                   encryptions of 4 KiB on each of queues 0 to
+                                   62
+tb_measure_isolation_gcm_xts_s1    the same with two XTS jobs of 4 KiB with      1,500 cycles
+                                   4 KiB data units on each queue
+tb_measure_isolation_gcm_gcm_s1    the same with two GCM jobs of 4 KiB on each   1,500 cycles
+                                   queue (AAD of 0 to 64 bytes, tags of 4 to
+                                   16 bytes, both directions)
+tb_measure_slow_sgl_s1             twelve queues of six tenants run eight ECB    throughput
+                                   or CTR jobs of 4 KiB each, half of them with  within 10%,
+                                   a destination SGL, alone and then beside a    mean latency
+                                   seventh tenant with 48 jobs of 256 to 512     within 20% of
+                                   bytes whose destination SGL tables answer     the first run
+                                   reads after 2,665 cycles (5 us)
+tb_measure_slow_write_s1           the same with flat destinations, and the      as above
+                                   seventh tenant's destinations answer writes
+                                   after 2,665 cycles
+=================================  ============================================  ===============
+
+The slow tenant tests time each job of the six tenants from its doorbell to
+its completion entry. The throughput of a run is its payload bytes over the
+cycles from its first doorbell to its last completion, and its latency is the
+mean over its 96 jobs. Both runs are in one simulation with the same memory,
+so the first run is the baseline of the second. The margins are set as
+follows. The slow tenant moves at most 24 KiB, 6.25 % of the 384 KiB of the
+other tenants, so even if it were served at full speed beside them it would
+take at most that part of the pipes and the data mover. The remaining 3.75 %
+covers the random read and write latency order between the two runs. The
+mean latency of jobs rung together is about half the run, so it grows with
+the lost throughput and also with the slow tenant's job entries, descriptor
+reads and completion writes, which the other jobs queue behind. It is allowed
+twice the throughput margin. A design in which the slow tenant holds a shared
+resource for its 5 us waits, such as an SGL lookup or a write slot, loses
+far more than either margin.
+
+Results of these tests at seed 1:
+
+=================================  ==============================================  ======
+Test                               Figure                                          Met
+=================================  ==============================================  ======
+tb_measure_fair_w8_s1              28,667 windows, lowest and highest deviation:   no
+                                   weight 8 -99.3% and -97.9% (0.7% of the bytes
+                                   over the span against 53.3%), weight 1 +204.7%
+                                   and +251.6%, weight 2 +201.0% and +215.7%,
+                                   weight 4 +31.3% and +43.6%
+tb_measure_isolation_gcm_cbc_s1    1,368 cycles                                    yes
+tb_measure_isolation_gcm_xts_s1    1,554 cycles                                    no
+tb_measure_isolation_gcm_gcm_s1    2,400 cycles                                    no
+tb_measure_slow_sgl_s1             alone 56.6 Gb/s and a mean latency of 17,686    no
+                                   cycles, beside the slow tables 7.2 Gb/s
+                                   (-87.3%) and 196,593 cycles (+1,012%)
+tb_measure_slow_write_s1           alone 95.0 Gb/s and 9,803 cycles, beside the    no
+                                   slow writes 38.7 Gb/s (-59.3%) and 31,816
+                                   cycles (+225%)
+=================================  ==============================================  ======
+
+The first runs of the two slow tenant tests differ in that half the jobs of
+``tb_measure_slow_sgl_s1`` have destination SGLs. On a machine shared by
+several builds ``tb_measure_fair_w8_s1`` and ``tb_measure_slow_sgl_s1`` each
+took about 30 minutes of wall time (236,072 and 264,857 cycles), beyond the
+900-second limit of ``make test``.
+
+Key slot reuse
+~~~~~~~~~~~~~~
+
+``tb_tweak_window`` (seeds 1 and 2) drops XTS jobs of tenant 1 on one key
+slot while their tweak keys may still be read, and gives the slot to tenant 9
+as soon as it can. Each of three steps uses its own slot and drops the jobs in
+its own way:
+
+1. Every job of the queue has an error response on one random source byte.
+   The FREE is written 200 cycles after the descriptors were fetched, so the
+   jobs have been admitted and the FREE completes when the last of them ends.
+2. The queue is aborted 200 to 400 cycles after its descriptors were
+   fetched, and the FREE is written right after the abort.
+3. Tenant 1 is reset 300 to 600 cycles after the doorbells, and the FREE is
+   written right after the reset.
+
+In each step KEY_STATUS is polled until the FREE completes, the slot is then
+loaded with new keys for tenant 9, and tenant 9 rings eight XTS jobs on it.
+Twelve queues of six other tenants run XTS jobs on 24 slots meanwhile, so the
+key SRAM port and the round-key cache stay busy. The outputs of tenant 9 and
+of the other tenants are compared with the model. For every XTS job of tenant
+1 on the slot, the generator computes the output under the new data key with
+the old tweak key, the old data key with the new tweak key, and both new keys,
+and ``refuse`` fails the test if any whole 16-byte block of the job's
+destination equals one of them. A refused key read is logged as KEY_REFUSED
+only when a stale read meets the reload, so the case does not compare the
+error log count (``log_refusals``).
+
+``tb_tweak_window_s1`` and ``tb_tweak_window_s2`` pass: no whole block of
+tenant 1's destinations was the output of tenant 9's keys, and every output
+compared with the model was correct.
+
+Queue progress
+~~~~~~~~~~~~~~
+
+``tb_queues64_one_pipe`` runs six jobs of 768 bytes on each of 64 queues of
+16 tenants, every weight 1. Interrupt coalescing is set to two completions.
+Once queue 63, rung last, has all six completions, every queue must read
+PENDING. The interface specification bounds the difference in granted bytes
+between two ready queues of different tenants of equal weight at 2,944 bytes
+with four ready queues per tenant. Queue 63 has been granted 4,608 bytes, so
+every other queue has been granted at least 1,664 bytes, which covers its
+first two jobs. A completion trails the last grant of its job by a payload
+read, the pipe and a payload write, so two jobs granted at the same time can
+complete up to about 600 cycles apart with the latencies and stalls of the
+case. The PENDING reads therefore start 1,000 cycles after queue 63's last
+completion, in which each queue is granted about 500 more bytes. The check
+fails when a queue trails queue 63 by more than about 3,400 bytes.
+``tb_queues64_one_pipe_s1`` passes this check.
 
 Coverage
 ~~~~~~~~

@@ -42,9 +42,9 @@ module tb_axi_memory
   import tb_coverage_pkg::collector;
 
   localparam int unsigned PAYLOAD_READ_IDS = 64;
-  localparam int unsigned PAYLOAD_WRITE_IDS = 32;
+  localparam int unsigned PAYLOAD_WRITE_IDS = 64;
   localparam int unsigned CONTROL_ID_LOW = 64;
-  localparam int unsigned CONTROL_READ_ID_HIGH = 80;
+  localparam int unsigned CONTROL_READ_ID_HIGH = 96;
   localparam int unsigned CONTROL_WRITE_ID_HIGH = 72;
   localparam logic [2:0] BEAT_SIZE = 3'd5;
   localparam logic [1:0] BURST_INCR = 2'b01;
@@ -80,6 +80,43 @@ module tb_axi_memory
     o_bvalid     = 1'b0;
     o_bid        = '0;
     o_bresp      = '0;
+  endfunction
+
+  typedef struct {
+    address_t    low;
+    address_t    high;
+    int unsigned read_min;
+    int unsigned read_max;
+    int unsigned write_min;
+    int unsigned write_max;
+  } latency_range_t;
+
+  // the first range an access touches sets its latency, the lat command the rest
+  latency_range_t latency_ranges[$];
+
+  function automatic void add_latency_range(
+      input address_t low, input address_t high, input int unsigned read_min,
+      input int unsigned read_max, input int unsigned write_min, input int unsigned write_max);
+    latency_range_t range;
+    range.low       = low;
+    range.high      = high;
+    range.read_min  = read_min;
+    range.read_max  = read_max;
+    range.write_min = write_min;
+    range.write_max = write_max;
+    latency_ranges.push_back(range);
+  endfunction
+
+  function automatic int unsigned latency(input bit is_write, input address_t low,
+                                          input address_t high);
+    foreach (latency_ranges[i]) begin
+      if (low < latency_ranges[i].high && latency_ranges[i].low < high) begin
+        if (is_write) return draw(latency_ranges[i].write_min, latency_ranges[i].write_max);
+        return draw(latency_ranges[i].read_min, latency_ranges[i].read_max);
+      end
+    end
+    if (is_write) return draw(write_latency_min, write_latency_max);
+    return draw(read_latency_min, read_latency_max);
   endfunction
 
   // address phase rules shared by AR and AW
@@ -123,7 +160,8 @@ module tb_axi_memory
     txn.beats = int'(i_arlen) + 1;
     txn.next_beat = 0;
     txn.taken_cycle = cycle;
-    txn.ready_cycle = cycle + longint'(draw(read_latency_min, read_latency_max));
+    txn.ready_cycle = cycle + longint'(latency(1'b0, beat_base(i_araddr), beat_base(i_araddr) +
+                                               64'(MEMORY_BEAT_BYTES * txn.beats)));
     txn.response = access_response(beat_base(i_araddr),
                                    beat_base(i_araddr) + 64'(MEMORY_BEAT_BYTES * txn.beats));
     read_queue[id].push_back(txn);
@@ -163,7 +201,7 @@ module tb_axi_memory
                                           input longint unsigned taken_before);
     foreach (read_queue[id]) begin
       foreach (read_queue[id][i]) begin
-        read_txn txn = read_queue[id][i];
+        read_txn  txn = read_queue[id][i];
         address_t last = beat_base(txn.address) + 64'(MEMORY_BEAT_BYTES * txn.beats);
         if (txn.taken_cycle < taken_before && txn.address < high && last > low) return 1'b1;
       end
@@ -183,7 +221,9 @@ module tb_axi_memory
              ));
       end
       record_write(txn);
-      txn.ready_cycle = cycle + longint'(draw(write_latency_min, write_latency_max));
+      txn.ready_cycle = cycle +
+          longint'(latency(1'b1, beat_base(txn.address),
+                           beat_base(txn.address) + 64'(MEMORY_BEAT_BYTES * txn.beats)));
       txn.response = access_response(beat_base(txn.address),
                                      beat_base(txn.address) + 64'(MEMORY_BEAT_BYTES * txn.beats));
       write_queue[int'(txn.id)].push_back(txn);

@@ -34,6 +34,7 @@ FAIRNESS_WINDOW_BYTES = 262144
 FAIRNESS_PERCENT = 5
 LATENCY_WAIT_CYCLES = 2000
 LATENCY_LIMIT_CYCLES = 1500
+COMPARE_PERCENT = (10, 20)
 
 
 class CaseError(Exception):
@@ -248,6 +249,8 @@ class Generator:
         self.read_ranges = {}
         self.turns = {}
         self.cq_ranges = []
+        self.regions = {}
+        self.timing_groups = {}
         self.cycles_per_byte = case.get("cycles_per_byte", 8)
 
     # setup
@@ -263,6 +266,8 @@ class Generator:
             p.emit("bp", *memory["backpressure"])
         if "interleave" in memory:
             p.emit("interleave", memory["interleave"])
+        for entry in memory.get("range", []):
+            p.emit("lat_range", f"{entry['low']:x}", f"{entry['high']:x}", *entry["latency"])
         self.setup()
         steps = {}
         for group in self.case.get("jobs", []):
@@ -359,10 +364,15 @@ class Generator:
         p = self.program
         pending = {}
         for group in groups:
+            if group.get("after_swap"):
+                continue
             for queue in group_queues(group):
                 if queue not in self.queue_config:
                     raise CaseError(f"jobs for queue {queue}, which the case does not set up")
                 jobs = [self.make_job(group, queue) for _ in range(group.get("count", 1))]
+                if "group" in group:
+                    for job in jobs:
+                        self.timing_groups[job.cookie] = group["group"]
                 pending.setdefault(queue, []).extend(jobs)
         measure = options.get("measure")
         measure_bytes = sum(job.length for jobs in pending.values() for job in jobs)
@@ -414,12 +424,23 @@ class Generator:
             self.ring_doorbells({queue: jobs for queue, jobs in batch.items() if queue in late})
             if first_batch and "cfg_write" in options:
                 self.config_write_during(batch, options["cfg_write"])
+            swap = None
+            if first_batch and "swap" in options:
+                deferred = [group for group in groups if group.get("after_swap")]
+
+                def swap(dropped, batch=batch, deferred=deferred, cycles=cycles):
+                    self.swap_key(batch, options, deferred, cycles, dropped)
+
             if first_batch and "abort" in options:
-                self.abort_during(batch, options, held, cycles)
+                self.abort_during(batch, options, held, cycles, swap)
+                swap = None
             if first_batch and "treset" in options:
-                self.tenant_reset_during(batch, options)
+                self.tenant_reset_during(batch, options, swap)
+                swap = None
+            if swap is not None:
+                swap(False)
             if first_batch and "progress" in options:
-                self.check_progress(batch, options["progress"], cycles)
+                self.check_progress(batch, options["progress"], cycles, options.get("progress_wait", 0))
             for queue, jobs in batch.items():
                 if jobs:
                     tail = p.csr_poll(queue_register(queue, regs.Q_CQ_TAIL), 0xFFFF, cycles)
@@ -428,6 +449,8 @@ class Generator:
         if measure:
             minimum = [options["measure_minimum"]] if "measure_minimum" in options else []
             p.emit("measure", measure, "stop", measure_bytes, *minimum)
+        if "compare" in options:
+            p.emit("compare", *options["compare"], *options.get("compare_percent", COMPARE_PERCENT))
         if "fairness" in options:
             window = options.get("fairness_window", FAIRNESS_WINDOW_BYTES)
             p.emit("fairness", options["fairness"], window, options.get("fairness_percent", FAIRNESS_PERCENT))
@@ -443,10 +466,16 @@ class Generator:
             state = self.engine.queues[queue]
             config = self.queue_config[queue]
             tail = state.sq_tail
+            entry = state.cq_tail
             for job in jobs:
                 p.mem(config["sq_base"] + 64 * tail, job.encode())
                 tail = (tail + 1) % config["sq_size"]
             p.csr_w(queue_register(queue, regs.Q_SQ_TAIL), tail)
+            for job in jobs:
+                if job.cookie in self.timing_groups:
+                    address = config["cq_base"] + 16 * entry
+                    p.emit("job", self.timing_groups[job.cookie], f"{address:x}", job.length)
+                entry = (entry + 1) % config["cq_size"]
 
     def mark_fairness(self, batch, pending):
         """Tell the testbench whose destinations are whose and where each queue's backlog ends."""
@@ -547,6 +576,61 @@ class Generator:
         self.key_values[slot] = (data_key, tweak_key)
         self.ring_doorbells({queue: batch[queue] for queue in options.get("after_load", []) if batch.get(queue)})
 
+    def swap_key(self, batch, options, deferred, cycles, dropped):
+        """FREE a slot once its jobs are admitted, or right after the write that drops them, LOAD it for
+        another tenant the moment the FREE completes and ring that tenant's jobs on it. No block the
+        old owner's jobs write may be the output of the new key."""
+        p = self.program
+        slot = options["swap"]
+        if slot not in self.keys:
+            raise CaseError(f"slot {slot} holds no key to swap")
+        owner = options["swap_owner"]
+        old_keys = self.key_values[slot]
+        old_jobs = [job for job in self.engine.jobs if job.queue in batch and job.descriptor.key_slot == slot]
+        if not dropped:
+            for queue, jobs in batch.items():
+                if any(job.key_slot == slot for job in jobs):
+                    p.csr_poll(queue_register(queue, regs.Q_SQ_HEAD), 0xFFFF, cycles)
+            p.emit("wait", ADMIT_WAIT_CYCLES + pick_range(self.rng, options.get("swap_wait", 0)))
+        # a dropping step starts at least ADMIT_WAIT_CYCLES after the fetch, and a job that is dropped
+        # must keep its undefined destination rather than gain the images of a refused admission
+        self.engine.mark_admitted()
+        self.free_key(slot)
+        p.key_poll(regs.KEY_STATUS, 0x1, cycles)
+        p.key_r(regs.KEY_STATUS, 0xF01)
+        new_keys = (self.rng.randbytes(16), self.rng.randbytes(16))
+        self.key_values.pop(slot)
+        self.load_key({"slot": slot, "owner": owner, "data": new_keys[0].hex(), "tweak": new_keys[1].hex()})
+        if self.keys.get(slot) != owner:
+            raise CaseError(f"slot {slot} was not loaded for tenant {owner}")
+        self.freed.pop(slot, None)
+        late = {}
+        for group in deferred:
+            for queue in group_queues(group):
+                late.setdefault(queue, []).extend(self.make_job(group, queue) for _ in range(group.get("count", 1)))
+        self.ring_doorbells(late)
+        for queue, jobs in late.items():
+            batch.setdefault(queue, []).extend(jobs)
+        for job in old_jobs:
+            self.refuse_key(job, old_keys, new_keys)
+
+    def refuse_key(self, job, old_keys, new_keys):
+        """Refuse every whole block of the job's destination as it would be under the new key."""
+        descriptor = job.descriptor
+        if descriptor.mode != Mode.XTS or descriptor.src_sgl or descriptor.dst_sgl or descriptor.dst == descriptor.src:
+            return
+        source = self.engine.memory.read(descriptor.src, descriptor.length)
+        function = modes.xts_decrypt if descriptor.decrypt else modes.xts_encrypt
+        number = int.from_bytes(descriptor.iv, "little")
+        unit = regs.XTS_DATA_UNIT_BYTES[descriptor.data_unit]
+        pairs = ((old_keys[0], new_keys[1]), (new_keys[0], old_keys[1]), new_keys)
+        for data_key, tweak_key in pairs:
+            image = function(Sm4(data_key), Sm4(tweak_key), number, source, unit)
+            whole = len(image) - len(image) % 16
+            for offset in range(0, whole, LINE_BYTES):
+                piece = image[offset : min(whole, offset + LINE_BYTES)]
+                self.program.emit("refuse", f"{descriptor.dst + offset:x}", hex_bytes(piece))
+
     def config_write_during(self, batch, queues):
         """A configuration write to an enabled queue is dropped and logged."""
         p = self.program
@@ -566,7 +650,7 @@ class Generator:
             p.csr_r(regs.REG_IRQ_STATUS, regs.IRQ_CFG_IGNORED)
             p.emit("irq", 64, int(self.engine.err_irq()))
 
-    def abort_during(self, batch, options, held, cycles):
+    def abort_during(self, batch, options, held, cycles, swap=None):
         """Abort queues while their jobs run, once the engine has fetched every descriptor rung so far."""
         p = self.program
         queues = [queue for queue in options["abort"] if batch.get(queue)]
@@ -582,6 +666,8 @@ class Generator:
             if held.get(queue):
                 p.comment(f"doorbell of queue {queue} during its abort")
                 self.ring_doorbells({queue: held[queue]})
+        if swap is not None:
+            swap(True)
         for queue in queues:
             p.csr_poll(queue_register(queue, regs.Q_CTRL), regs.Q_CTRL_ABORT | regs.Q_CTRL_ENABLE, cycles)
             if options.get("first_access"):
@@ -596,7 +682,7 @@ class Generator:
         for queue in queues:
             batch[queue] = []
 
-    def tenant_reset_during(self, batch, options):
+    def tenant_reset_during(self, batch, options, swap=None):
         """Reset a tenant in the middle of traffic, check its queues, then enable them on new rings."""
         p = self.program
         tenant = options["treset"]
@@ -608,6 +694,8 @@ class Generator:
         p.csr_w(tenant_register(tenant, regs.T_RESET), 1)
         if options.get("treset_outstanding"):
             self.check_outstanding(batch, queues)
+        if swap is not None:
+            swap(True)
         p.csr_poll(tenant_register(tenant, regs.T_RESET), 0x1, options.get("treset_cycles", TENANT_RESET_CYCLES))
         p.emit("measure", name, "stop", 0)
         if options.get("first_access"):
@@ -721,13 +809,15 @@ class Generator:
                 p.key_poll(regs.KEY_STATUS, 0x1, cycles)
             self.free_key(slot)
 
-    def check_progress(self, batch, queue, cycles):
+    def check_progress(self, batch, queue, cycles, wait=0):
         """Once one queue has finished its batch, every other queue of the batch has a completion."""
         p = self.program
         if not batch.get(queue):
             raise CaseError(f"the progress queue {queue} has no jobs in the first batch")
         p.comment(f"progress once queue {queue} is done")
         p.csr_poll(queue_register(queue, regs.Q_CQ_TAIL), 0xFFFF, cycles)
+        if wait:
+            p.emit("wait", wait)
         for other, jobs in batch.items():
             if jobs:
                 p.csr_r(queue_register(other, regs.Q_IRQ_STATUS), 0x1)
@@ -983,10 +1073,18 @@ class Generator:
             sizes.insert(rng.randrange(len(sizes) + 1), 0)
         return sizes
 
-    def take(self, length, group):
+    def take(self, length, group, base=None):
         """A flat buffer or SGL element, crossing a page or aligned as the group asks."""
         cross = "page_cross" in group and self.rng.random() < group["page_cross"]
-        return self.allocator.take(length, group.get("buffer_align", 1), cross)
+        return self.region(base).take(length, group.get("buffer_align", 1), cross)
+
+    def region(self, base):
+        """The shared data allocator, or one of its own for a group's region of memory."""
+        if base is None:
+            return self.allocator
+        if base not in self.regions:
+            self.regions[base] = Allocator(self.rng, (base,))
+        return self.regions[base]
 
     def place_streams(self, descriptor, group, source, in_place, error=None):
         rng = self.rng
@@ -1027,12 +1125,12 @@ class Generator:
             garbage = rng.randbytes(dst_length)
             sizes = self.split(dst_length, group, self.stream_cuts(descriptor, group, "dst"))
             descriptor.dst, descriptor.dst_count, segments = self.place_sgl(
-                garbage, sizes, group, short_side == "dst"
+                garbage, sizes, group, short_side == "dst", group.get("dst_base"), group.get("dst_table_base")
             )
             self.dst_ranges[descriptor.cookie] = segments
             reads.append((descriptor.dst, 16 * descriptor.dst_count))
         else:
-            descriptor.dst = self.take(dst_length, group)
+            descriptor.dst = self.take(dst_length, group, group.get("dst_base"))
             self.program.mem(descriptor.dst, rng.randbytes(dst_length))
             self.dst_ranges[descriptor.cookie] = [(descriptor.dst, dst_length)]
 
@@ -1053,7 +1151,7 @@ class Generator:
                 raise CaseError(f"unknown cut {name}")
         return cuts
 
-    def place_sgl(self, data, sizes, group=None, short=False):
+    def place_sgl(self, data, sizes, group=None, short=False, base=None, table_base=None):
         group = group or {}
         if short:
             # the table ends one to all bytes of its last element before the stream does
@@ -1063,14 +1161,14 @@ class Generator:
         entries = []
         position = 0
         for size in sizes:
-            address = self.take(size, group)
+            address = self.take(size, group, base)
             if size:
                 self.program.mem(address, data[position : position + size])
             entries.append((address, size))
             position += size
         if self.rng.random() < 0.2 and not short:
             entries.append((self.allocator.take(16), 16))
-        table = self.allocator.take(16 * len(entries), align=16)
+        table = self.region(table_base).take(16 * len(entries), align=16)
         self.program.mem(table, encode_sgl(entries))
         return table, len(entries), [(a, n) for a, n in entries[: len(sizes)] if n]
 
@@ -1119,7 +1217,8 @@ class Generator:
             p.csr_r(queue_register(queue, regs.Q_CQ_TAIL), 0xFFFF)
         p.csr_r(regs.REG_QUEUE_ERROR_LO)
         p.csr_r(regs.REG_QUEUE_ERROR_HI)
-        p.csr_r(regs.REG_LOG_STATUS, 0x1F)
+        if not self.case.get("log_refusals", False):
+            p.csr_r(regs.REG_LOG_STATUS, 0x1F)
         for queue in sorted(self.queue_config):
             level = self.engine.queue_irq(queue)
             if level is not None:

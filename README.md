@@ -110,6 +110,12 @@ Figures at 533 MHz. Each row names the target that measured it.
 | SM4-XTS, 16 queues, 4 KiB sectors, 500 ns reads, 4 MiB | 120.8 Gb/s | 100 Gb/s | `make test` (tb_measure_xts16) |
 | Bytes per tenant over every 256 KiB window, weights 1:2:4:8, 16-byte jobs at weight 1, 500 ns reads and writes | worst windows: weight 1 -88.2% (2.4% of the bytes against 6.7%), weight 2 +19.4%, weight 4 +15.5%, weight 8 +7.8%, missed | within 5% of the share | `make test` (tb_measure_fair) |
 | 64-byte GCM encryption from an idle queue, 63 queues of ECB and CTR, 500 ns reads and writes | 1,554 cycles, missed | 1,500 cycles | `make test` (tb_measure_isolation_gcm) |
+| 64-byte GCM encryption from an idle queue, 63 queues of CBC encryption, 500 ns reads and writes | 1,368 cycles | 1,500 cycles | `make test` (tb_measure_isolation_gcm_cbc) |
+| 64-byte GCM encryption from an idle queue, 63 queues of XTS, 500 ns reads and writes | 1,554 cycles, missed | 1,500 cycles | `make test` (tb_measure_isolation_gcm_xts) |
+| 64-byte GCM encryption from an idle queue, 63 queues of GCM, 500 ns reads and writes | 2,400 cycles, missed | 1,500 cycles | `make test` (tb_measure_isolation_gcm_gcm) |
+| Six tenants' throughput and mean completion latency beside a tenant whose destination SGL tables answer after 5 us, against the same jobs alone | -87.3% and +1,012%, missed | within -10% and +20% | `make test` (tb_measure_slow_sgl) |
+| Six tenants' throughput and mean completion latency beside a tenant whose destinations answer writes after 5 us, against the same jobs alone | -59.3% and +225%, missed | within -10% and +20% | `make test` (tb_measure_slow_write) |
+| Bytes per tenant over every 256 KiB window, weights 8:1:2:4, 16-byte jobs at weight 8, 500 ns reads and writes | worst windows: weight 8 -99.3% (0.7% of the bytes against 53.3%), weight 1 +251.6%, weight 2 +215.7%, weight 4 +43.6%, missed | within 5% of the share | `make test` (tb_measure_fair_w8) |
 | 64-byte ECB job, then 64-byte CTR job, from an idle queue, 63 queues of ECB and CTR, 500 ns reads and writes | 1,498 and 1,059 cycles | 1,500 cycles (for GCM) | `make test` (tb_measure_isolation_ecb) |
 | 64-byte ECB job, then 64-byte CTR job, from an idle queue, 63 queues of CBC encryption, 500 ns reads and writes | 1,183 and 1,071 cycles | 1,500 cycles (for GCM) | `make test` (tb_measure_isolation_cbc) |
 | 64-byte ECB job, then 64-byte CTR job, on an idle engine, 500 ns reads and writes | 913 and 915 cycles | none | `make test` (tb_measure_latency_idle) |
@@ -200,7 +206,10 @@ given above, and the small whole build has not been run.
 | The inline storage port is not built | `o_in_tready` and `o_out_tvalid` are held low. |
 | The fairness target is missed (tb_measure_fair) | The tenant of 16-byte jobs gets 2.4% of the bytes against a share of 6.7%, and between 88.2% and 45.7% below its share in every 256 KiB window. The three tenants of 4 KiB jobs take the rest and reach 19.4%, 15.5% and 7.8% above their shares. A trace shows that the rings of 4 KiB jobs hold 90 to 180 job entries, so no shared entry is free and the two queues of 16-byte jobs fetch one descriptor at a time as entries are released; their scheduler credit stays at its ceiling. Longer descriptor reads with a per-queue limit on fetched jobs were tried and raised the small-job tenant only to 2.8% while the other shares moved further, so that change was not taken. The test stays in the suite and is listed in `dv/known_issues.txt`. |
 | The isolation latency of GCM is missed under ECB and CTR load (tb_measure_isolation_gcm) | A 64-byte GCM encryption takes 1,554 cycles from doorbell to completion while 63 queues run 4 KiB ECB and CTR jobs, against 1,500. A trace of the GCM job before the control read tags were raised to sixteen showed, besides the fetch wait that the change removed, about 200 cycles from offer to grant in the DWRR round, about 400 cycles from the payload read to the output slot handover, and about 230 cycles behind other queues' output slots in the write engine, against 913 cycles for the whole job on an idle engine. The test stays in the suite and is listed in `dv/known_issues.txt`. |
-| tb_queues64_one_pipe fails its progress check | Sixty-four backlogged queues with equal work: when the watched queue has all six completions, queue 18 reads interrupt PENDING as 0, so it has fewer than five. The case passed before XTS and the top-level measurement changes were merged and fails with and without the sixteen control read tags. The cause is not found yet. The test stops at that check, so the data of the jobs still running is not compared. The specification gives no bound on how far one queue may fall behind another, so the check's threshold of five is the case's own. The test stays in the suite and is listed in `dv/known_issues.txt`. |
+| The isolation latency of GCM is missed under XTS and GCM load (tb_measure_isolation_gcm_xts, tb_measure_isolation_gcm_gcm) | The same 64-byte GCM encryption takes 1,554 cycles while the other 63 queues run 4 KiB XTS jobs and 2,400 cycles while they run 4 KiB GCM jobs, against 1,500. Under CBC encryption load it takes 1,368 cycles. The tests stay in the suite and are listed in `dv/known_issues.txt`. |
+| A tenant whose destination SGL tables answer late slows the others (tb_measure_slow_sgl) | Twelve queues of six tenants run 384 KiB at 56.6 Gb/s alone and at 7.2 Gb/s beside a seventh tenant whose destination SGL tables answer reads after 5 us, and their mean completion latency rises from 17,686 to 196,593 cycles, against limits of 10% and 20%. The test stays in the suite and is listed in `dv/known_issues.txt`. |
+| A tenant whose destinations answer writes late slows the others (tb_measure_slow_write) | The same six tenants run at 95.0 Gb/s alone and at 38.7 Gb/s beside a seventh tenant whose destinations answer writes after 5 us, and their mean completion latency rises from 9,803 to 31,816 cycles, against limits of 10% and 20%. The test stays in the suite and is listed in `dv/known_issues.txt`. |
+| The fairness target is missed with the 16-byte jobs at weight 8 (tb_measure_fair_w8) | With weights 8, 1, 2 and 4 the tenant of 16-byte jobs gets 0.7% of the bytes against a share of 53.3%, between 99.3% and 97.9% below its share in every 256 KiB window, and the tenants of 4 KiB jobs reach 251.6%, 215.7% and 43.6% above theirs. The test stays in the suite and is listed in `dv/known_issues.txt`. |
 | `make coverage` has not run to its end | Its figures are from a partial run on the tree before GCM was built (132 of 179 tests). A full run on the current tree was started and stopped after 25 minutes, still compiling the three top-level coverage builds on a machine at a load of about 30 on 8 cores. Six line ranges of `dv/coverage_exclusions.txt` had moved with RTL edits, which would have stopped the report, so the exclusions are now two rules that find every `ifndef SYNTHESIS` and `ifdef VB_RAM_RANDOM_INIT` block themselves. The bin of reads of 9 or more beats was removed, because a read is at most 8 beats. The other bins missed then, and the behaviour behind every missed line, are listed in `doc/verification.rst`. |
 | The CI time targets are not shown to be met | lint, elab and test should take 10 minutes and all six targets 30. The pieces were timed one at a time on a machine at a load of about 27 on 8 cores, where the tests' coverage run could not finish. A top-level build compiles its generated C++ as one group per job, and under `make -j` those groups share the jobs of the whole test run, so the three top-level builds compile largely one group at a time. No test, build or simulated span was changed to save time, because no full profile of the runs could be taken. `make test` now writes the wall time of each build and run beside its result and prints the longest ones. |
 | The order proof is undecided and the service bound is proved to a depth only | The order proof (vb_mode, 2 queues, ECB, CBC and CTR chunks) fails its induction step at depth 1 and at depth 3, because the harness invariants still admit states that no run from reset reaches. It is listed as `formal:order/order` in `dv/known_issues.txt`, so `make formal` reports it as KNOWN and does not fail on it. Even when closed it leaves out GCM and XTS chunks, block data, queue discard and sizes above 2 queues. The service bound of 24 cycles is proved for the first 80 cycles after reset only. k-induction at depth 27 fails its induction step on the bound, abc pdr did not decide in 50 minutes, and abc pdr with the proved scheduler invariants assumed had not decided after 45 minutes. The order property and the service bound have no concurrent twin in the top-level builds; they run as concurrent assertions in the harness tests and the scheduler unit testbench. |
