@@ -280,14 +280,64 @@ invalidates and zeroes every cache entry of the slot before the command
 completes. ``o_inval_valid`` and ``o_inval_slot`` are held until the cycle
 ``i_inval_done`` pulses.
 
-vb_keycache reads a key with ``o_key_rd_valid``, ``o_key_rd_slot`` and
-``i_key_rd_ready``, and gets ``i_key_rd_data_valid`` with 256 bits. The data
-key is bits [127:0] (MK0 in bits [127:96]) and the XTS tweak key is bits
-[255:128]. The vb_mode of pipe ``p`` reads tweak keys the same way on
-``i_tk_rd_valid[p]``, ``i_tk_rd_slot[p]`` and ``o_tk_rd_ready[p]`` and gets
-the 128-bit tweak key on ``o_tk_rd_data_valid[p]`` and ``o_tk_rd_data[p]``,
-two cycles after the handshake. It reads only the slot of a job it holds. The
-cache fill and the two pipes share the key SRAM port round robin.
+vb_keycache reads a key with ``o_key_rd_valid``, ``o_key_rd_slot``,
+``o_key_rd_tenant`` and ``i_key_rd_ready``, and gets ``i_key_rd_data_valid``
+with 256 bits and ``i_key_rd_error``. The data key is bits [127:0] (MK0 in
+bits [127:96]) and the XTS tweak key is bits [255:128]. The vb_mode of pipe
+``p`` reads tweak keys the same way on ``i_tk_rd_valid[p]``,
+``i_tk_rd_slot[p]``, ``i_tk_rd_tenant[p]`` and ``o_tk_rd_ready[p]`` and gets
+the 128-bit tweak key on ``o_tk_rd_data_valid[p]``, ``o_tk_rd_data[p]`` and
+``o_tk_rd_error[p]``, two cycles after the handshake. Tweak reads for inline
+sectors are made by the vb_mode of pipe 0. The cache fill and the pipes share
+the key SRAM port round robin, and key-port writes take it first.
+
+Key reads
+~~~~~~~~~
+
+Every read of the key SRAM carries the tenant it is made for. The cache fill
+carries the owner of the entry being filled, a tweak read carries the tenant
+of its job as recorded when the job's first chunk was accepted, and a tweak
+read for an inline sector carries the inline tenant that the sector was
+admitted for. The key store returns the slot's key only when, in the cycle the
+SRAM is read, the slot is in range, valid, owned by that tenant and not being
+zeroed by a FREE (the FREE sequence in its zero, drain or invalidate step).
+Otherwise the read returns zeros with its error flag set and is logged as
+``KEY_REFUSED``. A freeing slot that has not reached its zero step still
+answers its owner, because jobs admitted before the FREE run to their end with
+the old key.
+
+The check is made in the stage cycle that follows the SRAM read, against the
+slot valid bits and owner registers:
+
+=====  =========  ==============================================================
+Cycle  Stage      Work
+=====  =========  ==============================================================
+0      grant      round-robin grant, SRAM address, slot and tenant registered
+1      stage      SRAM data, slot valid, owner and zeroing checked, data zeroed
+                  on a refusal
+2      data       ``o_*_rd_data_valid`` with the data and error flag
+=====  =========  ==============================================================
+
+The state in the stage cycle is the state of the grant cycle, because a read
+is granted only in a cycle without a key-port write and every owner change
+comes with an SRAM write. The one change without a write, the valid bit cleared
+at the end of a FREE, can only turn a read into a refusal.
+
+The free interlock is unchanged and keeps every read of a job that is still
+in the table inside it. A cache fill runs only for a pinned entry, a host
+job's tweak reads run while its job entry is held, and an inline sector's
+reads run while the inline port reports the slot busy. Such reads are never
+refused. The check matters for a tweak request that was taken before its job
+was dropped (by a read error, an abort or a tenant reset) and reaches the SRAM
+after the job's last reference has gone. If the slot has meanwhile been freed
+and loaded for another tenant, the read is refused. If it was loaded again for
+the same tenant, the read gets that tenant's new key, and the tweak is dropped
+by the dispatcher because its job has ended.
+
+A refused tweak read starts no tweak engine. vb_mode_tweak reports it with
+``o_fail_valid`` and ``o_fail_stream``. A refused cache fill expands the zero
+key and marks the entry refused (``o_entry_refused``) until it is retagged or
+invalidated. The outcome for the job is described under Unit tweaks.
 
 Mode unit
 ---------
@@ -348,19 +398,32 @@ and the stream stops asking until its next job.
 =============  ===========  =====  ================================================
 RAM            Depth        Width  Contents
 =============  ===========  =====  ================================================
-u_seed_ram     LAND_SLOTS   162    IV as an integer, key slot and units of the job,
-                                   written when the job's first chunk is accepted
-u_next_ram     NUM_STREAMS  162    next unit number, key slot and units left
+u_seed_ram     LAND_SLOTS   166    IV as an integer, key slot, tenant and units of
+                                   the job, written when the job's first chunk is
+                                   accepted
+u_next_ram     NUM_STREAMS  166    next unit number, key slot, tenant and units left
 u_tweak_ram    NUM_STREAMS  128    tweak of the stream's next unit
 =============  ===========  =====  ================================================
 
 The seed of a job is indexed by the landing slot of its first chunk. That chunk
 is therefore not issued, even when it is skipped, until its request has read
-the seed, because its landing slot could be reused after the release. A tweak
-that arrives after its job has ended (after an error or a discard) is dropped
-by the dispatcher. Per stream the dispatcher keeps in flip-flops five bits for
-the tweak handshake, the data unit size, an 8-bit unit position and the 4-bit
+the seed, because its landing slot could be reused after the release. The
+tenant of a tweak read is taken from the seed and never from the queue's
+TENANT register, because a queue can be given to another tenant after a tenant
+reset while a request of the old job is still waiting. A tweak that arrives
+after its job has ended (after an error or a discard) is dropped by the
+dispatcher. Per stream the dispatcher keeps in flip-flops six bits for the
+tweak handshake, the data unit size, an 8-bit unit position and the 4-bit
 count of blocks that may be stolen.
+
+When the key read of a request is refused, step 4 is replaced by the report
+``o_fail_valid``. The dispatcher drops the report of a job that has ended, like
+a late tweak. Otherwise it sets the stream's ``tw_fail_r``, which stops the
+stream's tweak requests and makes every chunk of the job that has not issued
+skip with KEY_ERROR. A chunk whose cache entry is refused skips the same way.
+KEY_ERROR ranks after an unsupported mode, the chunk's landing status and the
+job's earlier status, so a job keeps its first error. ``tw_fail_r`` is cleared
+when the stream loads the first chunk of its next job.
 
 Ciphertext stealing
 ~~~~~~~~~~~~~~~~~~~

@@ -102,7 +102,9 @@ Offset   Name            Access  Fields
 Log codes: 1 ``DESC_READ`` (error response on a descriptor read), 2
 ``CMPL_WRITE`` (error response on a completion write), 3 ``UNEXPECTED_R``, 4
 ``UNEXPECTED_B`` (detail holds the ID), 5 ``CFG_IGNORED`` (detail holds the
-register offset within the queue), 6 ``KEY_LOST`` (reserved). Events 1 and 2
+register offset within the queue), 6 ``KEY_REFUSED`` (a key read was refused,
+detail [9:0] holds the slot and [15:12] the tenant of the read, queue 0).
+Events 1 and 2
 also set QUEUE_ERROR, events 3 and 4 set UNEXPECTED_ID and event 5 sets
 CFG_IGNORED. The log holds 16 entries. An event that finds it full is dropped
 and sets the overflow bit and LOG_OVERFLOW.
@@ -226,6 +228,33 @@ later fails with KEY_ERROR. Which of the two a job meets when its descriptor
 is fetched while the FREE is written is free. The key of a slot never changes
 while any job that was admitted with it is in the table.
 
+Inside the engine every read of a key slot is made for one tenant: the tenant
+of the job's queue when the job was admitted, or for an inline sector the
+inline tenant when the sector was admitted. A read returns the key only when
+the slot is valid, owned by that tenant and not yet zeroed by a FREE. Any
+other read returns no key material, is logged as ``KEY_REFUSED`` and has this
+outcome:
+
+======================================  ===========================================
+Read refused for                        Outcome
+======================================  ===========================================
+a job still in the table                the job writes no more payload and
+                                        completes with KEY_ERROR, unless it already
+                                        has an error status
+a job already ended (dropped by an      nothing beyond the log entry, the job keeps
+error, an abort or a tenant reset)      its completion or, after a tenant reset,
+                                        has none
+an inline sector                        the sector ends with status KEY_ERROR
+======================================  ===========================================
+
+Reads for a job in the table or a sector in the engine are never refused,
+because the slot cannot be freed while they reference it, so the first row
+cannot be reached through the ports. A read of an ended job can meet a FREE
+and a LOAD of its slot. When the LOAD gives the slot to another tenant the read
+is refused. When it gives it back to the same tenant the read may take the new
+key, and the result is discarded with the ended job. No output ever depends on
+a key read that another tenant's slot answered.
+
 Descriptors
 -----------
 
@@ -304,7 +333,7 @@ Status               Cause
 ===================  ===========================================================
 0 OK                 done
 1 BAD_DESCRIPTOR     as above, or an SGL that ends before its stream
-2 KEY_ERROR          as above
+2 KEY_ERROR          as above, or a key read of the job was refused
 3 READ_SLVERR        SLVERR on a payload or SGL read
 4 READ_DECERR        DECERR on a payload or SGL read
 5 WRITE_SLVERR       SLVERR on a payload write
@@ -385,6 +414,8 @@ Jobs of one queue on two pipes            cannot happen: a queue keeps its pipe 
                                           job, and completions stay in submission order
 Two queues writing one address            the order of the writes is free
 Host write and key port write             independent, no shared register
+FREE and LOAD of a slot and a key read    the read is refused and logged unless the slot
+of a job that has ended                   is owned by the job's tenant again
 ========================================  =====================================================
 
 Inline storage port
@@ -409,3 +440,7 @@ o_out_tdata          256        processed data
 o_out_tlast          1          last beat of a sector
 o_out_tuser          4          on the last beat: status
 ===================  =========  =================================================
+
+An inline sector reads its tweak key for the inline tenant that was set when
+its first beat was accepted, and a refused read ends the sector with status
+KEY_ERROR.
