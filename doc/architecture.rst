@@ -155,8 +155,9 @@ o_log_valid, o_log        merged log events of vb_desc, vb_dma and vb_keystore
 A unit's busy bit for tenant ``t`` is high while it holds anything of ``t``.
 vb_desc counts job entries (reserved ones too), control reads and control
 writes of the tenant's queues. vb_sched counts read tags, buffer bytes and
-granted chunks not yet retired. vb_mode counts pipeline slots. vb_keycache
-counts pins. vb_dma counts data writes awaiting B. The reset waits for pins,
+granted chunks not yet retired. vb_mode counts pipeline slots and its tweak
+requests (the request held by the dispatcher, the request in the tweak front
+end and every running tweak engine). vb_keycache counts pins. vb_dma counts data writes awaiting B. The reset waits for pins,
 not for cached schedules, so a cached key never holds a reset.
 
 Descriptor engine and scheduler
@@ -275,9 +276,15 @@ two cycles so every admission that read the slot before has written its job
 entry, then presents ``o_free_query_valid`` and ``o_free_query_slot`` until
 ``i_free_busy_desc``, ``i_free_busy_cache`` and ``i_free_busy_inline`` have all
 been low for two consecutive cycles. vb_desc's busy covers its job entries and
-admissions in flight. It then zeroes the slot, clears its owner, and
-invalidates and zeroes every cache entry of the slot before the command
-completes. ``o_inval_valid`` and ``o_inval_slot`` are held until the cycle
+admissions in flight. The FREE then waits, in its settle step, until every
+tweak request that was outstanding in the last quiet cycle has been answered.
+Each vb_mode reports ``o_tk_pending`` (requests held by its dispatcher or its
+tweak front end, 0 to 2) and ``o_tk_answer`` (the front end has finished a
+request), and the key store counts the answers down per pipe. Requests taken
+later cannot name the slot, because no job of the slot is in the table and
+none can be admitted. The wait is at most about 80 cycles. The key store then
+zeroes the slot, clears its owner, and invalidates and zeroes every cache
+entry of the slot before the command completes. ``o_inval_valid`` and ``o_inval_slot`` are held until the cycle
 ``i_inval_done`` pulses.
 
 vb_keycache reads a key with ``o_key_rd_valid``, ``o_key_rd_slot``,
@@ -295,10 +302,13 @@ Key reads
 ~~~~~~~~~
 
 Every read of the key SRAM carries the tenant it is made for. The cache fill
-carries the owner of the entry being filled, a tweak read carries the tenant
-of its job as recorded when the job's first chunk was accepted, and a tweak
-read for an inline sector carries the inline tenant that the sector was
-admitted for. The key store returns the slot's key only when, in the cycle the
+carries the owner of the entry being filled. A tweak read carries the tenant
+of its job, which the dispatcher takes from the job's head chunk when it picks
+the request and which travels with the request. A tweak read for an inline
+sector carries the inline tenant latched when the sector was admitted. The pin
+request of an inline part carries the same latched tenant, never the live
+INLINE_CFG value, so the fill of the sector's data key is made for the tenant
+that admission checked. The key store returns the slot's key only when, in the cycle the
 SRAM is read, the slot is in range, valid, owned by that tenant and not being
 zeroed by a FREE (the FREE sequence in its zero, drain or invalidate step).
 Otherwise the read returns zeros with its error flag set and is logged as
@@ -318,26 +328,35 @@ Cycle  Stage      Work
 2      data       ``o_*_rd_data_valid`` with the data and error flag
 =====  =========  ==============================================================
 
-The state in the stage cycle is the state of the grant cycle, because a read
-is granted only in a cycle without a key-port write and every owner change
-comes with an SRAM write. The one change without a write, the valid bit cleared
-at the end of a FREE, can only turn a read into a refusal.
+The check sees the slot state of the stage cycle. A read is granted only in a
+cycle without a key-port write, and every owner change comes with an SRAM
+write, so owner and key cannot change between the SRAM read and the check. Two
+changes come without a write: the FREE entering its zero step and the valid
+bit cleared at its end. Both can only turn a read into a refusal, so a read
+granted in the last cycle before the zero step is refused. No read of a job in
+the table can be granted then, because the quiet check and the settle step
+have passed.
 
-The free interlock is unchanged and keeps every read of a job that is still
-in the table inside it. A cache fill runs only for a pinned entry, a host
-job's tweak reads run while its job entry is held, and an inline sector's
-reads run while the inline port reports the slot busy. Such reads are never
-refused. The check matters for a tweak request that was taken before its job
-was dropped (by a read error, an abort or a tenant reset) and reaches the SRAM
-after the job's last reference has gone. If the slot has meanwhile been freed
-and loaded for another tenant, the read is refused. If it was loaded again for
-the same tenant, the read gets that tenant's new key, and the tweak is dropped
-by the dispatcher because its job has ended.
+The free interlock keeps every read of a job that is still in the table inside
+it. A cache fill runs only for a pinned entry, a host job's tweak reads run
+while its job entry is held, and an inline sector's reads run while the inline
+port reports the slot busy. A tweak request taken before its job was dropped
+(by a read error, an abort or a tenant reset) is waited for by the settle step
+of a FREE and by the tenant reset. Such reads are therefore never refused, and
+the check is a second line of defence. Were a read to reach the SRAM after the
+slot had been freed and loaded for another tenant, it would be refused. A slot
+loaded again for the same tenant would give that tenant's new key to the
+read, and the tweak would be dropped by the dispatcher because its job has
+ended.
 
 A refused tweak read starts no tweak engine. vb_mode_tweak reports it with
 ``o_fail_valid`` and ``o_fail_stream``. A refused cache fill expands the zero
-key and marks the entry refused (``o_entry_refused``) until it is retagged or
-invalidated. The outcome for the job is described under Unit tweaks.
+key and then drops the entry's tag. The entry's valid bit is cleared, it
+leaves its owner's entry count, and its ``o_entry_refused`` bit stays set only
+for the chunks already pinned to it. No later pin can hit it, so the next pin
+of the slot misses and refills under its own tenant. When its pins have
+drained the entry is an ordinary victim, and its refused bit is cleared when
+it is taken again. The outcome for the job is described under Unit tweaks.
 
 Mode unit
 ---------
@@ -398,19 +417,19 @@ and the stream stops asking until its next job.
 =============  ===========  =====  ================================================
 RAM            Depth        Width  Contents
 =============  ===========  =====  ================================================
-u_seed_ram     LAND_SLOTS   166    IV as an integer, key slot, tenant and units of
-                                   the job, written when the job's first chunk is
-                                   accepted
-u_next_ram     NUM_STREAMS  166    next unit number, key slot, tenant and units left
+u_seed_ram     LAND_SLOTS   162    IV as an integer, key slot and units of the job,
+                                   written when the job's first chunk is accepted
+u_next_ram     NUM_STREAMS  162    next unit number, key slot and units left
 u_tweak_ram    NUM_STREAMS  128    tweak of the stream's next unit
 =============  ===========  =====  ================================================
 
 The seed of a job is indexed by the landing slot of its first chunk. That chunk
 is therefore not issued, even when it is skipped, until its request has read
 the seed, because its landing slot could be reused after the release. The
-tenant of a tweak read is taken from the seed and never from the queue's
-TENANT register, because a queue can be given to another tenant after a tenant
-reset while a request of the old job is still waiting. A tweak that arrives
+tenant of a tweak read is registered with the request from the stream's head
+chunk and never taken from the queue's TENANT register, because a queue can
+be given to another tenant after a tenant reset while a request of the old job
+is still waiting. A tweak that arrives
 after its job has ended (after an error or a discard) is dropped by the
 dispatcher. Per stream the dispatcher keeps in flip-flops six bits for the
 tweak handshake, the data unit size, an 8-bit unit position and the 4-bit
@@ -421,8 +440,10 @@ When the key read of a request is refused, step 4 is replaced by the report
 a late tweak. Otherwise it sets the stream's ``tw_fail_r``, which stops the
 stream's tweak requests and makes every chunk of the job that has not issued
 skip with KEY_ERROR. A chunk whose cache entry is refused skips the same way.
-KEY_ERROR ranks after an unsupported mode, the chunk's landing status and the
-job's earlier status, so a job keeps its first error. ``tw_fail_r`` is cleared
+Both conditions are picked with the stream and take part in the issue-time
+skip, so a chunk that meets them writes no more payload. KEY_ERROR ranks after
+an unsupported mode, the chunk's landing status and the job's earlier status,
+so a job keeps its first error. ``tw_fail_r`` is cleared
 when the stream loads the first chunk of its next job.
 
 Ciphertext stealing

@@ -151,3 +151,64 @@ Findings
      - 48 output slots and 64 landing slots per pipe, landing slots separate
        from read tags.
      - mode unit tests cbc_load_32 and cbc_load_48, tb_measure_cbc32.
+   * - K1
+     - A refused cache fill keeps its tag. The cache matches on the slot
+       alone, so the slot's owner hits the refused entry, and every later job
+       of the slot fails with KEY_ERROR until the slot is freed.
+     - corruption
+     - A refused fill clears the entry's valid bit and leaves its owner's
+       count. The refused bit stays only for the chunks already pinned, and
+       the next pin misses and refills under its own tenant.
+     - SM4 unit test of a refused fill followed by a pin of the slot by
+       another tenant.
+   * - K2
+     - The pin request of an inline part is not tied to the sector's
+       tenant. INLINE_CFG written while a sector is in flight makes its data
+       key fill for the new tenant, which is refused.
+     - corruption
+     - The pin request and the tweak read of an inline part carry the tenant
+       latched at sector admission, never the live INLINE_CFG value.
+     - the inline case of tb_key_stale_tweak, with the inline port.
+   * - K3
+     - A refused tweak read or cache entry reaches the stream's request
+       terms but not the skip of the issue stage. The chunk issues its blocks
+       under the zero-key schedule or a stale tweak and completes OK.
+     - corruption
+     - Both refusals are picked with the stream and take part in the
+       issue-time skip, which ranks KEY_ERROR after the earlier statuses.
+     - mode unit runs key_refused and tweak_refused, which check that the
+       chunks write no payload.
+   * - K4
+     - A dropped job's tweak request reads the key store after TRESET_DONE
+       and after its slot was zeroed and loaded again.
+     - minor
+     - The requests are drained. vb_mode counts the tenants of its held
+       tweak request, its tweak front end and its running tweak engines in
+       its busy vector, and a FREE waits after its quiet check until every
+       tweak request outstanding at that check has been answered. The
+       tenant-checked key read stays as the second line.
+     - tb_key_stale_tweak, key store unit test of the settle step, mode unit
+       test of the busy vector, keystore and ownership proofs.
+   * - K5
+     - A read granted in the last cycle before a FREE's zero step is checked
+       against the zero step and refused, while the plan said the old owner
+       gets the old key.
+     - minor
+     - The documents and the key store unit test say that such a read is
+       refused. No legitimate reader exists in that cycle.
+     - key store unit test.
+   * - K6
+     - The read-error and same-tenant sequences of the stale-tweak test
+       ring a queue that belongs to another tenant and load an occupied
+       slot.
+     - minor
+     - The sequences return the queue to its tenant and free the slot
+       before loading it again.
+     - tb_key_stale_tweak as specified in the verification plan.
+   * - K7
+     - The error flag of a key read is not qualified by the data valid or by
+       reset, so it stays high after a refused read.
+     - minor
+     - The flag is a reset register loaded every cycle with a refusal of a
+       staged read.
+     - key store unit test, a_error_with_data.

@@ -248,11 +248,14 @@ an inline sector                        the sector ends with status KEY_ERROR
 ======================================  ===========================================
 
 Reads for a job in the table or a sector in the engine are never refused,
-because the slot cannot be freed while they reference it, so the first row
-cannot be reached through the ports. A read of an ended job can meet a FREE
-and a LOAD of its slot. When the LOAD gives the slot to another tenant the read
-is refused. When it gives it back to the same tenant the read may take the new
-key, and the result is discarded with the ended job. No output ever depends on
+because the slot cannot be freed while they reference it. A tweak key read
+that a job had requested before it was dropped still counts as a reference. A
+FREE zeroes the slot only after every such read that was outstanding at its
+quiet check has been answered, and a tenant reset is done only after the
+tenant's outstanding tweak reads have been answered. Such a read takes the old
+key for its own tenant, and its result is discarded with the ended job. No
+row of the table above can therefore be reached through the ports, and
+``KEY_REFUSED`` is never logged in normal operation. No output ever depends on
 a key read that another tenant's slot answered.
 
 Descriptors
@@ -414,8 +417,8 @@ Jobs of one queue on two pipes            cannot happen: a queue keeps its pipe 
                                           job, and completions stay in submission order
 Two queues writing one address            the order of the writes is free
 Host write and key port write             independent, no shared register
-FREE and LOAD of a slot and a key read    the read is refused and logged unless the slot
-of a job that has ended                   is owned by the job's tenant again
+FREE of a slot and a tweak key read of   the FREE zeroes the slot after the read has been
+a job that has ended                      answered, the read's result is discarded
 ========================================  =====================================================
 
 Inline storage port
@@ -441,6 +444,7 @@ o_out_tlast          1          last beat of a sector
 o_out_tuser          4          on the last beat: status
 ===================  =========  =================================================
 
-An inline sector reads its tweak key for the inline tenant that was set when
-its first beat was accepted, and a refused read ends the sector with status
-KEY_ERROR.
+An inline sector reads its tweak key and pins its data key for the inline
+tenant that was set when its first beat was accepted, even when INLINE_CFG is
+written while the sector is in the engine. A refused read ends the sector with
+status KEY_ERROR.

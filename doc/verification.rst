@@ -207,6 +207,63 @@ at the previous rising edge, ``o_m_rready`` and ``o_m_bready`` must be high.
 ``o_in_tready`` and ``o_out_tvalid`` must stay low while the inline port is
 not built.
 
+Tweak key reads of dropped jobs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_key_stale_tweak`` (case ``key_stale_tweak``, small build, so every job and
+tweak read is on pipe 0) frees and reloads a slot while a dropped job of its old
+owner may still have tweak key reads outstanding. It forces no internal net.
+Whether a read is in flight at the drop depends on timing, so the test checks
+the outcome that the interface requires in either case. The memory answers
+after 20 to 50 cycles for the whole test, without stalls. Slot 5 is loaded
+for tenant 1 and slot 6 for tenant 2, and queues 0, 1 and 2 belong to tenants
+1, 2 and 3.
+
+Sequence A, tenant reset:
+
+#. Ring queue 0 with four XTS encryptions of 4 KiB on slot 5, data unit 512
+   bytes. Wait for the first payload read of queue 0 (an AR with ID 0 to 63),
+   then 30 cycles.
+#. Write RESET of tenant 1, then FREE slot 5 at once. Wait for TRESET_DONE[1],
+   then poll KEY_STATUS until it is not busy. The result must be OK.
+#. LOAD slot 5 for tenant 2 with new keys. SLOT_STATE of slot 5 must read
+   valid with owner 2.
+#. Set queue 0 to tenant 2 and enable it. Ring one XTS job on slot 5 on queue
+   0 and one on queue 1.
+
+Sequence B, read error, after A:
+
+#. LOAD slot 7 for tenant 1. Disable queue 0, wait until it is idle, write
+   TENANT = 1 and enable it.
+#. Ring queue 0 with one XTS job of 4 KiB on slot 7 whose first source read
+   is answered with SLVERR, and write FREE of slot 7 right after the doorbell.
+#. Wait for the completion, then poll KEY_STATUS until it is not busy (result
+   OK) and LOAD slot 7 for tenant 3 with new keys.
+#. Ring queue 2 with one XTS job on slot 7.
+
+Sequence C, same-tenant reload, after B:
+
+#. FREE slot 5 (owner 2), result OK. LOAD slot 5 for tenant 1.
+#. Run step 1 and 2 of sequence A again with queue 0, then LOAD slot 5 for
+   tenant 1 with new keys.
+#. Enable queue 0 and ring one XTS job on slot 5.
+
+Expected:
+
+* LOG_STATUS counts no entry at the end, so no ``KEY_REFUSED`` is logged.
+* Tenant 1's jobs of A and C write no completion, and TRESET_DONE[1] is set
+  after each reset.
+* Queue 0 in B gets exactly one completion, with READ_SLVERR.
+* Every other job completes with OK, and its destination equals the model's
+  XTS result under the keys loaded last for its slot.
+* No assertion fires.
+
+The refused read itself cannot be made at the ports, so it is tested in the
+unit testbenches of the key store and the mode unit and by the proofs. The
+inline port adds one case: INLINE_CFG names another tenant while a sector on
+a slot of the first tenant is in the engine. The sector must complete with
+status OK and the model's data, and no ``KEY_REFUSED`` entry is logged.
+
 Output
 ~~~~~~
 
