@@ -126,7 +126,7 @@ enum vb_log_code {
   VB_LOG_UNEXPECTED_R = 3,
   VB_LOG_UNEXPECTED_B = 4,
   VB_LOG_CFG_IGNORED = 5,
-  VB_LOG_KEY_LOST = 6
+  VB_LOG_KEY_REFUSED = 6
 };
 
 #define VB_DESC_MODE(m)         ((uint32_t)(m) & 0xFu)

@@ -134,8 +134,12 @@ package vb_pkg;
     LOG_UNEXPECTED_R = 8'd3,
     LOG_UNEXPECTED_B = 8'd4,
     LOG_CFG_IGNORED  = 8'd5,
-    LOG_KEY_LOST     = 8'd6
+    LOG_KEY_REFUSED  = 8'd6
   } log_code_e;
+
+  // tweak key requests of one pipe, held by its dispatcher and its front end
+  localparam int unsigned TWEAK_PENDING_W = 2;
+  typedef logic [TWEAK_PENDING_W-1:0] tk_count_t;
 
   // key port
   typedef enum logic [1:0] {

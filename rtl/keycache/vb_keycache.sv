@@ -19,6 +19,7 @@ module vb_keycache
     input  logic        [    NUM_PIPES-1:0] i_unpin_valid,
     input  entry_t                          i_unpin_entry      [  NUM_PIPES],
     output logic        [CACHE_ENTRIES-1:0] o_entry_ready,
+    output logic        [CACHE_ENTRIES-1:0] o_entry_refused,
     output logic        [  NUM_TENANTS-1:0] o_tenant_busy,
     // round keys
     input  entry_t                          i_rk_entry         [  NUM_PIPES][ROUNDS],
@@ -31,7 +32,9 @@ module vb_keycache
     output logic                            o_key_rd_valid,
     input  logic                            i_key_rd_ready,
     output key_slot_t                       o_key_rd_slot,
+    output tenant_t                         o_key_rd_tenant,
     input  logic                            i_key_rd_data_valid,
+    input  logic                            i_key_rd_error,
     // the tweak key half of the slot is not cached
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic        [        KEY_W-1:0] i_key_rd_data,
@@ -97,6 +100,7 @@ module vb_keycache
   logic        [CACHE_ENTRIES-1:0] protect_r;
   logic        [CACHE_ENTRIES-1:0] aged_r;
   logic        [CACHE_ENTRIES-1:0] zero_r;
+  logic        [CACHE_ENTRIES-1:0] refused_r;
   key_slot_t                       tag_r             [CACHE_ENTRIES];
   tenant_t                         owner_r           [CACHE_ENTRIES];
   key_slot_t                       reserve_slot_r    [CACHE_ENTRIES];
@@ -110,6 +114,7 @@ module vb_keycache
   logic        [CACHE_ENTRIES-1:0] protect_nxt;
   logic        [CACHE_ENTRIES-1:0] aged_nxt;
   logic        [CACHE_ENTRIES-1:0] zero_nxt;
+  logic        [CACHE_ENTRIES-1:0] refused_nxt;
   key_slot_t                       tag_nxt           [CACHE_ENTRIES];
   tenant_t                         owner_nxt         [CACHE_ENTRIES];
   key_slot_t                       reserve_slot_nxt  [CACHE_ENTRIES];
@@ -133,6 +138,8 @@ module vb_keycache
   fill_state_e                     fill_state_nxt;
   entry_t                          fill_entry_r;
   key_slot_t                       fill_slot_r;
+  tenant_t                         fill_tenant_r;
+  logic                            fill_refused_r;
 
   // per-entry views of the state and the requests
   logic        [CACHE_ENTRIES-1:0] pins_zero;
@@ -170,6 +177,7 @@ module vb_keycache
   logic        [CACHE_ENTRIES-1:0] retag_vec;
   logic        [CACHE_ENTRIES-1:0] fill_start_vec;
   logic        [CACHE_ENTRIES-1:0] fill_done_vec;
+  logic        [CACHE_ENTRIES-1:0] refused_done_vec;
   logic        [CACHE_ENTRIES-1:0] zero_vec;
   logic        [CACHE_ENTRIES-1:0] invalidate_vec;
   logic        [CACHE_ENTRIES-1:0] protect_release;
@@ -267,6 +275,7 @@ module vb_keycache
   assign retag_entry = encode(retag_vec);
   assign fill_start_vec = fill_grant;
   assign fill_done_vec = iter_done ? decode(fill_entry_r) : '0;
+  assign refused_done_vec = fill_refused_r ? fill_done_vec : '0;
   assign fill_writing = iter_rk_valid || iter_done;
   assign zero_now = inval_pending_r && !fill_writing;
   assign zero_vec = zero_now ? zero_r : '0;
@@ -298,6 +307,7 @@ module vb_keycache
     draining_nxt = draining_r;
     protect_nxt = protect_r;
     aged_nxt = aged_r;
+    refused_nxt = refused_r;
     tag_nxt = tag_r;
     owner_nxt = owner_r;
     reserve_slot_nxt = reserve_slot_r;
@@ -321,6 +331,7 @@ module vb_keycache
         draining_nxt[e] = 1'b0;
         protect_nxt[e] = 1'b1;
         aged_nxt[e] = 1'b0;
+        refused_nxt[e] = 1'b0;
       end
 
       if (reserve_vec[e]) begin
@@ -337,6 +348,7 @@ module vb_keycache
           valid_nxt[e] = 1'b1;
           filled_nxt[e] = 1'b0;
           pending_nxt[e] = 1'b1;
+          refused_nxt[e] = 1'b0;
         end
       end
 
@@ -348,6 +360,16 @@ module vb_keycache
       if (fill_done_vec[e]) begin
         filling_nxt[e] = 1'b0;
         filled_nxt[e]  = 1'b1;
+      end
+
+      // A refused fill drops the tag, so no later pin hits it and the next pin
+      // of the slot refills for its own tenant. Chunks already pinned see the
+      // refused bit.
+      if (refused_done_vec[e]) begin
+        valid_nxt[e]   = 1'b0;
+        filled_nxt[e]  = 1'b0;
+        protect_nxt[e] = 1'b0;
+        refused_nxt[e] = 1'b1;
       end
 
       // A held entry that its slot never asks for is released after one to two hold periods,
@@ -392,6 +414,9 @@ module vb_keycache
           )] && owner_r[position(
               retag_entry
           )] == tenant_t'(t)) begin
+        lost = lost + 1'b1;
+      end
+      if (fill_refused_r && iter_done && owner_r[position(fill_entry_r)] == tenant_t'(t)) begin
         lost = lost + 1'b1;
       end
       for (int unsigned e = 0; e < CACHE_ENTRIES; e++) begin
@@ -454,6 +479,7 @@ module vb_keycache
       protect_r <= '0;
       aged_r <= '0;
       zero_r <= '0;
+      refused_r <= '0;
       for (int unsigned e = 0; e < CACHE_ENTRIES; e++) begin
         pins_r[e] <= '0;
       end
@@ -476,6 +502,7 @@ module vb_keycache
       protect_r <= protect_nxt;
       aged_r <= aged_nxt;
       zero_r <= zero_nxt;
+      refused_r <= refused_nxt;
       pins_r <= pins_nxt;
       count_r <= count_nxt;
       at_cap_r <= at_cap_nxt;
@@ -502,8 +529,8 @@ module vb_keycache
   ) u_lru (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
-      .i_oldest_valid      (|(invalidate_vec & valid_r)),
-      .i_oldest_entry      (encode(invalidate_vec & valid_r)),
+      .i_oldest_valid      (|((invalidate_vec | refused_done_vec) & valid_r)),
+      .i_oldest_entry      (encode((invalidate_vec | refused_done_vec) & valid_r)),
       .i_touch_first_valid (retag),
       .i_touch_first_entry (retag_entry),
       .i_touch_second_valid(commit),
@@ -563,15 +590,26 @@ module vb_keycache
     endcase
   end
 
+  // the fill reads the key for the entry's owner
   always_ff @(posedge i_clk) begin
     if (fill_idle && fill_grant_valid) begin
-      fill_entry_r <= entry_t'(fill_grant_index);
-      fill_slot_r  <= tag_r[fill_grant_index];
+      fill_entry_r  <= entry_t'(fill_grant_index);
+      fill_slot_r   <= tag_r[fill_grant_index];
+      fill_tenant_r <= owner_r[fill_grant_index];
     end
   end
 
-  assign o_key_rd_valid = (fill_state_r == FILL_READ);
-  assign o_key_rd_slot  = fill_slot_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_refused_r <= 1'b0;
+    end else if (fill_state_r == FILL_WAIT && i_key_rd_data_valid) begin
+      fill_refused_r <= i_key_rd_error;
+    end
+  end
+
+  assign o_key_rd_valid  = (fill_state_r == FILL_READ);
+  assign o_key_rd_slot   = fill_slot_r;
+  assign o_key_rd_tenant = fill_tenant_r;
 
   // Key rounds and the encryption of the zero block run together, so H is ready with the
   // schedule.
@@ -612,9 +650,10 @@ module vb_keycache
 
   // outputs
   assign o_entry_ready = filled_r;
+  assign o_entry_refused = refused_r;
   assign o_tenant_busy = tenant_busy_r;
-  assign o_free_busy   = free_busy_r;
-  assign o_inval_done  = inval_done_r;
+  assign o_free_busy = free_busy_r;
+  assign o_inval_done = inval_done_r;
 
 `ifndef SYNTHESIS
   logic [CACHE_ENTRIES-1:0] duplicate_slot;
@@ -657,7 +696,17 @@ module vb_keycache
 
   a_state_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {valid_r, filled_r, pending_r, filling_r, draining_r, protect_r, zero_r, fill_state_r}
+      {
+        valid_r,
+        filled_r,
+        pending_r,
+        filling_r,
+        draining_r,
+        protect_r,
+        zero_r,
+        refused_r,
+        fill_state_r
+      }
   ));
   a_inputs_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
@@ -667,6 +716,7 @@ module vb_keycache
         i_unpin_valid,
         i_key_rd_ready,
         i_key_rd_data_valid,
+        i_key_rd_error,
         i_inval_valid,
         i_free_query_valid
       }
@@ -729,6 +779,17 @@ module vb_keycache
   a_key_data_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_key_rd_data_valid |-> fill_state_r == FILL_WAIT);
+  a_fill_tenant_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !fill_idle |-> fill_tenant_r == owner_r[position(
+      fill_entry_r
+  )]);
+  a_refused_untagged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (refused_r & (valid_r | filled_r | pending_r | filling_r)) == '0);
+  a_refused_zero_key :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      iter_start && i_key_rd_error |-> i_key_rd_data == '0);
   a_invalidate_one_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(invalidate_vec & valid_r));
   a_zero_before_fill :

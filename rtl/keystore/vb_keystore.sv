@@ -36,14 +36,21 @@ module vb_keystore
     input  logic                           i_key_rd_valid,
     output logic                           o_key_rd_ready,
     input  key_slot_t                      i_key_rd_slot,
+    input  tenant_t                        i_key_rd_tenant,
     output logic                           o_key_rd_data_valid,
     output logic       [        KEY_W-1:0] o_key_rd_data,
+    output logic                           o_key_rd_error,
     // tweak key reads
     input  logic       [    NUM_PIPES-1:0] i_tk_rd_valid,
     output logic       [    NUM_PIPES-1:0] o_tk_rd_ready,
     input  key_slot_t                      i_tk_rd_slot       [NUM_PIPES],
+    input  tenant_t                        i_tk_rd_tenant     [NUM_PIPES],
     output logic       [    NUM_PIPES-1:0] o_tk_rd_data_valid,
     output block_t                         o_tk_rd_data       [NUM_PIPES],
+    output logic       [    NUM_PIPES-1:0] o_tk_rd_error,
+    // tweak requests outstanding and answered, per pipe
+    input  tk_count_t                      i_tk_pending       [NUM_PIPES],
+    input  logic       [    NUM_PIPES-1:0] i_tk_answer,
     // free interlock
     output logic                           o_free_query_valid,
     output key_slot_t                      o_free_query_slot,
@@ -62,6 +69,7 @@ module vb_keystore
   import vb_keystore_pkg::*;
 
   localparam int unsigned READERS = NUM_PIPES + 1;
+  localparam int unsigned READER_W = $clog2(READERS);
   localparam int unsigned WAIT_CYCLES = 2;
   localparam int unsigned DRAIN_CYCLES = KEY_READ_LATENCY - 1;
   localparam int unsigned COUNT_W = 2;
@@ -125,6 +133,10 @@ module vb_keystore
   logic                            quiet_r;
   logic                            quiet_nxt;
   logic                            free_busy;
+  tk_count_t                       settle_count_r     [    NUM_PIPES];
+  tk_count_t                       settle_count_nxt   [    NUM_PIPES];
+  logic                            settled;
+  logic                            scrub_valid;
 
   // slot state
   logic        [NUM_KEY_SLOTS-1:0] slot_valid_r;
@@ -149,10 +161,13 @@ module vb_keystore
   logic        [      READERS-1:0] sram_rd_valid;
   logic        [      READERS-1:0] sram_rd_ready;
   key_slot_t                       sram_rd_slot       [      READERS];
+  tenant_t                         sram_rd_tenant     [      READERS];
   logic        [      READERS-1:0] sram_rd_data_valid;
   logic        [        KEY_W-1:0] sram_rd_data;
-  logic                            lost_valid;
-  key_slot_t                       lost_slot;
+  logic                            sram_rd_error;
+  logic                            refused_valid;
+  key_slot_t                       refused_slot;
+  tenant_t                         refused_tenant;
 
   // key port
   vb_axil_slave #(
@@ -344,10 +359,26 @@ module vb_keystore
   // free sequence
   assign free_busy = i_free_busy_desc || i_free_busy_cache || i_free_busy_inline;
 
+  // Tweak requests taken before the quiet check may belong to a job that has
+  // since been dropped, so the zero step waits until they are answered. Later
+  // requests cannot name the slot, and the answers come in request order.
+  always_comb begin
+    settled = 1'b1;
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      settled = settled && (settle_count_r[p] == '0);
+    end
+  end
+
   always_comb begin
     free_state_nxt = free_state_r;
     free_count_nxt = free_count_r;
     quiet_nxt = 1'b0;
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      settle_count_nxt[p] = settle_count_r[p];
+      if (i_tk_answer[p] && settle_count_r[p] != '0) begin
+        settle_count_nxt[p] = settle_count_r[p] - 1'b1;
+      end
+    end
     unique case (free_state_r)
       FREE_IDLE: begin
         if (check_valid_r && check_cmd_r == KEY_CMD_FREE && check_in_range_r &&
@@ -365,6 +396,14 @@ module vb_keystore
       FREE_QUERY: begin
         quiet_nxt = !free_busy;
         if (quiet_r && !free_busy) begin
+          free_state_nxt = FREE_SETTLE;
+          for (int p = 0; p < NUM_PIPES; p++) begin
+            settle_count_nxt[p] = i_tk_pending[p] - TWEAK_PENDING_W'(i_tk_answer[p]);
+          end
+        end
+      end
+      FREE_SETTLE: begin
+        if (settled) begin
           free_state_nxt = FREE_ZERO;
         end
       end
@@ -395,10 +434,14 @@ module vb_keystore
       free_state_r <= FREE_IDLE;
       free_count_r <= '0;
       quiet_r <= 1'b0;
+      for (int p = 0; p < NUM_PIPES; p++) begin
+        settle_count_r[p] <= '0;
+      end
     end else begin
       free_state_r <= free_state_nxt;
       free_count_r <= free_count_nxt;
       quiet_r <= quiet_nxt;
+      settle_count_r <= settle_count_nxt;
     end
   end
 
@@ -406,6 +449,7 @@ module vb_keystore
   assign o_free_query_slot = free_slot_r;
   assign o_inval_valid = (free_state_r == FREE_INVAL) && i_rst_n;
   assign o_inval_slot = free_slot_r;
+  assign scrub_valid = free_state_r inside {FREE_ZERO, FREE_DRAIN, FREE_INVAL};
 
   // slot writes from the check stage and the free sequence
   always_comb begin
@@ -491,44 +535,55 @@ module vb_keystore
   // key sram
   assign sram_rd_valid = {i_tk_rd_valid, i_key_rd_valid};
   assign sram_rd_slot[0] = i_key_rd_slot;
+  assign sram_rd_tenant[0] = i_key_rd_tenant;
   for (genvar p = 0; p < NUM_PIPES; p++) begin : g_tweak_slot
-    assign sram_rd_slot[1+p] = i_tk_rd_slot[p];
+    assign sram_rd_slot[1+p]   = i_tk_rd_slot[p];
+    assign sram_rd_tenant[1+p] = i_tk_rd_tenant[p];
   end
 
   vb_keystore_sram #(
       .NUM_KEY_SLOTS(NUM_KEY_SLOTS),
       .NUM_PIPES    (NUM_PIPES)
   ) u_sram (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_slot_valid   (slot_valid_r),
-      .i_wr_valid     (sram_wr_valid),
-      .i_wr_slot      (sram_wr_slot),
-      .i_wr_data      (sram_wr_data),
-      .i_rd_valid     (sram_rd_valid),
-      .o_rd_ready     (sram_rd_ready),
-      .i_rd_slot      (sram_rd_slot),
-      .o_rd_data_valid(sram_rd_data_valid),
-      .o_rd_data      (sram_rd_data),
-      .o_lost_valid   (lost_valid),
-      .o_lost_slot    (lost_slot)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_slot_valid    (slot_valid_r),
+      .i_slot_owner    (slot_owner_r),
+      .i_scrub_valid   (scrub_valid),
+      .i_scrub_slot    (free_slot_r),
+      .i_wr_valid      (sram_wr_valid),
+      .i_wr_slot       (sram_wr_slot),
+      .i_wr_data       (sram_wr_data),
+      .i_rd_valid      (sram_rd_valid),
+      .o_rd_ready      (sram_rd_ready),
+      .i_rd_slot       (sram_rd_slot),
+      .i_rd_tenant     (sram_rd_tenant),
+      .o_rd_data_valid (sram_rd_data_valid),
+      .o_rd_data       (sram_rd_data),
+      .o_rd_error      (sram_rd_error),
+      .o_refused_valid (refused_valid),
+      .o_refused_slot  (refused_slot),
+      .o_refused_tenant(refused_tenant)
   );
 
   assign o_key_rd_ready = sram_rd_ready[0];
   assign o_tk_rd_ready = sram_rd_ready[READERS-1:1];
   assign o_key_rd_data_valid = sram_rd_data_valid[0];
   assign o_key_rd_data = sram_rd_data;
+  assign o_key_rd_error = sram_rd_error;
   assign o_tk_rd_data_valid = sram_rd_data_valid[READERS-1:1];
   for (genvar p = 0; p < NUM_PIPES; p++) begin : g_tweak_data
-    assign o_tk_rd_data[p] = sram_rd_data[KEY_W-1-:BLOCK_W];
+    assign o_tk_rd_data[p]  = sram_rd_data[KEY_W-1-:BLOCK_W];
+    assign o_tk_rd_error[p] = sram_rd_error;
   end
 
-  // A key read of a slot that holds no key is logged and returns zeros.
-  assign o_log_valid = lost_valid && i_rst_n;
+  // refused reads
+  assign o_log_valid = refused_valid && i_rst_n;
   always_comb begin
     o_log = '0;
-    o_log.code = LOG_KEY_LOST;
-    o_log.detail = 16'(lost_slot);
+    o_log.code = LOG_KEY_REFUSED;
+    o_log.detail[SLOT_W-1:0] = refused_slot;
+    o_log.detail[15-:TENANT_W] = refused_tenant;
   end
 
   // Key-port reads only see these registers, never the staging words or the
@@ -556,6 +611,12 @@ module vb_keystore
 
   function automatic logic slot_is_valid(input key_slot_t slot);
     return (32'(slot) < NUM_KEY_SLOTS) && slot_valid_r[INDEX_W'(slot)];
+  endfunction
+
+  function automatic logic read_owned(input logic [READER_W-1:0] reader);
+    return slot_is_valid(sram_rd_slot[reader]) &&
+        (slot_owner_r[INDEX_W'(sram_rd_slot[reader])] == sram_rd_tenant[reader]) &&
+        !(scrub_valid && free_slot_r == sram_rd_slot[reader]);
   endfunction
 
 `ifndef SYNTHESIS
@@ -588,11 +649,17 @@ module vb_keystore
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load_write |-> !slot_is_valid(
       sram_wr_slot
   ) && check_in_range_r);
-  a_zero_after_quiet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) zero_write |-> $past(
+  a_settle_after_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_state_r == FREE_SETTLE && $past(
+      free_state_r != FREE_SETTLE
+  ) |-> $past(
       free_state_r == FREE_QUERY && !free_busy
   ) && $past(
       free_state_r == FREE_QUERY && !free_busy, 2
+  ));
+  a_zero_after_settle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) zero_write |-> $past(
+      free_state_r == FREE_SETTLE && settled
   ) && sram_wr_slot == free_slot_r);
   a_zero_no_admission :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -630,9 +697,16 @@ module vb_keystore
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rd_valid && (rd_reg <= KREG_DATA7 || rd_reg == KREG_CMD) |-> rd_data == '0);
 
-  // every key read names a slot that holds a key
-  a_no_key_lost :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !lost_valid);
+  // key material only for the owner of a slot that is not being zeroed
+  for (genvar k = 0; k < READERS; k++) begin : g_read_checks
+    a_read_owned :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        sram_rd_data_valid[k] && !sram_rd_error |-> $past(
+        sram_rd_valid[k] && sram_rd_ready[k] && read_owned(READER_W'(k)), KEY_READ_LATENCY
+    ));
+  end
+  a_refused_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sram_rd_error |-> sram_rd_data == '0);
   a_inputs_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       {
@@ -642,19 +716,30 @@ module vb_keystore
         i_free_busy_desc,
         i_free_busy_cache,
         i_free_busy_inline,
-        i_inval_done
+        i_inval_done,
+        i_tk_answer
       }
   ));
 `endif
 
 `ifdef FORMAL
-  // history of the quiet query cycles
-  logic f_quiet_r;
-  logic f_quiet_2_r;
+  // history of the quiet query cycles, the settle step and granted reads
+  logic               f_quiet_r;
+  logic               f_quiet_2_r;
+  logic               f_settle_r;
+  logic               f_settled_r;
+  logic [READERS-1:0] f_owned_r;
+  logic [READERS-1:0] f_owned_2_r;
 
   always_ff @(posedge i_clk) begin
     f_quiet_r   <= free_state_r == FREE_QUERY && !free_busy;
     f_quiet_2_r <= f_quiet_r;
+    f_settle_r  <= free_state_r == FREE_SETTLE;
+    f_settled_r <= free_state_r == FREE_SETTLE && settled;
+    for (int k = 0; k < READERS; k++) begin
+      f_owned_r[k] <= sram_rd_valid[k] && sram_rd_ready[k] && read_owned(READER_W'(k));
+    end
+    f_owned_2_r <= f_owned_r;
   end
 
   f_load_to_empty_slot :
@@ -662,9 +747,17 @@ module vb_keystore
                    (!slot_is_valid(
       sram_wr_slot
   ) && check_in_range_r));
-  f_zero_after_quiet :
+  f_settle_after_quiet :
+  assert property (@(posedge i_clk) !i_rst_n || free_state_r != FREE_SETTLE || f_settle_r ||
+                   (f_quiet_r && f_quiet_2_r));
+  f_zero_after_settle :
   assert property (@(posedge i_clk) !i_rst_n || !sram_wr_valid || free_state_r != FREE_ZERO ||
-                   (f_quiet_r && f_quiet_2_r && sram_wr_slot == free_slot_r));
+                   (f_settled_r && sram_wr_slot == free_slot_r));
+  f_read_owned :
+  assert property (@(posedge i_clk) !i_rst_n || (sram_rd_data_valid & ~f_owned_2_r) == '0 ||
+                   sram_rd_error);
+  f_refused_zero :
+  assert property (@(posedge i_clk) !i_rst_n || !sram_rd_error || sram_rd_data == '0);
   f_zero_no_admission :
   assert property (@(posedge i_clk) !i_rst_n || !sram_wr_valid || free_state_r != FREE_ZERO ||
                    (free_active_r && slot_is_valid(

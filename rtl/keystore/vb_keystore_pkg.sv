@@ -26,12 +26,13 @@ package vb_keystore_pkg;
 
   // free sequence
   typedef enum logic [2:0] {
-    FREE_IDLE  = 3'd0,
-    FREE_WAIT  = 3'd1,
-    FREE_QUERY = 3'd2,
-    FREE_ZERO  = 3'd3,
-    FREE_DRAIN = 3'd4,
-    FREE_INVAL = 3'd5
+    FREE_IDLE   = 3'd0,
+    FREE_WAIT   = 3'd1,
+    FREE_QUERY  = 3'd2,
+    FREE_ZERO   = 3'd3,
+    FREE_DRAIN  = 3'd4,
+    FREE_INVAL  = 3'd5,
+    FREE_SETTLE = 3'd6
   } free_state_e;
 
   // cycles from an accepted read to its data

@@ -9,6 +9,10 @@ module vb_keystore_sram
     input  logic                          i_clk,
     input  logic                          i_rst_n,
     input  logic      [NUM_KEY_SLOTS-1:0] i_slot_valid,
+    input  tenant_t                       i_slot_owner    [NUM_KEY_SLOTS],
+    // slot being zeroed by a free
+    input  logic                          i_scrub_valid,
+    input  key_slot_t                     i_scrub_slot,
     // key-port writes, never stalled
     input  logic                          i_wr_valid,
     input  key_slot_t                     i_wr_slot,
@@ -16,12 +20,15 @@ module vb_keystore_sram
     // reads, the cache fill first and then one per pipe
     input  logic      [      READERS-1:0] i_rd_valid,
     output logic      [      READERS-1:0] o_rd_ready,
-    input  key_slot_t                     i_rd_slot      [READERS],
+    input  key_slot_t                     i_rd_slot       [      READERS],
+    input  tenant_t                       i_rd_tenant     [      READERS],
     output logic      [      READERS-1:0] o_rd_data_valid,
     output logic      [        KEY_W-1:0] o_rd_data,
-    // read of a slot that holds no key
-    output logic                          o_lost_valid,
-    output key_slot_t                     o_lost_slot
+    output logic                          o_rd_error,
+    // refused read
+    output logic                          o_refused_valid,
+    output key_slot_t                     o_refused_slot,
+    output tenant_t                       o_refused_tenant
 );
 
   localparam int unsigned RAM_ADDR_W = (NUM_KEY_SLOTS > 1) ? $clog2(NUM_KEY_SLOTS) : 1;
@@ -38,9 +45,12 @@ module vb_keystore_sram
   logic      [     KEY_W-1:0] ram_rdata;
   logic      [   READERS-1:0] stage_valid_r;
   key_slot_t                  stage_slot_r;
+  tenant_t                    stage_tenant_r;
   logic                       stage_in_range_r;
-  logic                       stage_slot_ok;
+  logic                       stage_ok;
+  logic                       stage_refused;
   logic      [   READERS-1:0] data_valid_r;
+  logic                       error_r;
   logic      [     KEY_W-1:0] data_r;
 
   // reads share the port round robin, writes take it first
@@ -77,33 +87,44 @@ module vb_keystore_sram
       .o_rdata(ram_rdata)
   );
 
-  // return pipeline, data of an empty slot is never passed on
+  // return pipeline
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stage_valid_r <= '0;
       stage_slot_r <= '0;
+      stage_tenant_r <= '0;
       stage_in_range_r <= 1'b0;
       data_valid_r <= '0;
+      error_r <= 1'b0;
     end else begin
       stage_valid_r <= read_go ? grant : '0;
       stage_slot_r <= read_slot;
+      stage_tenant_r <= i_rd_tenant[grant_index];
       stage_in_range_r <= read_in_range;
       data_valid_r <= stage_valid_r;
+      error_r <= stage_refused;
     end
   end
 
-  assign stage_slot_ok = stage_in_range_r && i_slot_valid[RAM_ADDR_W'(stage_slot_r)];
+  // Owner and key change only with a RAM write, which no read meets, so the
+  // stage cycle sees the owner of the cycle the RAM was read.
+  assign stage_ok = stage_in_range_r && i_slot_valid[RAM_ADDR_W'(stage_slot_r)] &&
+      (i_slot_owner[RAM_ADDR_W'(stage_slot_r)] == stage_tenant_r) &&
+      !(i_scrub_valid && (i_scrub_slot == stage_slot_r));
+  assign stage_refused = (stage_valid_r != '0) && !stage_ok;
 
   always_ff @(posedge i_clk) begin
     if (stage_valid_r != '0) begin
-      data_r <= stage_slot_ok ? ram_rdata : '0;
+      data_r <= stage_ok ? ram_rdata : '0;
     end
   end
 
   assign o_rd_data_valid = i_rst_n ? data_valid_r : '0;
   assign o_rd_data = data_r;
-  assign o_lost_valid = (stage_valid_r != '0) && !stage_slot_ok && i_rst_n;
-  assign o_lost_slot = stage_slot_r;
+  assign o_rd_error = error_r && i_rst_n;
+  assign o_refused_valid = stage_refused && i_rst_n;
+  assign o_refused_slot = stage_slot_r;
+  assign o_refused_tenant = stage_tenant_r;
 
 `ifndef SYNTHESIS
   a_write_in_range :
@@ -122,6 +143,10 @@ module vb_keystore_sram
         i_rd_valid[k] && o_rd_ready[k], KEY_READ_LATENCY
     ));
   end
+  a_refused_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_error |-> o_rd_data == '0);
+  a_error_with_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_error |-> o_rd_data_valid != '0);
   a_inputs_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_wr_valid, i_rd_valid}));
 `endif

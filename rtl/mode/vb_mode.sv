@@ -41,6 +41,7 @@ module vb_mode
     output out_done_t                       o_out_done,
     // round-key cache
     input  logic        [CACHE_ENTRIES-1:0] i_entry_ready,
+    input  logic        [CACHE_ENTRIES-1:0] i_entry_refused,
     output logic                            o_unpin_valid,
     output entry_t                          o_unpin_entry,
     output entry_t                          o_h_rd_entry,
@@ -56,8 +57,12 @@ module vb_mode
     output logic                            o_tk_rd_valid,
     input  logic                            i_tk_rd_ready,
     output key_slot_t                       o_tk_rd_slot,
+    output tenant_t                         o_tk_rd_tenant,
     input  logic                            i_tk_rd_data_valid,
-    input  block_t                          i_tk_rd_data
+    input  block_t                          i_tk_rd_data,
+    input  logic                            i_tk_rd_error,
+    output tk_count_t                       o_tk_pending,
+    output logic                            o_tk_answer
 );
 
   localparam int unsigned NUM_STREAMS = NUM_QUEUES;
@@ -86,10 +91,15 @@ module vb_mode
   logic        [STREAM_INDEX_W-1:0] tw_req_stream;
   logic                             tw_req_first;
   land_t                            tw_req_land;
+  tenant_t                          tw_req_tenant;
   logic                             tw_done_valid;
   logic        [STREAM_INDEX_W-1:0] tw_done_stream;
   logic                             tw_none_valid;
   logic        [STREAM_INDEX_W-1:0] tw_none_stream;
+  logic                             tw_fail_valid;
+  logic        [STREAM_INDEX_W-1:0] tw_fail_stream;
+  logic                             tw_front_busy;
+  logic        [   NUM_TENANTS-1:0] tweak_busy;
   logic                             tweak_rd_valid;
   logic        [STREAM_INDEX_W-1:0] tweak_rd_stream;
   block_t                           tweak;
@@ -167,6 +177,7 @@ module vb_mode
       .i_tenant_cfg    (i_tenant_cfg),
       .i_discard       (i_queue_discard),
       .i_entry_ready   (i_entry_ready),
+      .i_entry_refused (i_entry_refused),
       .i_load_new      (load_new),
       .i_load_next     (load_next),
       .i_head_landed   (head_landed),
@@ -183,10 +194,13 @@ module vb_mode
       .o_tw_req_stream (tw_req_stream),
       .o_tw_req_first  (tw_req_first),
       .o_tw_req_land   (tw_req_land),
+      .o_tw_req_tenant (tw_req_tenant),
       .i_tw_done_valid (tw_done_valid),
       .i_tw_done_stream(tw_done_stream),
       .i_tw_none_valid (tw_none_valid),
       .i_tw_none_stream(tw_none_stream),
+      .i_tw_fail_valid (tw_fail_valid),
+      .i_tw_fail_stream(tw_fail_stream),
       .o_issue         (issue),
       .o_tenant_busy   (pipe_busy)
   );
@@ -208,19 +222,30 @@ module vb_mode
       .i_req_stream      (tw_req_stream),
       .i_req_first       (tw_req_first),
       .i_req_land        (tw_req_land),
+      .i_req_tenant      (tw_req_tenant),
       .o_tk_rd_valid     (o_tk_rd_valid),
       .i_tk_rd_ready     (i_tk_rd_ready),
       .o_tk_rd_slot      (o_tk_rd_slot),
+      .o_tk_rd_tenant    (o_tk_rd_tenant),
       .i_tk_rd_data_valid(i_tk_rd_data_valid),
       .i_tk_rd_data      (i_tk_rd_data),
+      .i_tk_rd_error     (i_tk_rd_error),
       .o_done_valid      (tw_done_valid),
       .o_done_stream     (tw_done_stream),
       .o_none_valid      (tw_none_valid),
       .o_none_stream     (tw_none_stream),
+      .o_fail_valid      (tw_fail_valid),
+      .o_fail_stream     (tw_fail_stream),
+      .o_front_busy      (tw_front_busy),
+      .o_answer          (o_tk_answer),
+      .o_tenant_busy     (tweak_busy),
       .i_rd_valid        (tweak_rd_valid),
       .i_rd_stream       (tweak_rd_stream),
       .o_rd_tweak        (tweak)
   );
+
+  // tweak requests a free waits for
+  assign o_tk_pending = TWEAK_PENDING_W'(tw_req_valid) + TWEAK_PENDING_W'(tw_front_busy);
 
   // cbc encryption results and xts stolen blocks
   assign feedback_valid = i_pipe_slot.valid && (i_pipe_slot.kind == KIND_DATA) && (
@@ -341,7 +366,8 @@ module vb_mode
 
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      o_tenant_busy[t] = pipe_busy[t] || (land_held_r[t] != '0) || (out_held_r[t] != '0);
+      o_tenant_busy[t] = pipe_busy[t] || tweak_busy[t] || (land_held_r[t] != '0) ||
+          (out_held_r[t] != '0);
     end
   end
 

@@ -11,6 +11,7 @@ module vb_mode_dispatch
     input  tenant_cfg_t                      i_tenant_cfg    [NUM_TENANTS],
     input  logic        [   NUM_STREAMS-1:0] i_discard,
     input  logic        [ CACHE_ENTRIES-1:0] i_entry_ready,
+    input  logic        [ CACHE_ENTRIES-1:0] i_entry_refused,
     // head chunks
     input  head_load_t                       i_load_new,
     input  head_load_t                       i_load_next,
@@ -31,10 +32,13 @@ module vb_mode_dispatch
     output logic        [STREAM_INDEX_W-1:0] o_tw_req_stream,
     output logic                             o_tw_req_first,
     output land_t                            o_tw_req_land,
+    output tenant_t                          o_tw_req_tenant,
     input  logic                             i_tw_done_valid,
     input  logic        [STREAM_INDEX_W-1:0] i_tw_done_stream,
     input  logic                             i_tw_none_valid,
     input  logic        [STREAM_INDEX_W-1:0] i_tw_none_stream,
+    input  logic                             i_tw_fail_valid,
+    input  logic        [STREAM_INDEX_W-1:0] i_tw_fail_stream,
     // issue, one cycle after the pick
     output issue_t                           o_issue,
     output logic        [   NUM_TENANTS-1:0] o_tenant_busy
@@ -70,6 +74,7 @@ module vb_mode_dispatch
     logic         fresh;
     status_e      land_status;
     logic         discard;
+    logic         key_fail;
     du_size_e     du_size;
     unit_pos_t    unit_pos;
   } pick_t;
@@ -119,6 +124,8 @@ module vb_mode_dispatch
   logic          [      NUM_STREAMS-1:0] tw_drop_nxt;
   logic          [      NUM_STREAMS-1:0] tw_none_r;
   logic          [      NUM_STREAMS-1:0] tw_none_nxt;
+  logic          [      NUM_STREAMS-1:0] tw_fail_r;
+  logic          [      NUM_STREAMS-1:0] tw_fail_nxt;
 
   // tenant pipeline slots
   slot_count_t                           slots_r           [  NUM_TENANTS];
@@ -128,6 +135,7 @@ module vb_mode_dispatch
 
   // inputs of the pick, registered
   logic          [MAX_CACHE_ENTRIES-1:0] entry_ready_r;
+  logic          [MAX_CACHE_ENTRIES-1:0] entry_refused_r;
   logic          [      NUM_STREAMS-1:0] discard_r;
 
   // cbc encryption blocks on their way through the pipe
@@ -141,6 +149,7 @@ module vb_mode_dispatch
   stream_index_t                         wheel_done_stream;
 
   // stream requests
+  logic          [      NUM_STREAMS-1:0] key_fail;
   logic          [      NUM_STREAMS-1:0] skip_now;
   logic          [      NUM_STREAMS-1:0] key_ok;
   logic          [      NUM_STREAMS-1:0] unit_start_next;
@@ -158,6 +167,7 @@ module vb_mode_dispatch
   stream_index_t                         tw_req_stream_r;
   logic                                  tw_req_first_r;
   land_t                                 tw_req_land_r;
+  tenant_t                               tw_req_tenant_r;
   logic                                  tw_accept;
   logic          [      NUM_STREAMS-1:0] issue_req;
   logic          [      NUM_STREAMS-1:0] claim_req;
@@ -216,8 +226,9 @@ module vb_mode_dispatch
   // requests
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
+      key_fail[s] = tw_fail_r[s] || entry_refused_r[plan_r[s].entry];
       skip_now[s] = plan_r[s].unsupported || (i_head_status[s] != ST_OK) || discard_r[s] ||
-          (bad_r[s] && !plan_r[s].first);
+          (bad_r[s] && !plan_r[s].first) || key_fail[s];
       key_ok[s] = entry_ready_r[plan_r[s].entry] || skip_now[s];
       issue_req[s] = loaded_r[s] && claimed_r[s] && !waiting_r[s] && cap_ok[plan_r[s].tenant] &&
           key_ok[s] && !xts_hold[s];
@@ -265,11 +276,13 @@ module vb_mode_dispatch
       tw_req_stream_r <= '0;
       tw_req_first_r  <= 1'b0;
       tw_req_land_r   <= '0;
+      tw_req_tenant_r <= '0;
     end else if (tw_pick) begin
       tw_req_valid_r  <= 1'b1;
       tw_req_stream_r <= tw_grant_index;
       tw_req_first_r  <= tw_first_r[tw_grant_index];
       tw_req_land_r   <= plan_r[tw_grant_index].land;
+      tw_req_tenant_r <= plan_r[tw_grant_index].tenant;
     end else if (tw_accept) begin
       tw_req_valid_r <= 1'b0;
     end
@@ -279,6 +292,7 @@ module vb_mode_dispatch
   assign o_tw_req_stream = tw_req_stream_r;
   assign o_tw_req_first = tw_req_first_r;
   assign o_tw_req_land = tw_req_land_r;
+  assign o_tw_req_tenant = tw_req_tenant_r;
 
   // A claim request is a cycle old, so a stream that claimed since is masked.
   assign claim_ask = claim_req_r & loaded_r & ~claimed_r;
@@ -324,6 +338,7 @@ module vb_mode_dispatch
         pick.fresh = pick.fresh | fresh_r[s];
         pick.land_status = status_e'(pick.land_status | i_head_status[s]);
         pick.discard = pick.discard | discard_r[s];
+        pick.key_fail = pick.key_fail | key_fail[s];
         pick.du_size = du_size_e'(pick.du_size | du_r[s]);
         pick.unit_pos = pick.unit_pos | unit_pos_r[s];
       end
@@ -359,13 +374,15 @@ module vb_mode_dispatch
       chunk_status = ST_BAD_DESCRIPTOR;
     end else if (pick.land_status != ST_OK) begin
       chunk_status = pick.land_status;
+    end else if (pick.key_fail && (status_before == ST_OK)) begin
+      chunk_status = ST_KEY_ERROR;
     end else begin
       chunk_status = status_before;
     end
 
     // Once the end marker is out only the tail read is left, and it still runs.
-    skip = (plan.unsupported || (pick.land_status != ST_OK) || pick.discard || bad_before) &&
-        (index <= plan.mark_issue);
+    skip = (plan.unsupported || (pick.land_status != ST_OK) || pick.discard || bad_before ||
+        pick.key_fail) && (index <= plan.mark_issue);
     data = !skip && (is_block || (at_extra && plan.flush));
     steal_head = !skip && plan.steal && (step == plan.blocks + 1'b1);
     pop = skip || at_last;
@@ -462,6 +479,7 @@ module vb_mode_dispatch
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       entry_ready_r <= '0;
+      entry_refused_r <= '0;
       discard_r <= '0;
       claim_req_r <= '0;
       for (int t = 0; t < NUM_TENANTS; t++) begin
@@ -469,6 +487,7 @@ module vb_mode_dispatch
       end
     end else begin
       entry_ready_r <= MAX_CACHE_ENTRIES'(i_entry_ready);
+      entry_refused_r <= MAX_CACHE_ENTRIES'(i_entry_refused);
       discard_r <= i_discard;
       claim_req_r <= claim_req;
       for (int t = 0; t < NUM_TENANTS; t++) begin
@@ -516,6 +535,7 @@ module vb_mode_dispatch
     tw_first_nxt = tw_first_r;
     tw_drop_nxt = tw_drop_r;
     tw_none_nxt = tw_none_r;
+    tw_fail_nxt = tw_fail_r;
 
     if (wheel_valid_r[wheel_pointer_r]) begin
       if (wheel_steal_r[wheel_pointer_r]) begin
@@ -535,6 +555,11 @@ module vb_mode_dispatch
       tw_pend_nxt[i_tw_none_stream] = 1'b0;
       tw_drop_nxt[i_tw_none_stream] = 1'b0;
       tw_none_nxt[i_tw_none_stream] = !tw_drop_r[i_tw_none_stream];
+    end
+    if (i_tw_fail_valid) begin
+      tw_pend_nxt[i_tw_fail_stream] = 1'b0;
+      tw_drop_nxt[i_tw_fail_stream] = 1'b0;
+      tw_fail_nxt[i_tw_fail_stream] = !tw_drop_r[i_tw_fail_stream];
     end
     if (tw_pick) begin
       tw_pend_nxt[tw_grant_index] = 1'b1;
@@ -587,6 +612,7 @@ module vb_mode_dispatch
           unit_pos_nxt[s] = '0;
           tw_have_nxt[s] = 1'b0;
           tw_none_nxt[s] = 1'b0;
+          tw_fail_nxt[s] = 1'b0;
           tw_first_nxt[s] = i_load_new.info.mode == MODE_XTS;
           tw_drop_nxt[s] = tw_pend_nxt[s];
         end
@@ -604,6 +630,7 @@ module vb_mode_dispatch
           unit_pos_nxt[s] = '0;
           tw_have_nxt[s] = 1'b0;
           tw_none_nxt[s] = 1'b0;
+          tw_fail_nxt[s] = 1'b0;
           tw_first_nxt[s] = i_load_next.info.mode == MODE_XTS;
           tw_drop_nxt[s] = tw_pend_nxt[s];
         end
@@ -621,7 +648,7 @@ module vb_mode_dispatch
       if (i_exit_valid && (i_exit_tenant == tenant_t'(t))) begin
         slots_nxt[t] = slots_nxt[t] - 1'b1;
       end
-      o_tenant_busy[t] = slots_r[t] != '0;
+      o_tenant_busy[t] = (slots_r[t] != '0) || (tw_req_valid_r && (tw_req_tenant_r == tenant_t'(t)));
     end
   end
 
@@ -640,6 +667,7 @@ module vb_mode_dispatch
       tw_first_r <= '0;
       tw_drop_r <= '0;
       tw_none_r <= '0;
+      tw_fail_r <= '0;
       for (int s = 0; s < NUM_STREAMS; s++) begin
         plan_r[s] <= '0;
         index_r[s] <= '0;
@@ -676,6 +704,7 @@ module vb_mode_dispatch
       tw_first_r <= tw_first_nxt;
       tw_drop_r <= tw_drop_nxt;
       tw_none_r <= tw_none_nxt;
+      tw_fail_r <= tw_fail_nxt;
       issue_r <= issue_nxt;
       slots_r <= slots_nxt;
     end
@@ -722,6 +751,16 @@ module vb_mode_dispatch
   a_tweak_results_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_tw_done_valid && i_tw_none_valid |-> i_tw_done_stream != i_tw_none_stream);
+  a_fail_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_tw_fail_valid |-> tw_pend_r[i_tw_fail_stream]);
+  a_fail_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_tw_fail_valid |-> !i_tw_none_valid &&
+      !(i_tw_done_valid && (i_tw_done_stream == i_tw_fail_stream)));
+  a_key_fail_no_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue_valid && pick.key_fail && (index <= plan.mark_issue) |-> !data && !issue_nxt.read);
   a_unit_tweak_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       issue_valid && issue_nxt.tweak_load |-> tw_have_r[issue_grant_index]);

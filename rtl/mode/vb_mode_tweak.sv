@@ -21,17 +21,26 @@ module vb_mode_tweak
     input  logic            [STREAM_INDEX_W-1:0] i_req_stream,
     input  logic                               i_req_first,
     input  land_t                              i_req_land,
+    input  tenant_t                            i_req_tenant,
     // tweak key reads
     output logic                               o_tk_rd_valid,
     input  logic                               i_tk_rd_ready,
     output key_slot_t                          o_tk_rd_slot,
+    output tenant_t                            o_tk_rd_tenant,
     input  logic                               i_tk_rd_data_valid,
     input  block_t                             i_tk_rd_data,
+    input  logic                               i_tk_rd_error,
     // results
     output logic                               o_done_valid,
     output logic            [STREAM_INDEX_W-1:0] o_done_stream,
     output logic                               o_none_valid,
     output logic            [STREAM_INDEX_W-1:0] o_none_stream,
+    output logic                               o_fail_valid,
+    output logic            [STREAM_INDEX_W-1:0] o_fail_stream,
+    // requests in the front end, and tenants with work here
+    output logic                               o_front_busy,
+    output logic                               o_answer,
+    output logic            [NUM_TENANTS-1:0]  o_tenant_busy,
     // tweak of a stream, data in the next cycle
     input  logic                               i_rd_valid,
     input  logic            [STREAM_INDEX_W-1:0] i_rd_stream,
@@ -67,6 +76,7 @@ module vb_mode_tweak
   front_e                            front_r;
   front_e                            front_nxt;
   stream_index_t                     stream_r;
+  tenant_t                           tenant_r;
   logic                              first_r;
   seed_t                             job_r;
   seed_t                             job_nxt;
@@ -86,6 +96,7 @@ module vb_mode_tweak
   logic          [ENGINES-1:0]       engine_done;
   block_t                            engine_block   [ENGINES];
   stream_index_t                     engine_stream_r[ENGINES];
+  tenant_t                           engine_tenant_r[ENGINES];
   logic                              tweak_write;
   stream_index_t                     tweak_stream;
   block_t                            tweak_data;
@@ -141,6 +152,7 @@ module vb_mode_tweak
     next_write = 1'b0;
     next_wdata = lookup;
     o_none_valid = 1'b0;
+    o_fail_valid = 1'b0;
     start = 1'b0;
 
     unique case (front_r)
@@ -166,9 +178,11 @@ module vb_mode_tweak
           front_nxt = FRONT_WAIT;
         end
       end
+      // a refused key read starts no engine
       FRONT_WAIT: begin
         if (i_tk_rd_data_valid) begin
-          start = 1'b1;
+          start = !i_tk_rd_error;
+          o_fail_valid = i_tk_rd_error;
           front_nxt = FRONT_IDLE;
         end
       end
@@ -177,13 +191,18 @@ module vb_mode_tweak
   end
 
   assign o_none_stream = stream_r;
+  assign o_fail_stream = stream_r;
   assign o_tk_rd_valid = front_r == FRONT_KEY;
   assign o_tk_rd_slot = job_r.key_slot;
+  assign o_tk_rd_tenant = tenant_r;
+  assign o_front_busy = front_r != FRONT_IDLE;
+  assign o_answer = (front_r != FRONT_IDLE) && (front_nxt == FRONT_IDLE);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       front_r  <= FRONT_IDLE;
       stream_r <= '0;
+      tenant_r <= '0;
       first_r  <= 1'b0;
       job_r    <= '0;
     end else begin
@@ -191,6 +210,7 @@ module vb_mode_tweak
       job_r   <= job_nxt;
       if (i_req_valid && o_req_ready) begin
         stream_r <= i_req_stream;
+        tenant_r <= i_req_tenant;
         first_r  <= i_req_first;
       end
     end
@@ -224,8 +244,10 @@ module vb_mode_tweak
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         engine_stream_r[e] <= '0;
+        engine_tenant_r[e] <= '0;
       end else if (start && (pick == engine_sel_t'(e))) begin
         engine_stream_r[e] <= stream_r;
+        engine_tenant_r[e] <= tenant_r;
       end
     end
   end
@@ -261,6 +283,19 @@ module vb_mode_tweak
   assign o_done_valid  = tweak_write;
   assign o_done_stream = tweak_stream;
 
+  // tenant busy
+  always_comb begin
+    o_tenant_busy = '0;
+    if (front_r != FRONT_IDLE) begin
+      o_tenant_busy[tenant_r] = 1'b1;
+    end
+    for (int e = 0; e < ENGINES; e++) begin
+      if (engine_busy[e]) begin
+        o_tenant_busy[engine_tenant_r[e]] = 1'b1;
+      end
+    end
+  end
+
 `ifndef SYNTHESIS
   a_one_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(engine_done));
@@ -268,7 +303,20 @@ module vb_mode_tweak
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> !engine_busy[pick]);
   a_key_request_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_tk_rd_valid && !i_tk_rd_ready |=> o_tk_rd_valid && $stable(o_tk_rd_slot));
+      o_tk_rd_valid && !i_tk_rd_ready |=> o_tk_rd_valid && $stable(
+      o_tk_rd_slot
+  ) && $stable(
+      o_tk_rd_tenant
+  ));
+  a_start_not_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> !i_tk_rd_error);
+  a_fail_after_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_fail_valid |-> front_r == FRONT_WAIT && i_tk_rd_data_valid);
+  a_one_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {o_fail_valid, start, o_none_valid}
+  ));
   a_key_data_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_tk_rd_data_valid |-> front_r == FRONT_WAIT);

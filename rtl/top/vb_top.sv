@@ -173,6 +173,7 @@ module vb_top
   logic        [ NUM_PIPES-1:0] unpin_valid;
   entry_t                       unpin_entry        [NUM_PIPES];
   logic     [CACHE_ENTRIES-1:0] entry_ready;
+  logic     [CACHE_ENTRIES-1:0] entry_refused;
   entry_t                       rk_entry           [NUM_PIPES][ROUNDS];
   logic                         rk_decrypt         [NUM_PIPES][ROUNDS];
   word_t                        rk                 [NUM_PIPES][ROUNDS];
@@ -181,15 +182,21 @@ module vb_top
   logic                         key_rd_valid;
   logic                         key_rd_ready;
   key_slot_t                    key_rd_slot;
+  tenant_t                      key_rd_tenant;
   logic                         key_rd_data_valid;
   logic        [     KEY_W-1:0] key_rd_data;
+  logic                         key_rd_error;
 
   // tweak key reads
   logic        [ NUM_PIPES-1:0] tk_rd_valid;
   logic        [ NUM_PIPES-1:0] tk_rd_ready;
   key_slot_t                    tk_rd_slot         [NUM_PIPES];
+  tenant_t                      tk_rd_tenant       [NUM_PIPES];
   logic        [ NUM_PIPES-1:0] tk_rd_data_valid;
   block_t                       tk_rd_data         [NUM_PIPES];
+  logic        [ NUM_PIPES-1:0] tk_rd_error;
+  tk_count_t tk_pending     [NUM_PIPES];
+  logic        [ NUM_PIPES-1:0] tk_answer;
 
   // data mover signals
   logic        [ NUM_PIPES-1:0] tag_avail;
@@ -481,13 +488,19 @@ module vb_top
       .i_key_rd_valid     (key_rd_valid),
       .o_key_rd_ready     (key_rd_ready),
       .i_key_rd_slot      (key_rd_slot),
+      .i_key_rd_tenant    (key_rd_tenant),
       .o_key_rd_data_valid(key_rd_data_valid),
       .o_key_rd_data      (key_rd_data),
+      .o_key_rd_error     (key_rd_error),
       .i_tk_rd_valid      (tk_rd_valid),
       .o_tk_rd_ready      (tk_rd_ready),
       .i_tk_rd_slot       (tk_rd_slot),
+      .i_tk_rd_tenant     (tk_rd_tenant),
       .o_tk_rd_data_valid (tk_rd_data_valid),
       .o_tk_rd_data       (tk_rd_data),
+      .o_tk_rd_error      (tk_rd_error),
+      .i_tk_pending       (tk_pending),
+      .i_tk_answer        (tk_answer),
       .o_free_query_valid (free_query_valid),
       .o_free_query_slot  (free_query_slot),
       .i_free_busy_desc   (free_busy_desc),
@@ -516,6 +529,7 @@ module vb_top
       .i_unpin_valid      (unpin_valid),
       .i_unpin_entry      (unpin_entry),
       .o_entry_ready      (entry_ready),
+      .o_entry_refused    (entry_refused),
       .o_tenant_busy      (busy_keycache),
       .i_rk_entry         (rk_entry),
       .i_rk_decrypt       (rk_decrypt),
@@ -525,8 +539,10 @@ module vb_top
       .o_key_rd_valid     (key_rd_valid),
       .i_key_rd_ready     (key_rd_ready),
       .o_key_rd_slot      (key_rd_slot),
+      .o_key_rd_tenant    (key_rd_tenant),
       .i_key_rd_data_valid(key_rd_data_valid),
       .i_key_rd_data      (key_rd_data),
+      .i_key_rd_error     (key_rd_error),
       .i_inval_valid      (inval_valid),
       .i_inval_slot       (inval_slot),
       .o_inval_done       (inval_done),
@@ -569,6 +585,7 @@ module vb_top
         .o_out_done_valid  (out_done_valid[p]),
         .o_out_done        (out_done[p]),
         .i_entry_ready     (entry_ready),
+        .i_entry_refused   (entry_refused),
         .o_unpin_valid     (unpin_valid[p]),
         .o_unpin_entry     (unpin_entry[p]),
         .o_h_rd_entry      (h_rd_entry[p]),
@@ -582,8 +599,12 @@ module vb_top
         .o_tk_rd_valid     (tk_rd_valid[p]),
         .i_tk_rd_ready     (tk_rd_ready[p]),
         .o_tk_rd_slot      (tk_rd_slot[p]),
+        .o_tk_rd_tenant    (tk_rd_tenant[p]),
         .i_tk_rd_data_valid(tk_rd_data_valid[p]),
-        .i_tk_rd_data      (tk_rd_data[p])
+        .i_tk_rd_data      (tk_rd_data[p]),
+        .i_tk_rd_error     (tk_rd_error[p]),
+        .o_tk_pending      (tk_pending[p]),
+        .o_tk_answer       (tk_answer[p])
     );
 
     vb_sm4_pipe u_pipe (
@@ -713,5 +734,14 @@ module vb_top
   assign o_out_tlast = 1'b0;
   assign o_out_tuser = ST_OK;
   assign free_busy_inline = 1'b0;
+
+`ifndef SYNTHESIS
+  // The free interlock and the settle step keep every key read of the engine
+  // inside the owner check, so no read is refused through the ports.
+  a_fill_not_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(key_rd_data_valid && key_rd_error));
+  a_tweak_not_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (tk_rd_data_valid & tk_rd_error) == '0);
+`endif
 
 endmodule

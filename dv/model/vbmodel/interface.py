@@ -34,7 +34,7 @@ class LogCode(enum.IntEnum):
     UNEXPECTED_R = 3
     UNEXPECTED_B = 4
     CFG_IGNORED = 5
-    KEY_LOST = 6
+    KEY_REFUSED = 6
 
 
 class KeyResult(enum.IntEnum):

@@ -30,13 +30,19 @@ module tb_vb_keystore #(
   logic                       key_rd_valid;
   logic                       key_rd_ready;
   key_slot_t                  key_rd_slot;
+  tenant_t                    key_rd_tenant;
   logic                       key_rd_data_valid;
   logic       [    KEY_W-1:0] key_rd_data;
+  logic                       key_rd_error;
   logic       [NUM_PIPES-1:0] tk_rd_valid;
   logic       [NUM_PIPES-1:0] tk_rd_ready;
   key_slot_t                  tk_rd_slot        [NUM_PIPES];
+  tenant_t                    tk_rd_tenant      [NUM_PIPES];
   logic       [NUM_PIPES-1:0] tk_rd_data_valid;
   block_t                     tk_rd_data        [NUM_PIPES];
+  logic       [NUM_PIPES-1:0] tk_rd_error;
+  tk_count_t                  tk_pending        [NUM_PIPES];
+  logic       [NUM_PIPES-1:0] tk_answer;
   logic                       free_query_valid;
   key_slot_t                  free_query_slot;
   logic                       busy_desc;
@@ -81,13 +87,19 @@ module tb_vb_keystore #(
       .i_key_rd_valid     (key_rd_valid),
       .o_key_rd_ready     (key_rd_ready),
       .i_key_rd_slot      (key_rd_slot),
+      .i_key_rd_tenant    (key_rd_tenant),
       .o_key_rd_data_valid(key_rd_data_valid),
       .o_key_rd_data      (key_rd_data),
+      .o_key_rd_error     (key_rd_error),
       .i_tk_rd_valid      (tk_rd_valid),
       .o_tk_rd_ready      (tk_rd_ready),
       .i_tk_rd_slot       (tk_rd_slot),
+      .i_tk_rd_tenant     (tk_rd_tenant),
       .o_tk_rd_data_valid (tk_rd_data_valid),
       .o_tk_rd_data       (tk_rd_data),
+      .o_tk_rd_error      (tk_rd_error),
+      .i_tk_pending       (tk_pending),
+      .i_tk_answer        (tk_answer),
       .o_free_query_valid (free_query_valid),
       .o_free_query_slot  (free_query_slot),
       .i_free_busy_desc   (busy_desc),
@@ -131,9 +143,13 @@ module tb_vb_keystore #(
   } admission_t;
 
   typedef struct {
-    int due;
-    int reader;
-    int slot;
+    int      due;
+    int      reader;
+    int      slot;
+    tenant_t tenant;
+    bit      direct;
+    bit      refused;
+    bit      logged;
   } key_read_t;
 
   slot_model_t slots              [MAX_KEY_SLOTS];
@@ -171,6 +187,17 @@ module tb_vb_keystore #(
   int          cycle;
   bit          read_pending       [      READERS];
   int          read_slot          [      READERS];
+  tenant_t     read_tenant        [      READERS];
+
+  // a directed read on the first tweak reader, outside the job model, with
+  // its expected outcome, and the tweak requests a free must wait for
+  bit          direct_valid;
+  key_slot_t   direct_slot;
+  tenant_t     direct_tenant;
+  bit          direct_refused;
+  tk_count_t   pending_drive      [    NUM_PIPES];
+  bit          answer_drive       [    NUM_PIPES];
+  int          refusals_checked;
   logic        desc_busy_next;
   int          inval_countdown;
   bit          inval_seen;
@@ -281,6 +308,11 @@ module tb_vb_keystore #(
     master.read_expected.delete();
     master.write_expected.delete();
     for (int r = 0; r < READERS; r++) read_pending[r] = 1'b0;
+    direct_valid = 1'b0;
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      pending_drive[p] = '0;
+      answer_drive[p]  = 1'b0;
+    end
     desc_busy_next = 1'b0;
     inval_countdown = -1;
     inval_seen = 1'b0;
@@ -394,17 +426,27 @@ module tb_vb_keystore #(
           if (jobs[slot] > 0) begin
             read_pending[r] = 1'b1;
             read_slot[r] = int'(slot);
+            read_tenant[r] = slots[slot].owner;
             pins[slot]++;
             break;
           end
         end
       end
     end
-    key_rd_valid = read_pending[0];
-    key_rd_slot  = key_slot_t'(read_pending[0] ? read_slot[0] : $urandom);
+    key_rd_valid  = read_pending[0];
+    key_rd_slot   = key_slot_t'(read_pending[0] ? read_slot[0] : $urandom);
+    key_rd_tenant = read_pending[0] ? read_tenant[0] : tenant_t'($urandom);
     for (int p = 0; p < NUM_PIPES; p++) begin
-      tk_rd_valid[p] = read_pending[1+p];
-      tk_rd_slot[p]  = key_slot_t'(read_pending[1+p] ? read_slot[1+p] : $urandom);
+      tk_rd_valid[p]  = read_pending[1+p];
+      tk_rd_slot[p]   = key_slot_t'(read_pending[1+p] ? read_slot[1+p] : $urandom);
+      tk_rd_tenant[p] = read_pending[1+p] ? read_tenant[1+p] : tenant_t'($urandom);
+      tk_pending[p]   = pending_drive[p];
+      tk_answer[p]    = answer_drive[p];
+    end
+    if (direct_valid) begin
+      tk_rd_valid[0]  = 1'b1;
+      tk_rd_slot[0]   = direct_slot;
+      tk_rd_tenant[0] = direct_tenant;
     end
 
     // busy inputs, the descriptor engine answers one cycle late
@@ -450,7 +492,24 @@ module tb_vb_keystore #(
       return;
     end
 
-    if (log_valid) fail($sformatf("unexpected log event %p", log_event));
+    // every refused read is logged once, in its stage cycle
+    if (log_valid) begin
+      int index;
+      index = -1;
+      foreach (read_expected[i]) begin
+        if (index < 0 && read_expected[i].due == cycle + 1 && read_expected[i].refused) index = i;
+      end
+      if (index < 0) begin
+        fail($sformatf("unexpected log event %p", log_event));
+      end else begin
+        read_expected[index].logged = 1'b1;
+        if (log_event.code != LOG_KEY_REFUSED || log_event.queue != '0 ||
+            log_event.detail != {read_expected[index].tenant, 2'b00,
+                                 key_slot_t'(read_expected[index].slot)}) begin
+          fail($sformatf("refused read logged as %p", log_event));
+        end
+      end
+    end
 
     observe_register_side();
 
@@ -503,8 +562,15 @@ module tb_vb_keystore #(
       logic ready;
       valid = (r == 0) ? key_rd_valid : tk_rd_valid[r-1];
       ready = (r == 0) ? key_rd_ready : tk_rd_ready[r-1];
-      if (valid && ready) begin
-        read_expected.push_back('{due: cycle + 2, reader: r, slot: read_slot[r]});
+      if (valid && ready && r == 1 && direct_valid) begin
+        read_expected.push_back('{due: cycle + 2, reader: r, slot: int'(direct_slot),
+                                tenant: direct_tenant, direct: 1'b1, refused: direct_refused,
+                                logged: 1'b0});
+        direct_valid = 1'b0;
+      end else if (valid && ready) begin
+        read_expected.push_back('{due: cycle + 2, reader: r, slot: read_slot[r],
+                                tenant: read_tenant[r], direct: 1'b0, refused: 1'b0,
+                                logged: 1'b0});
         read_pending[r] = 1'b0;
       end
     end
@@ -523,7 +589,14 @@ module tb_vb_keystore #(
           key_read_t e;
           e = read_expected[index];
           read_expected.delete(index);
-          if (r == 0 && key_rd_data !== slots[e.slot].key) begin
+          if (e.refused) begin
+            if (tk_rd_error[r-1] !== 1'b1 || tk_rd_data[r-1] !== '0 || !e.logged) begin
+              fail($sformatf("read of slot %0d for tenant %0d not refused", e.slot, e.tenant));
+            end
+            refusals_checked++;
+          end else if (((r == 0) ? key_rd_error : tk_rd_error[r-1]) !== 1'b0) begin
+            fail($sformatf("read of slot %0d for tenant %0d refused", e.slot, e.tenant));
+          end else if (r == 0 && key_rd_data !== slots[e.slot].key) begin
             fail($sformatf(
                  "fill read of slot %0d returned %h, expected %h",
                  e.slot,
@@ -531,7 +604,7 @@ module tb_vb_keystore #(
                  slots[e.slot].key
                  ));
           end
-          if (r > 0 && tk_rd_data[r-1] !== slots[e.slot].key[255:128]) begin
+          if (r > 0 && !e.refused && tk_rd_data[r-1] !== slots[e.slot].key[255:128]) begin
             fail($sformatf(
                  "tweak read of slot %0d returned %h, expected %h",
                  e.slot,
@@ -539,7 +612,7 @@ module tb_vb_keystore #(
                  slots[e.slot].key[255:128]
                  ));
           end
-          pins[e.slot]--;
+          if (!e.direct) pins[e.slot]--;
           key_reads_checked++;
         end
       end
@@ -795,6 +868,93 @@ module tb_vb_keystore #(
     run_command(15, 4'd3, KEY_CMD_FREE, KEY_RES_OK);
   endtask
 
+  // a read on the first tweak reader with its expected outcome, left to finish
+  task automatic direct_read(input int slot, input tenant_t tenant, input bit refused);
+    direct_slot = key_slot_t'(slot);
+    direct_tenant = tenant;
+    direct_refused = refused;
+    direct_valid = 1'b1;
+    while (direct_valid) @(negedge clk);
+    wait_cycles(3);
+  endtask
+
+  // reads are checked against the owner, the slot state and the free sequence
+  task automatic test_key_read_checks();
+    logic [KEY_W-1:0] key;
+    int slot;
+    int guard;
+    slot = 0;
+    while (slots[slot].state != SLOT_EMPTY || slots[slot+1].state != SLOT_EMPTY) slot++;
+    key = random_key();
+    refusals_checked = 0;
+    load_key(slot, 4'd3, key);
+    direct_read(slot, 4'd3, 1'b0);
+    direct_read(slot, 4'd5, 1'b1);
+    direct_read(slot, 4'd0, 1'b1);
+    direct_read(slot + 1, 4'd0, 1'b1);
+    if (NUM_KEY_SLOTS < MAX_KEY_SLOTS) direct_read(NUM_KEY_SLOTS, 4'd0, 1'b1);
+
+    // a freeing slot answers its owner until the zero step
+    jobs[slot]++;
+    key_write(ADDR_SLOT, word_t'(slot));
+    key_write(ADDR_CMD, word_t'(KEY_CMD_FREE));
+    wait_cycles(20);
+    direct_read(slot, 4'd3, 1'b0);
+    direct_read(slot, 4'd4, 1'b1);
+
+    // the zero step waits for the tweak requests outstanding at the quiet check
+    pending_drive[0] = 2'd2;
+    jobs[slot]--;
+    wait_cycles(40);
+    if (u_dut.free_state_r != vb_keystore_pkg::FREE_SETTLE || ram_word(key_slot_t'(slot)) !== key) begin
+      fail("free did not wait for outstanding tweak requests");
+    end
+    direct_read(slot, 4'd3, 1'b0);
+    answer_drive[0] = 1'b1;
+    @(negedge clk);
+    answer_drive[0]  = 1'b0;
+    pending_drive[0] = 2'd1;
+    wait_cycles(20);
+    if (u_dut.free_state_r != vb_keystore_pkg::FREE_SETTLE) fail("free did not wait for the second request");
+
+    // A read granted in the last cycle before the zero step is refused.
+    hold_inval = 1'b1;
+    answer_drive[0] = 1'b1;
+    @(negedge clk);
+    answer_drive[0]  = 1'b0;
+    pending_drive[0] = 2'd0;
+    guard = 0;
+    while (!(u_dut.free_state_r == vb_keystore_pkg::FREE_SETTLE && u_dut.settled) && guard++ < 10) begin
+      @(negedge clk);
+    end
+    direct_slot = key_slot_t'(slot);
+    direct_tenant = 4'd3;
+    direct_refused = 1'b1;
+    direct_valid = 1'b1;
+    @(negedge clk);
+    if (direct_valid) fail("read before the zero step was not granted at once");
+    while (direct_valid) @(negedge clk);
+    wait_cycles(3);
+
+    // zeroed and invalidating slot
+    if (u_dut.free_state_r != vb_keystore_pkg::FREE_INVAL) fail("free did not reach the invalidation");
+    direct_read(slot, 4'd3, 1'b1);
+    direct_read(slot, 4'd0, 1'b1);
+    hold_inval = 1'b0;
+    while (free_running) @(negedge clk);
+    direct_read(slot, 4'd3, 1'b1);
+
+    // loaded again for the same tenant, the new key is returned
+    key = random_key();
+    load_key(slot, 4'd3, key);
+    direct_read(slot, 4'd3, 1'b0);
+    run_command(slot, 4'd3, KEY_CMD_FREE, KEY_RES_OK);
+    while (free_running) @(negedge clk);
+    if (refusals_checked != ((NUM_KEY_SLOTS < MAX_KEY_SLOTS) ? 9 : 8)) begin
+      fail($sformatf("%0d refused reads checked", refusals_checked));
+    end
+  endtask
+
   // jobs are admitted, then a FREE waits for all of them
   task automatic test_free_waits_for_references();
     logic [KEY_W-1:0] key;
@@ -1013,6 +1173,10 @@ module tb_vb_keystore #(
     adm_valid = 1'b0;
     key_rd_valid = 1'b0;
     tk_rd_valid = '0;
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      tk_pending[p] = '0;
+    end
+    tk_answer = '0;
     inval_done = 1'b0;
     rst_n = 1'b0;
     resets++;
@@ -1023,6 +1187,7 @@ module tb_vb_keystore #(
     test_first_access_and_reset_values();
     test_load_layout_and_strobes();
     test_refusals_clear_staging();
+    test_key_read_checks();
     test_free_waits_for_references();
     desc_registered = 1'b0;
     test_free_races_admission();
