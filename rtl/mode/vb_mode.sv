@@ -428,6 +428,13 @@ module vb_mode
       o_out_wr_valid |-> 32'(o_out_wr_block) < OUT_SLOT_BLOCKS);
   a_claim_available :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_out_claim |-> i_out_avail);
+  a_tweak_read_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tk_rd_valid |-> o_tk_pending != '0);
+  a_tweak_answer_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tk_answer |-> o_tk_pending != '0);
+  a_tweak_read_tenant_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_tk_rd_valid |-> o_tenant_busy[o_tk_rd_tenant]);
 
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_held_checks
     a_land_held_no_underflow :

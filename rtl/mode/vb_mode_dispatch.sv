@@ -374,7 +374,7 @@ module vb_mode_dispatch
       chunk_status = ST_BAD_DESCRIPTOR;
     end else if (pick.land_status != ST_OK) begin
       chunk_status = pick.land_status;
-    end else if (pick.key_fail && (status_before == ST_OK)) begin
+    end else if (pick.key_fail && !pick.discard && (status_before == ST_OK)) begin
       chunk_status = ST_KEY_ERROR;
     end else begin
       chunk_status = status_before;

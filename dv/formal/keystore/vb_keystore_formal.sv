@@ -25,8 +25,14 @@ module vb_keystore_formal
     input tenant_t                          i_adm_tenant,
     input logic                             i_key_rd_valid,
     input key_slot_t                        i_key_rd_slot,
+    input tenant_t                          i_key_rd_tenant,
     input logic      [       NUM_PIPES-1:0] i_tk_rd_valid,
     input logic      [NUM_PIPES*SLOT_W-1:0] i_tk_rd_slots,
+    input logic    [NUM_PIPES*TENANT_W-1:0] i_tk_rd_tenants,
+    // tweak requests taken for a job in the table, and their answers
+    input logic      [       NUM_PIPES-1:0] i_tw_take,
+    input logic      [NUM_PIPES*SLOT_W-1:0] i_tw_take_slots,
+    input logic      [       NUM_PIPES-1:0] i_tw_answer,
     input logic                             i_desc_busy_extra,
     input logic                             i_free_busy_cache,
     input logic                             i_free_busy_inline,
@@ -51,10 +57,14 @@ module vb_keystore_formal
   logic                         key_rd_ready;
   logic                         key_rd_data_valid;
   logic       [      KEY_W-1:0] key_rd_data;
+  logic                         key_rd_error;
   key_slot_t                    tk_rd_slot        [NUM_PIPES];
+  tenant_t                      tk_rd_tenant      [NUM_PIPES];
   logic       [  NUM_PIPES-1:0] tk_rd_ready;
   logic       [  NUM_PIPES-1:0] tk_rd_data_valid;
   block_t                       tk_rd_data        [NUM_PIPES];
+  logic       [  NUM_PIPES-1:0] tk_rd_error;
+  tk_count_t                    tk_pending        [NUM_PIPES];
   logic                         free_query_valid;
   key_slot_t                    free_query_slot;
   logic                         busy_desc;
@@ -64,7 +74,8 @@ module vb_keystore_formal
   log_event_t                   log_event;
 
   for (genvar p = 0; p < NUM_PIPES; p++) begin : g_tweak
-    assign tk_rd_slot[p] = i_tk_rd_slots[p*SLOT_W+:SLOT_W];
+    assign tk_rd_slot[p]   = i_tk_rd_slots[p*SLOT_W+:SLOT_W];
+    assign tk_rd_tenant[p] = i_tk_rd_tenants[p*TENANT_W+:TENANT_W];
   end
 
   vb_keystore #(
@@ -100,13 +111,19 @@ module vb_keystore_formal
       .i_key_rd_valid     (i_key_rd_valid),
       .o_key_rd_ready     (key_rd_ready),
       .i_key_rd_slot      (i_key_rd_slot),
+      .i_key_rd_tenant    (i_key_rd_tenant),
       .o_key_rd_data_valid(key_rd_data_valid),
       .o_key_rd_data      (key_rd_data),
+      .o_key_rd_error     (key_rd_error),
       .i_tk_rd_valid      (i_tk_rd_valid),
       .o_tk_rd_ready      (tk_rd_ready),
       .i_tk_rd_slot       (tk_rd_slot),
+      .i_tk_rd_tenant     (tk_rd_tenant),
       .o_tk_rd_data_valid (tk_rd_data_valid),
       .o_tk_rd_data       (tk_rd_data),
+      .o_tk_rd_error      (tk_rd_error),
+      .i_tk_pending       (tk_pending),
+      .i_tk_answer        (i_tw_answer),
       .o_free_query_valid (free_query_valid),
       .o_free_query_slot  (free_query_slot),
       .i_free_busy_desc   (busy_desc),
@@ -228,9 +245,62 @@ module vb_keystore_formal
     ram_write_slot_r <= ram_write_slot;
   end
 
-  // no key slot is written while a job references it
+  // Tweak requests of each pipe, oldest first. A request is taken only for a
+  // slot with a job in the table and may outlive that job. Answers come in
+  // request order.
+  logic [NUM_PIPES-1:0][1:0]        tw_count_r;
+  logic [NUM_PIPES-1:0][1:0][INDEX_W-1:0] tw_slot_r;
+  logic [NUM_PIPES-1:0][NUM_KEY_SLOTS-1:0] tw_names;
+  logic [NUM_KEY_SLOTS-1:0]               requested;
+
+  always_comb begin
+    requested = '0;
+    for (int p = 0; p < NUM_PIPES; p++) requested = requested | tw_names[p];
+  end
+
+  for (genvar p = 0; p < NUM_PIPES; p++) begin : g_tweak_requests
+    key_slot_t take_slot;
+
+    assign take_slot = i_tw_take_slots[p*SLOT_W+:SLOT_W];
+    assign tk_pending[p] = tk_count_t'(tw_count_r[p]);
+
+    always_comb begin
+      if (i_rst_n && i_tw_take[p]) begin
+        assume (tw_count_r[p] != 2'd2 || i_tw_answer[p]);
+        assume (32'(take_slot) < NUM_KEY_SLOTS && table_jobs_r[INDEX_W'(take_slot)] != '0);
+      end
+      if (i_rst_n && i_tw_answer[p]) assume (tw_count_r[p] != 2'd0);
+    end
+
+    for (genvar s = 0; s < NUM_KEY_SLOTS; s++) begin : g_names
+      assign tw_names[p][s] = (tw_count_r[p] != 2'd0 && tw_slot_r[p][0] == INDEX_W'(s)) ||
+          (tw_count_r[p] == 2'd2 && tw_slot_r[p][1] == INDEX_W'(s));
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        tw_count_r[p] <= '0;
+      end else begin
+        tw_count_r[p] <= tw_count_r[p] + 2'(i_tw_take[p]) - 2'(i_tw_answer[p]);
+        if (i_tw_answer[p]) begin
+          tw_slot_r[p][0] <= tw_slot_r[p][1];
+        end
+        if (i_tw_take[p]) begin
+          if (tw_count_r[p] - 2'(i_tw_answer[p]) == 2'd0) begin
+            tw_slot_r[p][0] <= INDEX_W'(take_slot);
+          end else begin
+            tw_slot_r[p][1] <= INDEX_W'(take_slot);
+          end
+        end
+      end
+    end
+  end
+
+  // no key slot is written while a job or a tweak request references it
   a_no_write_while_referenced :
   assert property (@(posedge i_clk) !ram_write || !referenced[ram_write_slot]);
+  a_no_write_while_requested :
+  assert property (@(posedge i_clk) !i_rst_n || !ram_write || !requested[ram_write_slot]);
 
   // an accepted admission never follows a write of its slot by one cycle
   a_no_admission_after_write :

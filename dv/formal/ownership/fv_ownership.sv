@@ -31,6 +31,10 @@ module fv_ownership
     input logic [    OWNER_W-1:0] i_free_owner,
     input logic                   i_key_rd_ready,
     input logic                   i_key_data_valid,
+    // tweak key requests of chunk handles, and their key reads
+    input logic                   i_tw_take,
+    input logic [   HANDLE_W-1:0] i_tw_handle,
+    input logic                   i_tw_read,
     input logic [CAP_CACHE_W-1:0] i_cap            [OWNERS]
 );
 
@@ -53,7 +57,8 @@ module fv_ownership
     FREE_QUERY,
     FREE_ZERO,
     FREE_DRAIN,
-    FREE_INVAL
+    FREE_INVAL,
+    FREE_SETTLE
   } free_state_e;
 
   // chunk handles and the owner map
@@ -71,6 +76,20 @@ module fv_ownership
   logic                              quiet_r;
   logic                              desc_busy_r;
   logic                              key_pending_r;
+  logic                              key_refused_r;
+  logic                              settle_r;
+
+  // tweak requester
+  logic                              tw_pending_r;
+  logic         [  KEY_SLOT_W-1:0]   tw_slot_r;
+  logic         [     OWNER_W-1:0]   tw_owner_r;
+  logic         [    HANDLE_W-1:0]   tw_handle_r;
+  logic                              tweak_handle_live_r;
+  logic                              tw_take;
+  logic                              tw_read;
+  logic                              tweak_ok;
+  logic                              fill_ok;
+  logic                              lemma_tweak;
 
   // cache and pipe connections
   tenant_cfg_t                       tenant_cfg      [NUM_TENANTS];
@@ -91,6 +110,8 @@ module fv_ownership
   block_t                            h               [1];
   logic                              key_rd_valid;
   key_slot_t                         key_rd_slot;
+  tenant_t                           key_rd_tenant;
+  logic         [CACHE_ENTRIES-1:0]  entry_refused;
   logic                              free_query_valid;
   key_slot_t                         free_query_slot;
   logic                              free_busy;
@@ -133,6 +154,9 @@ module fv_ownership
   logic                              cache_fill_idle;
   logic                              cache_fill_run;
   entry_t                            cache_fill_entry;
+  key_slot_t                         cache_fill_slot;
+  tenant_t                           cache_fill_tenant;
+  logic                              cache_fill_refused;
   logic                              iter_running;
   int unsigned                       iter_step;
   logic         [PAIRS-1:0]          order;
@@ -250,6 +274,7 @@ module fv_ownership
       free_count_r <= 1'b0;
       quiet_r <= 1'b0;
       desc_busy_r <= 1'b0;
+      settle_r <= 1'b0;
       inval_valid <= 1'b0;
       for (int s = 0; s < KEY_SLOTS; s++) begin
         owner_r[s] <= '0;
@@ -275,7 +300,16 @@ module fv_ownership
         FREE_QUERY: begin
           quiet_r <= !(desc_busy_r || free_busy);
           if (quiet_r && !(desc_busy_r || free_busy)) begin
+            free_state_r <= FREE_SETTLE;
+            settle_r <= tw_pending_r && !tw_read;
+          end
+        end
+        FREE_SETTLE: begin
+          if (!settle_r) begin
             free_state_r <= FREE_ZERO;
+          end
+          if (tw_read) begin
+            settle_r <= 1'b0;
           end
         end
         FREE_ZERO: begin
@@ -300,14 +334,55 @@ module fv_ownership
     end
   end
 
-  // key reads, answered after any delay
+  // Key reads, answered after any delay. The key store refuses a read for a
+  // tenant that does not own the slot, or of a slot that is being zeroed.
+  function automatic logic read_allowed(input key_slot_t key_slot, input tenant_t tenant);
+    return owned_slot(key_slot, tenant) && !(free_state_r inside {FREE_ZERO, FREE_DRAIN, FREE_INVAL} &&
+                                             key_slot == key_slot_t'(free_slot_r));
+  endfunction
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       key_pending_r <= 1'b0;
+      key_refused_r <= 1'b0;
     end else if (key_pending_r) begin
       key_pending_r <= !i_key_data_valid;
     end else begin
       key_pending_r <= key_rd_valid && i_key_rd_ready;
+      key_refused_r <= !read_allowed(key_rd_slot, key_rd_tenant);
+    end
+  end
+
+  assign fill_ok = !(key_rd_valid && i_key_rd_ready && !key_pending_r) ||
+      read_allowed(key_rd_slot, key_rd_tenant);
+
+  // One tweak request at a time. It takes the slot and owner of a chunk that
+  // is not idle, and the chunk may end or be dropped while the request waits.
+  assign tw_take = i_tw_take && !tw_pending_r && handle_in_range(i_tw_handle) &&
+      chunk_state_r[i_tw_handle] != CHUNK_IDLE;
+  assign tw_read = i_tw_read && tw_pending_r;
+  assign tweak_ok = !tw_read || read_allowed(key_slot_t'(tw_slot_r), tenant_t'(tw_owner_r));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tw_pending_r <= 1'b0;
+    end else if (tw_take) begin
+      tw_pending_r <= 1'b1;
+      tw_slot_r <= chunk_slot_r[i_tw_handle];
+      tw_owner_r <= chunk_owner_r[i_tw_handle];
+    end else if (tw_read) begin
+      tw_pending_r <= 1'b0;
+    end
+  end
+
+  // whether the chunk of the request is still the one that took it
+  always_ff @(posedge i_clk) begin
+    if (tw_take) begin
+      tw_handle_r <= i_tw_handle;
+      tweak_handle_live_r <= 1'b1;
+    end else if ((drop && i_drop_handle == tw_handle_r) ||
+                 (exit_last && exit_handle == tw_handle_r)) begin
+      tweak_handle_live_r <= 1'b0;
     end
   end
 
@@ -333,6 +408,7 @@ module fv_ownership
       .i_unpin_valid      (unpin_valid),
       .i_unpin_entry      (unpin_entry),
       .o_entry_ready      (entry_ready),
+      .o_entry_refused    (entry_refused),
       .o_tenant_busy      (cache_tenant_busy),
       .i_rk_entry         (rk_entry),
       .i_rk_decrypt       (rk_decrypt),
@@ -342,8 +418,10 @@ module fv_ownership
       .o_key_rd_valid     (key_rd_valid),
       .i_key_rd_ready     (i_key_rd_ready && !key_pending_r),
       .o_key_rd_slot      (key_rd_slot),
+      .o_key_rd_tenant    (key_rd_tenant),
       .i_key_rd_data_valid(key_pending_r && i_key_data_valid),
       .i_key_rd_data      ({KEY_W{1'b0}}),
+      .i_key_rd_error     (key_pending_r && key_refused_r),
       .i_inval_valid      (inval_valid),
       .i_inval_slot       (inval_slot),
       .o_inval_done       (inval_done),
@@ -403,6 +481,9 @@ module fv_ownership
   assign cache_fill_idle = (2'(u_cache.fill_state_r) == 2'd0);
   assign cache_fill_run = (2'(u_cache.fill_state_r) == 2'd3);
   assign cache_fill_entry = u_cache.fill_entry_r;
+  assign cache_fill_slot = u_cache.fill_slot_r;
+  assign cache_fill_tenant = u_cache.fill_tenant_r;
+  assign cache_fill_refused = u_cache.fill_refused_r;
   assign iter_running = u_cache.u_iter.running_r;
   assign iter_step = 32'(u_cache.u_iter.step_r);
   assign order = u_cache.u_lru.order_r;
@@ -520,7 +601,11 @@ module fv_ownership
     lemma_fill = (cache_fill_idle == (entry_filling == '0)) &&
         (cache_fill_idle || (in_range(cache_fill_entry) &&
                              entry_filling == (CACHE_ENTRIES'(1) << position(cache_fill_entry)))) &&
-        (iter_running == cache_fill_run) && (!iter_running || iter_step <= ROUNDS + 2);
+        (iter_running == cache_fill_run) && (!iter_running || iter_step <= ROUNDS + 2) &&
+        (cache_fill_idle || (in_range(cache_fill_entry) &&
+                             cache_fill_slot == entry_tag[position(cache_fill_entry)] &&
+                             cache_fill_tenant == entry_owner[position(cache_fill_entry)])) &&
+        !cache_fill_refused && !(key_pending_r && key_refused_r);
   end
 
   // Past the quiet check of a free, nothing of the slot is in use and nothing can start using
@@ -539,12 +624,14 @@ module fv_ownership
       if (entry_draining[e] && entry_reserve_slot[e] == key_slot_t'(free_slot_r)) clean = 1'b0;
     end
 
-    lemma_free = (free_state_r inside {FREE_IDLE, FREE_WAIT, FREE_QUERY, FREE_ZERO, FREE_DRAIN,
-                                       FREE_INVAL}) && (!quiet_r || (query_prev_r && free_state_r inside {FREE_QUERY, FREE_ZERO})) &&
+    lemma_free = (free_state_r inside {FREE_IDLE, FREE_WAIT, FREE_QUERY, FREE_SETTLE, FREE_ZERO,
+                                       FREE_DRAIN, FREE_INVAL}) &&
+        (!quiet_r || (query_prev_r && free_state_r inside {FREE_QUERY, FREE_SETTLE})) &&
+        (!settle_r || free_state_r == FREE_SETTLE) && entry_refused == '0 &&
         (!(cache_inval_pending || cache_inval_done) || free_state_r == FREE_INVAL) &&
         (inval_valid == (free_state_r == FREE_INVAL));
     if ((free_state_r == FREE_QUERY && query_prev_r && !desc_busy_r && !free_busy) ||
-        free_state_r inside {FREE_ZERO, FREE_DRAIN, FREE_INVAL}) begin
+        free_state_r inside {FREE_SETTLE, FREE_ZERO, FREE_DRAIN, FREE_INVAL}) begin
       lemma_free = lemma_free && clean;
     end
     for (int e = 0; e < CACHE_ENTRIES; e++) begin
@@ -555,6 +642,12 @@ module fv_ownership
       end
     end
   end
+
+  // A waiting tweak request reads a slot its owner still holds. Past the quiet
+  // check of a free of its slot it is counted by the settle step.
+  assign lemma_tweak = !tw_pending_r || (tw_owner_r == owner_r[tw_slot_r] &&
+      !(free_state_r inside {FREE_ZERO, FREE_DRAIN, FREE_INVAL} && tw_slot_r == free_slot_r) &&
+      !(free_state_r == FREE_SETTLE && tw_slot_r == free_slot_r && !settle_r));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -578,6 +671,9 @@ module fv_ownership
   always_comb begin
     if (i_rst_n) begin
       a_exit_owned : assert (!pipe_out.valid || exit_ok);
+      a_fill_owned : assert (fill_ok);
+      a_tweak_owned : assert (tweak_ok);
+      a_lemma_tweak : assert (lemma_tweak);
       a_reads_owned : assert (read_ok == '1);
       a_lemma_stage : assert (lemma_stage == '1);
       a_lemma_chunk : assert (lemma_chunk == '1);
@@ -590,6 +686,12 @@ module fv_ownership
 `else
   a_exit_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pipe_out.valid |-> exit_ok);
+  a_fill_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_ok);
+  a_tweak_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tweak_ok);
+  a_lemma_tweak :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lemma_tweak);
   a_reads_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) read_ok == '1);
   a_lemma_stage :

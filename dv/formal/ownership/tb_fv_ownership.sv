@@ -30,6 +30,9 @@ module tb_fv_ownership;
   logic [    OWNER_W-1:0] free_owner;
   logic                   key_rd_ready;
   logic                   key_data_valid;
+  logic                   tw_take;
+  logic [   HANDLE_W-1:0] tw_handle;
+  logic                   tw_read;
   logic [CAP_CACHE_W-1:0] cap             [OWNERS];
 
   // event counts, so that a run that never reaches the checked cases fails
@@ -40,6 +43,8 @@ module tb_fv_ownership;
   longint unsigned        reserves;
   longint unsigned        frees;
   longint unsigned        owner_changes;
+  longint unsigned        tweak_reads;
+  longint unsigned        stale_tweak_reads;
 
   fv_ownership #(
       .CACHE_ENTRIES(CACHE_ENTRIES),
@@ -67,6 +72,9 @@ module tb_fv_ownership;
       .i_free_owner    (free_owner),
       .i_key_rd_ready  (key_rd_ready),
       .i_key_data_valid(key_data_valid),
+      .i_tw_take       (tw_take),
+      .i_tw_handle     (tw_handle),
+      .i_tw_read       (tw_read),
       .i_cap           (cap)
   );
 
@@ -100,6 +108,9 @@ module tb_fv_ownership;
     free_owner = OWNER_W'($urandom);
     key_rd_ready = chance(60);
     key_data_valid = chance(50);
+    tw_take = chance(20);
+    tw_handle = HANDLE_W'($urandom);
+    tw_read = chance(10);
     if (chance(1)) begin
       for (int t = 0; t < OWNERS; t++) begin
         cap[t] = chance(50) ? '0 : CAP_CACHE_W'(1 + $urandom % CACHE_ENTRIES);
@@ -120,6 +131,8 @@ module tb_fv_ownership;
     reserves = 0;
     frees = 0;
     owner_changes = 0;
+    tweak_reads = 0;
+    stale_tweak_reads = 0;
     repeat (4) @(posedge clk);
     #0.5 rst_n = 1'b1;
     for (int unsigned c = 0; c < CYCLES; c++) begin
@@ -128,8 +141,10 @@ module tb_fv_ownership;
     end
     $display("exits %0d reads %0d commits %0d misses %0d reserves %0d frees %0d owner changes %0d",
              exits, reads, commits, misses, reserves, frees, owner_changes);
+    $display("tweak key reads %0d, of a chunk that had ended %0d", tweak_reads, stale_tweak_reads);
     if (exits < CYCLES / 20 || commits < CYCLES / 100 || misses < CYCLES / 1000 ||
-        reserves == 0 || frees < CYCLES / 2000 || owner_changes == 0) begin
+        reserves == 0 || frees < CYCLES / 2000 || owner_changes == 0 ||
+        stale_tweak_reads == 0) begin
       $fatal(1, "stimulus did not reach the checked cases");
     end
     $display("TEST PASSED");
@@ -144,6 +159,10 @@ module tb_fv_ownership;
         if (u_harness.stage[k].valid) reads++;
       end
       if (u_harness.commit) commits++;
+      if (u_harness.tw_read) begin
+        tweak_reads++;
+        if (!u_harness.tweak_handle_live_r) stale_tweak_reads++;
+      end
       if (u_harness.u_cache.commit_miss) misses++;
       if (u_harness.u_cache.reserve) reserves++;
       if (u_harness.free_done) begin

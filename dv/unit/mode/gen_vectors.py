@@ -16,7 +16,7 @@ NUM_TENANTS = 16
 
 MODE_ECB, MODE_CBC, MODE_CTR, MODE_GCM, MODE_XTS = 0, 1, 2, 3, 4
 SEC_PAYLOAD, SEC_AAD, SEC_TAG = 0, 1, 2
-ST_OK, ST_BAD_DESCRIPTOR, ST_READ_SLVERR, ST_READ_DECERR = 0, 1, 3, 4
+ST_OK, ST_BAD_DESCRIPTOR, ST_KEY_ERROR, ST_READ_SLVERR, ST_READ_DECERR = 0, 1, 2, 3, 4
 ST_AUTH_FAIL = 7
 GCM_MODES = [(MODE_GCM, 0), (MODE_GCM, 1)]
 DU_WHOLE, DU_512, DU_4K = 0, 1, 2
@@ -100,6 +100,11 @@ class Profile:
         self.xts_split_rate = 0.5
         self.xts_bytes = None
         self.xts_steal_all = 0
+        # refused key reads: a cache entry whose fill is refused at a cycle, and
+        # the share of xts key slots whose tweak key reads are refused
+        self.refused_entry = -1
+        self.refused_at = 0
+        self.refused_slot_rate = 0.0
         self.__dict__.update(fields)
 
 
@@ -304,6 +309,25 @@ PROFILES = {
         xts_units=[DU_4K],
         max_ahead=3,
         min_occupancy=95,
+    ),
+    # Jobs on entry 15 wait for a fill that is refused at cycle 400, and a
+    # quarter of the xts key slots refuse their tweak key reads. Those jobs
+    # write nothing and their chunks end with KEY_ERROR.
+    "key_refused": Profile(
+        streams=24,
+        modes=[(MODE_ECB, 0), (MODE_CBC, 0), (MODE_CTR, 1), (MODE_XTS, 0), (MODE_XTS, 1), (MODE_XTS, 0),
+               (MODE_XTS, 1)] + GCM_MODES,
+        jobs_per_stream=(6, 10),
+        job_blocks=(1, 40),
+        zero_job_rate=0.0,
+        xts_units=[DU_WHOLE, DU_512],
+        error_rate=0.03,
+        unsupported_rate=0.03,
+        tenants=6,
+        refused_entry=15,
+        refused_at=400,
+        refused_slot_rate=0.25,
+        discards=[(1500 + 700 * i, 20 + (i * 53) % 150, 5 * i) for i in range(6)],
     ),
     "caps": Profile(
         streams=20,
@@ -576,6 +600,7 @@ def generate(profile, seed, out):
     writer = Writer(out)
     keys = [rng.randbytes(BLOCK) for _ in range(CACHE_ENTRIES)]
     tweak_keys = {}
+    refused_slots = set()
     table = {}
     queues = rng.sample(range(NUM_QUEUES), profile.streams)
     tenant_of = {q: rng.randrange(profile.tenants) for q in queues}
@@ -599,6 +624,8 @@ def generate(profile, seed, out):
                 split = None
                 if mode == MODE_XTS:
                     key_slot = rng.randrange(1024)
+                    if key_slot not in tweak_keys and rng.random() < profile.refused_slot_rate:
+                        refused_slots.add(key_slot)
                     tweak_keys.setdefault(key_slot, rng.randbytes(BLOCK))
                     output = crypt_xts(key, tweak_keys[key_slot], decrypt, iv, data, du_size, entry, table)
                     # a cut between the start of the last full block and the end of the job
@@ -610,6 +637,7 @@ def generate(profile, seed, out):
                 pieces = cut_chunks(rng, profile, len(data), split=split)
                 chunks = [(offset, size, SEC_PAYLOAD, int(i == len(pieces) - 1)) for i, (offset, size) in enumerate(pieces)]
             supported = mode in (MODE_ECB, MODE_CBC, MODE_CTR, MODE_GCM, MODE_XTS)
+            refused = entry == profile.refused_entry or (mode == MODE_XTS and key_slot in refused_slots)
 
             error_at = None
             error_status = ST_OK
@@ -660,6 +688,10 @@ def generate(profile, seed, out):
                     expected, exp_status, exp_discard = b"", ST_BAD_DESCRIPTOR, 1
                 elif failed:
                     expected, exp_status, exp_discard = b"", error_status, 1
+                elif refused:
+                    # a chunk without output may end before the refusal arrives
+                    exp_discard = 2 if not expected else 1
+                    expected, exp_status = b"", ST_KEY_ERROR
                 body.append(
                     ("chunk", offset, size, section, status, dropped, len(expected), exp_status, exp_discard, section_last)
                 )
@@ -696,6 +728,10 @@ def generate(profile, seed, out):
         writer.line("hkey", entry, model.gcm_hash_subkey(Sm4(key)).hex())
     for slot, tweak_key in sorted(tweak_keys.items()):
         writer.line("tkey", slot, tweak_key.hex())
+    for slot in sorted(refused_slots):
+        writer.line("tkey_refused", slot)
+    if profile.refused_entry >= 0:
+        writer.line("entry_refused", profile.refused_entry, profile.refused_at)
     for (entry, decrypt, block), result in table.items():
         writer.line("pipe", entry, decrypt, block.hex(), result.hex())
     for record in body:

@@ -52,7 +52,8 @@ module tb_vb_mode;
     bit dropped;
     int exp_bytes;
     int exp_status;
-    bit exp_discard;
+    // 2: discard, or for a chunk of a refused job without output an end with OK
+    int exp_discard;
     byte unsigned in_data[];
     byte unsigned out_data[];
     // progress
@@ -122,8 +123,13 @@ module tb_vb_mode;
   logic                            tk_rd_valid;
   logic                            tk_rd_ready = 1'b0;
   key_slot_t                       tk_rd_slot;
+  tenant_t                         tk_rd_tenant;
   logic                            tk_rd_data_valid = 1'b0;
   block_t                          tk_rd_data = '0;
+  logic                            tk_rd_error = 1'b0;
+  tk_count_t                       tk_pending;
+  logic                            tk_answer;
+  logic        [CACHE_ENTRIES-1:0] entry_refused = '0;
 
   vb_mode #(
       .NUM_QUEUES   (NUM_QUEUES),
@@ -158,6 +164,7 @@ module tb_vb_mode;
       .o_out_done_valid  (out_done_valid),
       .o_out_done        (out_done),
       .i_entry_ready     (entry_ready),
+      .i_entry_refused   (entry_refused),
       .o_unpin_valid     (unpin_valid),
       .o_unpin_entry     (unpin_entry),
       .o_h_rd_entry      (h_rd_entry),
@@ -171,8 +178,12 @@ module tb_vb_mode;
       .o_tk_rd_valid     (tk_rd_valid),
       .i_tk_rd_ready     (tk_rd_ready),
       .o_tk_rd_slot      (tk_rd_slot),
+      .o_tk_rd_tenant    (tk_rd_tenant),
       .i_tk_rd_data_valid(tk_rd_data_valid),
-      .i_tk_rd_data      (tk_rd_data)
+      .i_tk_rd_data      (tk_rd_data),
+      .i_tk_rd_error     (tk_rd_error),
+      .o_tk_pending      (tk_pending),
+      .o_tk_answer       (tk_answer)
   );
 
   // test configuration
@@ -190,6 +201,8 @@ module tb_vb_mode;
   int           cfg_measure_occupancy = 0;
   int           cfg_max_ahead = 0;
   int           cfg_xts_steal_all = 0;
+  int           cfg_refused_entry = -1;
+  longint       cfg_refused_at = 0;
   int           caps                      [  NUM_TENANTS];
   longint       discard_since             [   NUM_QUEUES];
   longint       discard_start             [            $];
@@ -202,9 +215,15 @@ module tb_vb_mode;
   block_t       hash_keys                 [CACHE_ENTRIES];
   block_t       tweak_keys                [int];
   int           xts_slot_open             [int];
+  int           xts_tenant_open           [int];
+  bit           tweak_refused_slots       [int];
   bit           tweak_key_stage;
   block_t       tweak_key_staged;
+  bit           tweak_key_refused;
   int           tweak_key_reads;
+  int           tweak_key_refusals;
+  int           tweak_answers;
+  int           refused_entry_chunks;
   int           steal_slots;
   int           steal_lengths             [            2] [    BLOCK_BYTES];
   stream_c      streams                   [   NUM_QUEUES];
@@ -358,6 +377,15 @@ module tb_vb_mode;
         "tkey": begin
           void'($fscanf(fd, "%d %h", a, in_block));
           tweak_keys[a] = in_block;
+        end
+        "tkey_refused": begin
+          void'($fscanf(fd, "%d", a));
+          tweak_refused_slots[a] = 1'b1;
+        end
+        "entry_refused": begin
+          void'($fscanf(fd, "%d %d", a, start));
+          cfg_refused_entry = a;
+          cfg_refused_at = start;
         end
         "pipe": begin
           void'($fscanf(fd, "%d %d %h %h", a, b, in_block, out_block));
@@ -731,13 +759,30 @@ module tb_vb_mode;
   // Tweak key port of the key store: ready at random, data two cycles after the
   // handshake, and only for the slot of an xts job that has been granted and
   // is not finished.
+  // A refused read returns zeros with the error flag. Every read names the
+  // tenant of an open xts job of its slot, and that tenant is busy.
   task automatic step_tweak_keys();
     tk_rd_data_valid <= tweak_key_stage;
-    tk_rd_data <= tweak_key_stage ? tweak_key_staged : random_block();
+    tk_rd_data <= (tweak_key_stage && !tweak_key_refused) ? tweak_key_staged :
+        (tweak_key_stage ? '0 : random_block());
+    tk_rd_error <= tweak_key_stage ? tweak_key_refused : 1'(chance(50));
     tweak_key_stage = 1'b0;
+    if (tk_rd_valid && !tenant_busy[tk_rd_tenant]) begin
+      fail($sformatf("tweak key read for tenant %0d, which is not busy", tk_rd_tenant));
+    end
+    if (tk_rd_valid && tk_pending == '0) fail("tweak key read with no request pending");
+    if (tk_answer) tweak_answers++;
+    if (tk_answer && tk_pending == '0) fail("tweak request answered with none pending");
     if (tk_rd_valid && tk_rd_ready) begin
       tweak_key_reads++;
       tweak_key_stage = 1'b1;
+      tweak_key_refused = tweak_refused_slots.exists(int'(tk_rd_slot));
+      if (tweak_key_refused) tweak_key_refusals++;
+      if (!xts_tenant_open.exists(16 * int'(tk_rd_slot) + int'(tk_rd_tenant)) ||
+          xts_tenant_open[16*int'(tk_rd_slot)+int'(tk_rd_tenant)] == 0) begin
+        fail($sformatf("tweak key read of slot %0d for tenant %0d, which has no open xts job on it",
+                       tk_rd_slot, tk_rd_tenant));
+      end
       if (!tweak_keys.exists(int'(tk_rd_slot))) begin
         fail($sformatf("tweak key read of slot %0d, which no xts job uses", tk_rd_slot));
         tweak_key_staged = random_block();
@@ -802,7 +847,10 @@ module tb_vb_mode;
     record = stream.granted.pop_front();
     stream.pipe_pos--;
     record.done = 1'b1;
-    if (record.job.mode == MODE_XTS_ID && record.last) xts_slot_open[record.job.key_slot]--;
+    if (record.job.mode == MODE_XTS_ID && record.last) begin
+      xts_slot_open[record.job.key_slot]--;
+      xts_tenant_open[16*record.job.key_slot+record.job.tenant]--;
+    end
     chunks_done++;
     if (!out_held[slot]) fail($sformatf("hand-over of output slot %0d, not held", slot));
     if (!record.pipe_ended || !record.unpinned)
@@ -814,9 +862,14 @@ module tb_vb_mode;
            "hand-over fields of queue %0d chunk %0d are wrong", out_done.queue, record.index));
     end
 
-    if (record.exp_discard) begin
-      if (!out_done.discard || out_done.status != status_e'(record.exp_status) ||
-          out_done.bytes != '0) begin
+    // A queue discard may reach a refused job before its refusal does, and a
+    // chunk without output may end before it.
+    if (record.exp_discard != 0) begin
+      if (out_done.bytes != '0 ||
+          !((out_done.discard && out_done.status == status_e'(record.exp_status)) ||
+            (out_done.discard && record.exp_status == ST_KEY_ERROR && out_done.status == ST_OK &&
+             (record.saw_discard || record.job.discarded)) ||
+            (!out_done.discard && record.exp_discard == 2 && out_done.status == ST_OK))) begin
         fail($sformatf(
              "queue %0d chunk %0d: discard %0d status %0d bytes %0d, expected discard with status %0d",
              out_done.queue,
@@ -826,6 +879,16 @@ module tb_vb_mode;
              out_done.bytes,
              record.exp_status
              ));
+      end
+      // a chunk that ends without output writes no payload either
+      for (int b = 0; b < OUT_SLOT_BLOCKS; b++) begin
+        if (out_writes[slot][b] != 0) begin
+          fail($sformatf("queue %0d chunk %0d: discarded chunk wrote output block %0d",
+                         out_done.queue, record.index, b));
+        end
+      end
+      if (record.exp_status == ST_KEY_ERROR && record.job.entry == cfg_refused_entry) begin
+        refused_entry_chunks++;
       end
       chunks_discarded++;
     end else if (out_done.discard) begin
@@ -978,6 +1041,10 @@ module tb_vb_mode;
     if (job.mode == MODE_XTS_ID && record.first) begin
       if (!xts_slot_open.exists(job.key_slot)) xts_slot_open[job.key_slot] = 0;
       xts_slot_open[job.key_slot]++;
+      if (!xts_tenant_open.exists(16 * job.key_slot + job.tenant)) begin
+        xts_tenant_open[16*job.key_slot+job.tenant] = 0;
+      end
+      xts_tenant_open[16*job.key_slot+job.tenant]++;
     end
     last_progress = cycle;
 
@@ -1024,7 +1091,10 @@ module tb_vb_mode;
   // cache entries and queue discards
   task automatic step_controls();
     logic [NUM_QUEUES-1:0] discard;
+    // the refused entry is never ready, and is marked refused from its cycle on
+    if (cfg_refused_entry >= 0) entry_refused[cfg_refused_entry] <= cycle >= cfg_refused_at;
     for (int e = 0; e < CACHE_ENTRIES; e++) begin
+      if (e == cfg_refused_entry) continue;
       if (entry_ready[e] && pins[e] == 0 && cfg_entry_refill_rate != 0 && $urandom_range(
               999, 0
           ) < cfg_entry_refill_rate) begin
@@ -1120,6 +1190,7 @@ module tb_vb_mode;
     unpin_records.delete();
     foreach (pins[e]) pins[e] = 0;
     xts_slot_open.delete();
+    xts_tenant_open.delete();
     tweak_key_stage = 1'b0;
     tk_rd_ready <= 1'b0;
     tk_rd_data_valid <= 1'b0;
@@ -1146,7 +1217,10 @@ module tb_vb_mode;
              other_pipe_chunks, chunks_queue_discarded, resets_done, cycle);
     $display("gcm jobs ended: encryption tags %0d, decryption passes %0d, AUTH_FAIL %0d",
              gcm_tags_checked, gcm_passes_checked, gcm_fails_checked);
-    $display("xts tweak key reads %0d, steal slots %0d", tweak_key_reads, steal_slots);
+    $display("xts tweak key reads %0d (%0d refused), steal slots %0d", tweak_key_reads,
+             tweak_key_refusals, steal_slots);
+    if (tweak_refused_slots.size() != 0 && tweak_key_refusals == 0) fail("no tweak key read refused");
+    if (cfg_refused_entry >= 0 && refused_entry_chunks == 0) fail("no chunk met the refused entry");
     foreach (caps[t]) begin
       if (caps[t] != 0)
         $display("tenant %0d pipeline slot cap %0d, peak %0d", t, caps[t], cap_peak[t]);

@@ -1,6 +1,7 @@
 # mode unit: one build, run once per profile of the vector generator
 MODE_PROFILES := mixed short single ctr_wrap errors reset keys caps capped_tail cbc_load_32 \
-  cbc_load_48 gcm gcm_short gcm_mixed gcm_load xts xts_steal xts_units xts_mixed xts_load_16
+  cbc_load_48 gcm gcm_short gcm_mixed gcm_load xts xts_steal xts_units xts_mixed xts_load_16 \
+  key_refused
 MODE_GENERATOR := dv/unit/mode/gen_vectors.py
 MODE_VECTORS := $(SIM)/mode/vectors
 MODE_FILELISTS := rtl/common/common.f rtl/ghash/ghash.f rtl/sm4/sm4.f rtl/mode/mode.f

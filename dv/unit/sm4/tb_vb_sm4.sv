@@ -66,8 +66,11 @@ module tb_vb_sm4
   logic                            key_rd_valid;
   logic                            key_rd_ready;
   key_slot_t                       key_rd_slot;
+  tenant_t                         key_rd_tenant;
   logic                            key_rd_data_valid;
   logic        [        KEY_W-1:0] key_rd_data;
+  logic                            key_rd_error;
+  logic        [CACHE_ENTRIES-1:0] entry_refused;
   logic                            inval_valid;
   key_slot_t                       inval_slot;
   logic                            inval_done;
@@ -100,6 +103,7 @@ module tb_vb_sm4
       .i_unpin_valid      (unpin_valid),
       .i_unpin_entry      (unpin_entry),
       .o_entry_ready      (entry_ready),
+      .o_entry_refused    (entry_refused),
       .o_tenant_busy      (tenant_busy),
       .i_rk_entry         (rk_entry),
       .i_rk_decrypt       (rk_decrypt),
@@ -109,8 +113,10 @@ module tb_vb_sm4
       .o_key_rd_valid     (key_rd_valid),
       .i_key_rd_ready     (key_rd_ready),
       .o_key_rd_slot      (key_rd_slot),
+      .o_key_rd_tenant    (key_rd_tenant),
       .i_key_rd_data_valid(key_rd_data_valid),
       .i_key_rd_data      (key_rd_data),
+      .i_key_rd_error     (key_rd_error),
       .i_inval_valid      (inval_valid),
       .i_inval_slot       (inval_slot),
       .o_inval_done       (inval_done),
@@ -193,6 +199,9 @@ module tb_vb_sm4
   int           key_delay;
   bit           key_busy;
   int           key_slot_read;
+  bit           key_refused;
+  int           key_refusals;
+  bit           refusals_expected;
   int           key_reads;
 
   // chunks
@@ -362,7 +371,7 @@ module tb_vb_sm4
 
   function automatic bit slot_pinned(input int slot);
     for (int e = 0; e < CACHE_ENTRIES; e++) begin
-      if (entry_pins[e] > 0 && entry_slot[e] == slot) return 1'b1;
+      if (entry_pins[e] > 0 && entry_slot[e] == slot && !entry_refused[e]) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -517,10 +526,15 @@ module tb_vb_sm4
     key_rd_ready = ($urandom_range(3) != 0) && !key_busy;
     key_rd_data_valid = 1'b0;
     key_rd_data = {random_block(), random_block()};
+    key_rd_error = 1'b0;
     if (key_busy) begin
       if (key_delay == 0) begin
         key_rd_data_valid = 1'b1;
         key_rd_data[BLOCK_W-1:0] = vector_key(slot_key[key_slot_read]);
+        if (key_refused) begin
+          key_rd_data  = '0;
+          key_rd_error = 1'b1;
+        end
         key_busy = 1'b0;
       end else begin
         key_delay--;
@@ -639,7 +653,8 @@ module tb_vb_sm4
            "entry %0d pinned for slot %0d was given to slot %0d", e, entry_slot[e], pin_req_slot));
     end
     for (int j = 0; j < CACHE_ENTRIES; j++) begin
-      if (j != e && entry_pins[j] > 0 && entry_slot[j] == int'(pin_req_slot)) begin
+      if (j != e && entry_pins[j] > 0 && entry_slot[j] == int'(pin_req_slot) &&
+          !entry_refused[j]) begin
         fail($sformatf("slot %0d pinned in entry %0d was given entry %0d", pin_req_slot, j, e));
       end
     end
@@ -788,6 +803,15 @@ module tb_vb_sm4
         key_delay = $urandom_range(2);
         key_slot_read = int'(key_rd_slot);
         key_reads++;
+        // the key store answers only the slot's owner
+        key_refused = key_rd_tenant != tenant_t'(slot_tenant[key_rd_slot]);
+        if (key_refused) begin
+          key_refusals++;
+          if (!refusals_expected) begin
+            fail($sformatf("fill of slot %0d for tenant %0d, which does not own it", key_rd_slot,
+                           key_rd_tenant));
+          end
+        end
       end
     end
   endfunction
@@ -1300,6 +1324,58 @@ module tb_vb_sm4
   endtask
 
   // the freed slot's idle entry is the victim of a miss in the cycle the invalidation arrives
+  // A fill for a tenant that does not own the slot is refused. The entry drops
+  // its tag, keeps its pin until the chunk's end marker, and the owner's next
+  // pin of the slot misses and fills under the owner.
+  task automatic phase_refused_fill();
+    int    c_wrong;
+    int    c_owner;
+    int    entry;
+    int    entry_owner;
+    int    slot;
+    int    blocks_before;
+    exit_t item;
+    begin_phase("refused fill");
+    manual_mode();
+    refusals_expected = 1'b1;
+    slot = 6;
+    c_wrong = create_chunk(slot, 1'b0, 2, 0, 1'b1);
+    chunk_tenant[c_wrong] = (slot_tenant[slot] + 1) % NUM_TENANTS;
+    pin_until_acked(c_wrong, 40, entry);
+    for (int i = 0; i < 200 && !entry_refused[entry]; i++) @(negedge clk);
+    if (!entry_refused[entry] || entry_ready[entry]) begin
+      fail($sformatf("refused fill left entry %0d refused %0b ready %0b", entry,
+                     entry_refused[entry], entry_ready[entry]));
+    end
+    if (u_keycache.valid_r[entry]) fail("refused entry kept its tag");
+
+    // the owner misses and fills its own entry
+    c_owner = create_chunk(slot, 1'b1, 3, NUM_PIPES - 1, 1'b0);
+    blocks_before = blocks_checked;
+    pin_until_acked(c_owner, 40, entry_owner);
+    if (entry_owner == entry) fail("the owner's pin hit the refused entry");
+    wait_ready(entry_owner, 200);
+    if (entry_refused[entry_owner]) fail("the owner's entry is refused");
+
+    // the refused chunk ends with its marker alone
+    item = '{default: '0};
+    item.slot.valid = 1'b1;
+    item.slot.kind = KIND_MARK;
+    item.slot.chunk_last = 1'b1;
+    item.slot.entry = entry_t'(entry);
+    item.slot.key_slot = key_slot_t'(slot);
+    item.slot.tenant = tenant_t'(chunk_tenant[c_wrong]);
+    item.chunk = c_wrong;
+    item.check_block = 1'b0;
+    inject_q[0].push_back(item);
+    inject_block_q[0].push_back('0);
+    drain_traffic();
+    if (blocks_checked - blocks_before < 3) fail("the owner's blocks did not leave the pipe");
+    if (!entry_refused[entry]) fail("refused bit cleared before the entry was taken again");
+    refusals_expected = 1'b0;
+    end_phase($sformatf("entry %0d refused, owner filled entry %0d", entry, entry_owner));
+  endtask
+
   task automatic phase_invalidation_race();
     int held   [CACHE_ENTRIES];
     int entries[CACHE_ENTRIES];
@@ -1449,6 +1525,9 @@ module tb_vb_sm4
     commit_enable = 1'b0;
     key_rd_ready = 1'b0;
     key_rd_data_valid = 1'b0;
+    key_rd_error = 1'b0;
+    key_refusals = 0;
+    refusals_expected = 1'b0;
     inval_valid = 1'b0;
     free_query_valid = 1'b0;
     auto_schedule = 1'b0;
@@ -1509,6 +1588,7 @@ module tb_vb_sm4
     phase_draining();
     phase_tenant_cap();
     phase_invalidation();
+    phase_refused_fill();
     phase_invalidation_race();
     phase_random();
     phase_random_caps_reset();
