@@ -159,8 +159,9 @@ Findings
      - A refused fill clears the entry's valid bit and leaves its owner's
        count. The refused bit stays only for the chunks already pinned, and
        the next pin misses and refills under its own tenant.
-     - SM4 unit test of a refused fill followed by a pin of the slot by
-       another tenant.
+     - SM4 unit test, phase refused fill (a fill for a tenant that does not
+       own the slot, then the owner's pin of the slot), and the ownership
+       proof, which shows that no fill is refused.
    * - K2
      - The pin request of an inline part is not tied to the sector's
        tenant. INLINE_CFG written while a sector is in flight makes its data
@@ -168,7 +169,8 @@ Findings
      - corruption
      - The pin request and the tweak read of an inline part carry the tenant
        latched at sector admission, never the live INLINE_CFG value.
-     - the inline case of tb_key_stale_tweak, with the inline port.
+     - the inline case of tb_key_stale_tweak, specified with the test and not
+       yet in the suite.
    * - K3
      - A refused tweak read or cache entry reaches the stream's request
        terms but not the skip of the issue stage. The chunk issues its blocks
@@ -176,8 +178,9 @@ Findings
      - corruption
      - Both refusals are picked with the stream and take part in the
        issue-time skip, which ranks KEY_ERROR after the earlier statuses.
-     - mode unit runs key_refused and tweak_refused, which check that the
-       chunks write no payload.
+     - mode unit run mode_key_refused (a refused cache entry and refused
+       tweak key reads), which checks that those jobs send no data slot into
+       the pipe and write no output block.
    * - K4
      - A dropped job's tweak request reads the key store after TRESET_DONE
        and after its slot was zeroed and loaded again.
@@ -187,8 +190,11 @@ Findings
        its busy vector, and a FREE waits after its quiet check until every
        tweak request outstanding at that check has been answered. The
        tenant-checked key read stays as the second line.
-     - tb_key_stale_tweak, key store unit test of the settle step, mode unit
-       test of the busy vector, keystore and ownership proofs.
+     - key store unit test of the settle step, mode unit test that the tenant
+       of every tweak key read is busy, the keystore proof (no slot written
+       while a tweak request names it) and the ownership proof (no tweak read
+       of an ended chunk is refused). tb_key_stale_tweak is specified and not
+       yet in the suite.
    * - K5
      - A read granted in the last cycle before a FREE's zero step is checked
        against the zero step and refused, while the plan said the old owner
@@ -196,7 +202,8 @@ Findings
      - minor
      - The documents and the key store unit test say that such a read is
        refused. No legitimate reader exists in that cycle.
-     - key store unit test.
+     - key store unit test, a read granted in the last cycle before the zero
+       step.
    * - K6
      - The read-error and same-tenant sequences of the stale-tweak test
        ring a queue that belongs to another tenant and load an occupied
@@ -204,11 +211,13 @@ Findings
      - minor
      - The sequences return the queue to its tenant and free the slot
        before loading it again.
-     - tb_key_stale_tweak as specified in the verification plan.
+     - tb_key_stale_tweak as specified in the verification plan, not yet in
+       the suite.
    * - K7
      - The error flag of a key read is not qualified by the data valid or by
        reset, so it stays high after a refused read.
      - minor
      - The flag is a reset register loaded every cycle with a refusal of a
        staged read.
-     - key store unit test, a_error_with_data.
+     - key store unit test and the assertion a_error_with_data of
+       vb_keystore_sram.

@@ -41,12 +41,45 @@ Run                     XTS content
                         discards
 ``mode_xts_load_16``    16 streams of 4 KiB sectors, pipe occupancy at least 95 %
 ``mode_errors``         XTS jobs among unsupported jobs and read errors
+``mode_key_refused``    a quarter of the XTS key slots refuse their tweak key reads,
+                        among every built mode, read errors and queue discards
 ======================  ==============================================================
+
+In ``mode_key_refused`` cache entry 15 is never ready and is marked refused
+from cycle 400, so its chunks first wait and then fail. A job on a refused
+entry or tweak key slot must send no data slot into the pipe and write no
+output block, and its chunks must end with KEY_ERROR. A chunk that writes no
+output may instead end with OK before the refusal arrives, and a queue discard
+may overtake the refusal. Every tweak key read must name the tenant of an open
+XTS job of its slot, and that tenant must be busy.
 
 ``tb_vb_mode_tweak.sv`` checks ``vb_mode_tweak`` alone (runs ``mode_tweak``)
 against unit tweaks of the model, with unit numbers next to the carries, a
 landing slot reused right after the seed was read and chunks that are not
 first written in between.
+
+Key read checks
+---------------
+
+The key store and SM4 unit testbenches check the owner test of key reads,
+which no port of ``vb_top`` can reach.
+
+=======================  ===========================================================
+Testbench                Cases
+=======================  ===========================================================
+``tb_vb_keystore``       reads for the owner, another tenant, an empty slot and a slot
+                         out of range; the owner's read in the wait and query steps of
+                         a FREE (key returned) and in the last cycle before the zero
+                         step and the zero, drain and invalidate steps (refused); a
+                         FREE held in its settle step by two outstanding tweak
+                         requests; a reload for the same tenant. A refused read must
+                         return zeros with the error flag and log ``KEY_REFUSED``
+                         with its slot and tenant in its stage cycle.
+``tb_vb_sm4``            a fill for a tenant that does not own the slot is refused;
+(phase refused fill)     the entry must drop its tag, stay pinned and refused, and the
+                         owner's next pin of the slot must miss, fill and run its
+                         blocks
+=======================  ===========================================================
 
 Programs
 --------
@@ -423,12 +456,12 @@ Row    Line                          Fault                           Outcome
 =====  ============================  ==============================  ==============================
 M001   vb_sm4_pipe.sv:62             reset condition inverted        killed, test-sm4
 M002   vb_sm4_iter.sv:46             step compare inverted           killed, test-sm4
-M003   vb_keycache.sv:248            victim check AND to OR          killed, test-sm4
-M004   vb_keycache.sv:285            unpin match AND to OR           killed, test-sm4
-M005   vb_keycache.sv:319            fill flag cleared to set        killed, test-sm4
-M006   vb_keystore.sv:377            drain count step 1 to 0         equivalent, ``M006.sby``
-M007   vb_keystore.sv:463            admission check AND to OR       killed, test-keystore
-M008   vb_keystore.sv:345            inline busy term dropped        killed, test-keystore
+M003   vb_keycache.sv:256            victim check AND to OR          killed, test-sm4
+M004   vb_keycache.sv:294            unpin match AND to OR           killed, test-sm4
+M005   vb_keycache.sv:329            fill flag cleared to set        killed, test-sm4
+M006   vb_keystore.sv:416            drain count step 1 to 0         equivalent, ``M006.sby``
+M007   vb_keystore.sv:507            admission check AND to OR       killed, test-keystore
+M008   vb_keystore.sv:360            inline busy term dropped        killed, test-keystore
 M009   vb_csr_log.sv:44              reset condition inverted        killed, test-csr
 M010   vb_csr_queue.sv:152           timer stop to start             killed, test-csr
 M011   vb_err.sv:196                 log valid OR to AND             killed, test-csr
@@ -438,9 +471,8 @@ M014   vb_dma_ram_fifo.sv:68         in-flight test inverted         killed, tes
 M015   vb_dma_free_list.sv:77        base offset plus to minus       equivalent, ``M015.eqy``
 M016   vb_dma_wr_ctrl.sv:382         response hit AND to OR          killed, test-dma
 M017   vb_mode_post.sv:117           write valid cleared to set      killed, test-mode
-M018   vb_mode.sv:337                tenant compare == to !=         killed, test-mode
-M020   vb_mode.sv:344                busy OR to AND                  killed, test-mode
-M021   vb_mode_dispatch.sv:319       slot merge OR to AND            killed, test-mode
+M018   vb_mode.sv:362                tenant compare == to !=         killed, test-mode
+M021   vb_mode_dispatch.sv:333       slot merge OR to AND            killed, test-mode
 M022   vb_desc_jobs.sv:251           release test inverted           killed, test-desc
 M023   vb_desc.sv:249                discard settle test inverted    killed, test-desc
 M024   vb_sched_credit.sv:116        ample flag on clear 0 to 1      killed, test-sched
@@ -450,7 +482,8 @@ M027   vb_desc_fetch.sv:126          no-cap compare == to !=         killed, tes
 M028   vb_desc_ctrl_rd.sv:264        retire compare != to ==         killed, test-desc
 M029   vb_desc_store.sv:51           free half inversion dropped     killed, test-desc
 M030   vb_desc_jobs.sv:184           push select reset 0 to 1        killed, test-desc
-M031   vb_mode_dispatch.sv:618       slot count AND to OR            killed, test-mode
+M031   vb_mode_dispatch.sv:645       slot count AND to OR            killed, test-mode
+M032   vb_mode_tweak.sv:146          engine busy != to ==            not run yet
 =====  ============================  ==============================  ==============================
 
 ``M006.sby`` holds ``vb_keystore`` at 4 key slots and two pipes. Besides the
@@ -483,6 +516,10 @@ place with ``scripts/mutants.py draw --units mode --count 1``. The five rows
 were then run with ``make mutants IDS='M017 M018 M020 M021 M031'`` (about four
 minutes a row with ``JOBS=3``) and every one was killed by test-mode.
 
+The tenant-checked key reads moved the lines of M003 to M008, M018, M021 and
+M031, and those rows were moved. They rewrote the line of M020, which left the
+table, and M032 was drawn in its place.
+
 Formal proofs
 -------------
 
@@ -497,10 +534,17 @@ unless each one ends in PASS.
 Proof                   Property                            Size                        Method
 ======================  ==================================  ==========================  ========================
 ``keystore``            no key slot is rewritten while a    4 key slots, 2 pipes        abc pdr, unbounded
-                        job references it
+                        job or a tweak request references
+                        it, and a key read returns key
+                        material only for the slot's owner
+                        outside the zero step
 ``ownership_e2``,       no pipe slot pairs one tenant's     2, 4 and 8 cache entries    k-induction, depth 3
 ``ownership``,          data with another tenant's key
-``ownership_e8``        slot
+``ownership_e8``        slot, and every cache fill and
+                        tweak key read, also one whose
+                        chunk has ended, is for the
+                        slot's owner outside the zero
+                        step
 ``order``               every block of a chunk enters the   2 queues, 4 landing slots,  k-induction, depth 1,
                         pipe, is written and handed over    4 output slots, 2 cache     undecided
                         exactly once and in order within    entries, chunks up to 63
@@ -513,6 +557,15 @@ Proof                   Property                            Size                
                         while it has an offer, a landing                                reset (abc bmc3)
                         slot and a read tag
 ======================  ==================================  ==========================  ========================
+
+The key store harness takes tweak requests per pipe for slots with a job in the
+table and answers them in order, and lets the job leave while its request
+waits. The key read property is checked against the key store's own slot
+valid and owner registers. The ownership harness models the key store with
+the same owner check and settle step and proves that no read is refused, so
+the two proofs together cover the rule and its use. Its tweak requester holds
+one request at a time, and the request is answered in the cycle of its key
+read.
 
 The scheduler harness puts queues 0 and 1 in tenant 0 and queue 2 in tenant
 1, so requests collide at both levels of the round robin. Every weight is

@@ -23,8 +23,12 @@ module fv_keystore_miter
     input tenant_t                       i_adm_tenant,
     input logic                          i_key_rd_valid,
     input key_slot_t                     i_key_rd_slot,
+    input tenant_t                       i_key_rd_tenant,
     input logic      [    NUM_PIPES-1:0] i_tk_rd_valid,
     input key_slot_t                     i_tk_rd_slot      [NUM_PIPES],
+    input tenant_t                       i_tk_rd_tenant    [NUM_PIPES],
+    input tk_count_t                     i_tk_pending      [NUM_PIPES],
+    input logic      [    NUM_PIPES-1:0] i_tk_answer,
     input logic                          i_free_busy_desc,
     input logic                          i_free_busy_cache,
     input logic                          i_free_busy_inline,
@@ -46,8 +50,10 @@ module fv_keystore_miter
     logic                                     key_rd_ready;
     logic                                     key_rd_data_valid;
     logic [KEY_W-1:0]                         key_rd_data;
+    logic                                     key_rd_error;
     logic [NUM_PIPES-1:0]                     tk_rd_ready;
     logic [NUM_PIPES-1:0]                     tk_rd_data_valid;
+    logic [NUM_PIPES-1:0]                     tk_rd_error;
     logic [NUM_PIPES-1:0][$bits(block_t)-1:0] tk_rd_data;
     logic                                     free_query_valid;
     key_slot_t                                free_query_slot;
@@ -100,13 +106,19 @@ module fv_keystore_miter
       .i_key_rd_valid     (i_key_rd_valid),
       .o_key_rd_ready     (original.key_rd_ready),
       .i_key_rd_slot      (i_key_rd_slot),
+      .i_key_rd_tenant    (i_key_rd_tenant),
       .o_key_rd_data_valid(original.key_rd_data_valid),
       .o_key_rd_data      (original.key_rd_data),
+      .o_key_rd_error     (original.key_rd_error),
       .i_tk_rd_valid      (i_tk_rd_valid),
       .o_tk_rd_ready      (original.tk_rd_ready),
       .i_tk_rd_slot       (i_tk_rd_slot),
+      .i_tk_rd_tenant     (i_tk_rd_tenant),
       .o_tk_rd_data_valid (original.tk_rd_data_valid),
       .o_tk_rd_data       (original_tk_rd_data),
+      .o_tk_rd_error      (original.tk_rd_error),
+      .i_tk_pending       (i_tk_pending),
+      .i_tk_answer        (i_tk_answer),
       .o_free_query_valid (original.free_query_valid),
       .o_free_query_slot  (original.free_query_slot),
       .i_free_busy_desc   (i_free_busy_desc),
@@ -152,13 +164,19 @@ module fv_keystore_miter
       .i_key_rd_valid     (i_key_rd_valid),
       .o_key_rd_ready     (mutant.key_rd_ready),
       .i_key_rd_slot      (i_key_rd_slot),
+      .i_key_rd_tenant    (i_key_rd_tenant),
       .o_key_rd_data_valid(mutant.key_rd_data_valid),
       .o_key_rd_data      (mutant.key_rd_data),
+      .o_key_rd_error     (mutant.key_rd_error),
       .i_tk_rd_valid      (i_tk_rd_valid),
       .o_tk_rd_ready      (mutant.tk_rd_ready),
       .i_tk_rd_slot       (i_tk_rd_slot),
+      .i_tk_rd_tenant     (i_tk_rd_tenant),
       .o_tk_rd_data_valid (mutant.tk_rd_data_valid),
       .o_tk_rd_data       (mutant_tk_rd_data),
+      .o_tk_rd_error      (mutant.tk_rd_error),
+      .i_tk_pending       (i_tk_pending),
+      .i_tk_answer        (i_tk_answer),
       .o_free_query_valid (mutant.free_query_valid),
       .o_free_query_slot  (mutant.free_query_slot),
       .i_free_busy_desc   (i_free_busy_desc),
@@ -202,6 +220,9 @@ module fv_keystore_miter
       assume (u_original.key_owner_r == u_mutant.key_owner_r);
       assume (u_original.key_slot_r == u_mutant.key_slot_r);
       assume (u_original.quiet_r == u_mutant.quiet_r);
+      assume (u_original.settle_count_r == u_mutant.settle_count_r);
+      assume (u_original.u_sram.stage_tenant_r == u_mutant.u_sram.stage_tenant_r);
+      assume (u_original.u_sram.error_r == u_mutant.u_sram.error_r);
       assume (u_original.result_r == u_mutant.result_r);
       assume (u_original.slot_owner_r == u_mutant.slot_owner_r);
       assume (u_original.slot_valid_r == u_mutant.slot_valid_r);
@@ -254,6 +275,9 @@ module fv_keystore_miter
       (u_original.key_owner_r == u_mutant.key_owner_r) &&
       (u_original.key_slot_r == u_mutant.key_slot_r) &&
       (u_original.quiet_r == u_mutant.quiet_r) &&
+      (u_original.settle_count_r == u_mutant.settle_count_r) &&
+      (u_original.u_sram.stage_tenant_r == u_mutant.u_sram.stage_tenant_r) &&
+      (u_original.u_sram.error_r == u_mutant.u_sram.error_r) &&
       (u_original.result_r == u_mutant.result_r) &&
       (u_original.slot_owner_r == u_mutant.slot_owner_r) &&
       (u_original.slot_valid_r == u_mutant.slot_valid_r) &&

@@ -5,40 +5,40 @@ module vb_keystore_formal
     parameter int unsigned NUM_PIPES = 2,
     parameter int unsigned MAX_JOBS_PER_SLOT = 3
 ) (
-    input logic                             i_clk,
-    input logic                             i_rst_n,
+    input logic                               i_clk,
+    input logic                               i_rst_n,
     // key port
-    input logic                             i_key_awvalid,
-    input logic      [      KEY_ADDR_W-1:0] i_key_awaddr,
-    input logic      [                 2:0] i_key_awprot,
-    input logic                             i_key_wvalid,
-    input logic      [     LITE_DATA_W-1:0] i_key_wdata,
-    input logic      [   LITE_DATA_W/8-1:0] i_key_wstrb,
-    input logic                             i_key_bready,
-    input logic                             i_key_arvalid,
-    input logic      [      KEY_ADDR_W-1:0] i_key_araddr,
-    input logic      [                 2:0] i_key_arprot,
-    input logic                             i_key_rready,
+    input logic                               i_key_awvalid,
+    input logic      [        KEY_ADDR_W-1:0] i_key_awaddr,
+    input logic      [                   2:0] i_key_awprot,
+    input logic                               i_key_wvalid,
+    input logic      [       LITE_DATA_W-1:0] i_key_wdata,
+    input logic      [     LITE_DATA_W/8-1:0] i_key_wstrb,
+    input logic                               i_key_bready,
+    input logic                               i_key_arvalid,
+    input logic      [        KEY_ADDR_W-1:0] i_key_araddr,
+    input logic      [                   2:0] i_key_arprot,
+    input logic                               i_key_rready,
     // engine side
-    input logic                             i_adm_valid,
-    input key_slot_t                        i_adm_slot,
-    input tenant_t                          i_adm_tenant,
-    input logic                             i_key_rd_valid,
-    input key_slot_t                        i_key_rd_slot,
-    input tenant_t                          i_key_rd_tenant,
-    input logic      [       NUM_PIPES-1:0] i_tk_rd_valid,
-    input logic      [NUM_PIPES*SLOT_W-1:0] i_tk_rd_slots,
-    input logic    [NUM_PIPES*TENANT_W-1:0] i_tk_rd_tenants,
+    input logic                               i_adm_valid,
+    input key_slot_t                          i_adm_slot,
+    input tenant_t                            i_adm_tenant,
+    input logic                               i_key_rd_valid,
+    input key_slot_t                          i_key_rd_slot,
+    input tenant_t                            i_key_rd_tenant,
+    input logic      [         NUM_PIPES-1:0] i_tk_rd_valid,
+    input logic      [  NUM_PIPES*SLOT_W-1:0] i_tk_rd_slots,
+    input logic      [NUM_PIPES*TENANT_W-1:0] i_tk_rd_tenants,
     // tweak requests taken for a job in the table, and their answers
-    input logic      [       NUM_PIPES-1:0] i_tw_take,
-    input logic      [NUM_PIPES*SLOT_W-1:0] i_tw_take_slots,
-    input logic      [       NUM_PIPES-1:0] i_tw_answer,
-    input logic                             i_desc_busy_extra,
-    input logic                             i_free_busy_cache,
-    input logic                             i_free_busy_inline,
-    input logic                             i_inval_done,
+    input logic      [         NUM_PIPES-1:0] i_tw_take,
+    input logic      [  NUM_PIPES*SLOT_W-1:0] i_tw_take_slots,
+    input logic      [         NUM_PIPES-1:0] i_tw_answer,
+    input logic                               i_desc_busy_extra,
+    input logic                               i_free_busy_cache,
+    input logic                               i_free_busy_inline,
+    input logic                               i_inval_done,
     // jobs leave the table at any time
-    input logic      [   NUM_KEY_SLOTS-1:0] i_job_remove
+    input logic      [     NUM_KEY_SLOTS-1:0] i_job_remove
 );
 
   localparam int unsigned COUNT_W = 3;
@@ -248,10 +248,10 @@ module vb_keystore_formal
   // Tweak requests of each pipe, oldest first. A request is taken only for a
   // slot with a job in the table and may outlive that job. Answers come in
   // request order.
-  logic [NUM_PIPES-1:0][1:0]        tw_count_r;
-  logic [NUM_PIPES-1:0][1:0][INDEX_W-1:0] tw_slot_r;
-  logic [NUM_PIPES-1:0][NUM_KEY_SLOTS-1:0] tw_names;
-  logic [NUM_KEY_SLOTS-1:0]               requested;
+  logic [    NUM_PIPES-1:0][              1:0]              tw_count_r;
+  logic [    NUM_PIPES-1:0][              1:0][INDEX_W-1:0] tw_slot_r;
+  logic [    NUM_PIPES-1:0][NUM_KEY_SLOTS-1:0]              tw_names;
+  logic [NUM_KEY_SLOTS-1:0]                                 requested;
 
   always_comb begin
     requested = '0;

@@ -906,7 +906,9 @@ module tb_vb_keystore #(
     pending_drive[0] = 2'd2;
     jobs[slot]--;
     wait_cycles(40);
-    if (u_dut.free_state_r != vb_keystore_pkg::FREE_SETTLE || ram_word(key_slot_t'(slot)) !== key) begin
+    if (u_dut.free_state_r != vb_keystore_pkg::FREE_SETTLE || ram_word(
+            key_slot_t'(slot)
+        ) !== key) begin
       fail("free did not wait for outstanding tweak requests");
     end
     direct_read(slot, 4'd3, 1'b0);
@@ -915,16 +917,19 @@ module tb_vb_keystore #(
     answer_drive[0]  = 1'b0;
     pending_drive[0] = 2'd1;
     wait_cycles(20);
-    if (u_dut.free_state_r != vb_keystore_pkg::FREE_SETTLE) fail("free did not wait for the second request");
+    if (u_dut.free_state_r != vb_keystore_pkg::FREE_SETTLE)
+      fail("free did not wait for the second request");
 
     // A read granted in the last cycle before the zero step is refused.
     hold_inval = 1'b1;
     answer_drive[0] = 1'b1;
     @(negedge clk);
-    answer_drive[0]  = 1'b0;
+    answer_drive[0] = 1'b0;
     pending_drive[0] = 2'd0;
     guard = 0;
-    while (!(u_dut.free_state_r == vb_keystore_pkg::FREE_SETTLE && u_dut.settled) && guard++ < 10) begin
+    while (!(u_dut.free_state_r == vb_keystore_pkg::FREE_SETTLE && u_dut.settled) &&
+    guard++
+    < 10) begin
       @(negedge clk);
     end
     direct_slot = key_slot_t'(slot);
@@ -937,7 +942,8 @@ module tb_vb_keystore #(
     wait_cycles(3);
 
     // zeroed and invalidating slot
-    if (u_dut.free_state_r != vb_keystore_pkg::FREE_INVAL) fail("free did not reach the invalidation");
+    if (u_dut.free_state_r != vb_keystore_pkg::FREE_INVAL)
+      fail("free did not reach the invalidation");
     direct_read(slot, 4'd3, 1'b1);
     direct_read(slot, 4'd0, 1'b1);
     hold_inval = 1'b0;

@@ -775,13 +775,17 @@ module tb_vb_mode;
     if (tk_answer && tk_pending == '0) fail("tweak request answered with none pending");
     if (tk_rd_valid && tk_rd_ready) begin
       tweak_key_reads++;
-      tweak_key_stage = 1'b1;
+      tweak_key_stage   = 1'b1;
       tweak_key_refused = tweak_refused_slots.exists(int'(tk_rd_slot));
       if (tweak_key_refused) tweak_key_refusals++;
-      if (!xts_tenant_open.exists(16 * int'(tk_rd_slot) + int'(tk_rd_tenant)) ||
-          xts_tenant_open[16*int'(tk_rd_slot)+int'(tk_rd_tenant)] == 0) begin
-        fail($sformatf("tweak key read of slot %0d for tenant %0d, which has no open xts job on it",
-                       tk_rd_slot, tk_rd_tenant));
+      if (!xts_tenant_open.exists(
+              16 * int'(tk_rd_slot) + int'(tk_rd_tenant)
+          ) || xts_tenant_open[16*int'(tk_rd_slot)+int'(tk_rd_tenant)] == 0) begin
+        fail($sformatf(
+             "tweak key read of slot %0d for tenant %0d, which has no open xts job on it",
+             tk_rd_slot,
+             tk_rd_tenant
+             ));
       end
       if (!tweak_keys.exists(int'(tk_rd_slot))) begin
         fail($sformatf("tweak key read of slot %0d, which no xts job uses", tk_rd_slot));
@@ -883,8 +887,12 @@ module tb_vb_mode;
       // a chunk that ends without output writes no payload either
       for (int b = 0; b < OUT_SLOT_BLOCKS; b++) begin
         if (out_writes[slot][b] != 0) begin
-          fail($sformatf("queue %0d chunk %0d: discarded chunk wrote output block %0d",
-                         out_done.queue, record.index, b));
+          fail($sformatf(
+               "queue %0d chunk %0d: discarded chunk wrote output block %0d",
+               out_done.queue,
+               record.index,
+               b
+               ));
         end
       end
       if (record.exp_status == ST_KEY_ERROR && record.job.entry == cfg_refused_entry) begin
@@ -1219,7 +1227,8 @@ module tb_vb_mode;
              gcm_tags_checked, gcm_passes_checked, gcm_fails_checked);
     $display("xts tweak key reads %0d (%0d refused), steal slots %0d", tweak_key_reads,
              tweak_key_refusals, steal_slots);
-    if (tweak_refused_slots.size() != 0 && tweak_key_refusals == 0) fail("no tweak key read refused");
+    if (tweak_refused_slots.size() != 0 && tweak_key_refusals == 0)
+      fail("no tweak key read refused");
     if (cfg_refused_entry >= 0 && refused_entry_chunks == 0) fail("no chunk met the refused entry");
     foreach (caps[t]) begin
       if (caps[t] != 0)

@@ -808,8 +808,10 @@ module tb_vb_sm4
         if (key_refused) begin
           key_refusals++;
           if (!refusals_expected) begin
-            fail($sformatf("fill of slot %0d for tenant %0d, which does not own it", key_rd_slot,
-                           key_rd_tenant));
+            fail(
+                $sformatf(
+                "fill of slot %0d for tenant %0d, which does not own it", key_rd_slot, key_rd_tenant
+                ));
           end
         end
       end
@@ -1344,8 +1346,12 @@ module tb_vb_sm4
     pin_until_acked(c_wrong, 40, entry);
     for (int i = 0; i < 200 && !entry_refused[entry]; i++) @(negedge clk);
     if (!entry_refused[entry] || entry_ready[entry]) begin
-      fail($sformatf("refused fill left entry %0d refused %0b ready %0b", entry,
-                     entry_refused[entry], entry_ready[entry]));
+      fail($sformatf(
+           "refused fill left entry %0d refused %0b ready %0b",
+           entry,
+           entry_refused[entry],
+           entry_ready[entry]
+           ));
     end
     if (u_keycache.valid_r[entry]) fail("refused entry kept its tag");
 
