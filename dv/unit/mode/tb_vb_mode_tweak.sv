@@ -6,6 +6,7 @@ module tb_vb_mode_tweak;
   localparam int unsigned KEY_READY_RATE = 60;
   localparam int unsigned REQUEST_RATE = 50;
   localparam int unsigned STRAY_ACCEPT_RATE = 20;
+  localparam int unsigned REFUSE_RATE = 5;
   localparam longint HANG_CYCLES = 5000;
 
   class job_c;
@@ -35,15 +36,23 @@ module tb_vb_mode_tweak;
   logic [STREAM_INDEX_W-1:0] req_stream = '0;
   logic                      req_first = 1'b0;
   land_t                     req_land = '0;
+  tenant_t                   req_tenant = '0;
   logic                      tk_rd_valid;
   logic                      tk_rd_ready = 1'b0;
   key_slot_t                 tk_rd_slot;
+  tenant_t                   tk_rd_tenant;
   logic                      tk_rd_data_valid = 1'b0;
   block_t                    tk_rd_data = '0;
+  logic                      tk_rd_error = 1'b0;
   logic                      done_valid;
   logic [STREAM_INDEX_W-1:0] done_stream;
   logic                      none_valid;
   logic [STREAM_INDEX_W-1:0] none_stream;
+  logic                      fail_valid;
+  logic [STREAM_INDEX_W-1:0] fail_stream;
+  logic                      front_busy;
+  logic                      answer;
+  logic [   NUM_TENANTS-1:0] tenant_busy;
   logic                      rd_valid = 1'b0;
   logic [STREAM_INDEX_W-1:0] rd_stream = '0;
   block_t                    rd_tweak;
@@ -65,15 +74,23 @@ module tb_vb_mode_tweak;
       .i_req_stream      (req_stream),
       .i_req_first       (req_first),
       .i_req_land        (req_land),
+      .i_req_tenant      (req_tenant),
       .o_tk_rd_valid     (tk_rd_valid),
       .i_tk_rd_ready     (tk_rd_ready),
       .o_tk_rd_slot      (tk_rd_slot),
+      .o_tk_rd_tenant    (tk_rd_tenant),
       .i_tk_rd_data_valid(tk_rd_data_valid),
       .i_tk_rd_data      (tk_rd_data),
+      .i_tk_rd_error     (tk_rd_error),
       .o_done_valid      (done_valid),
       .o_done_stream     (done_stream),
       .o_none_valid      (none_valid),
       .o_none_stream     (none_stream),
+      .o_fail_valid      (fail_valid),
+      .o_fail_stream     (fail_stream),
+      .o_front_busy      (front_busy),
+      .o_answer          (answer),
+      .o_tenant_busy     (tenant_busy),
       .i_rd_valid        (rd_valid),
       .i_rd_stream       (rd_stream),
       .o_rd_tweak        (rd_tweak)
@@ -89,6 +106,11 @@ module tb_vb_mode_tweak;
   bit     served_valid;
   bit     key_stage;
   block_t key_staged;
+  bit     key_refused;
+  int     refused_stream;
+  int     fails;
+  int     requests_taken;
+  int     answers;
   int     read_queue   [$];
   int     read_stage;
   int     read_wait;
@@ -146,15 +168,29 @@ module tb_vb_mode_tweak;
     $fclose(fd);
   endtask
 
-  // key store port, data two cycles after the handshake
+  // The tenant of a stream is its number modulo 16.
+  function automatic tenant_t stream_tenant(input int stream);
+    return tenant_t'(stream % NUM_TENANTS);
+  endfunction
+
+  // Key store port, data two cycles after the handshake. A few reads are
+  // refused, with zeros and the error flag.
   task automatic step_keys();
     tk_rd_data_valid <= key_stage;
-    tk_rd_data <= key_stage ? key_staged : random_block();
+    tk_rd_data <= key_stage ? (key_refused ? '0 : key_staged) : random_block();
+    tk_rd_error <= key_stage ? key_refused : 1'(chance(50));
     key_stage = 1'b0;
+    if (tk_rd_valid && (tk_rd_tenant != stream_tenant(served_slot) ||
+                        !tenant_busy[stream_tenant(served_slot)])) begin
+      fail($sformatf("tweak key read for tenant %0d, stream %0d belongs to %0d, busy %h",
+                     tk_rd_tenant, served_slot, stream_tenant(served_slot), tenant_busy));
+    end
     if (tk_rd_valid && tk_rd_ready) begin
       key_reads++;
       key_stage = 1'b1;
       key_staged = random_block();
+      key_refused = chance(REFUSE_RATE);
+      refused_stream = served_slot;
       if (!served_valid || active[served_slot] == null) begin
         fail("tweak key read without a request being served");
       end else if (int'(tk_rd_slot) != active[served_slot].slot) begin
@@ -196,6 +232,18 @@ module tb_vb_mode_tweak;
         read_queue.push_back(int'(done_stream));
       end
     end
+    if (answer) answers++;
+    if (fail_valid) begin
+      last_progress = cycle;
+      fails++;
+      if (!pending[fail_stream] || int'(fail_stream) != refused_stream) begin
+        fail($sformatf("failure for stream %0d, which had no refused read", fail_stream));
+      end else begin
+        active[fail_stream] = null;
+        pending[fail_stream] = 1'b0;
+        jobs_done++;
+      end
+    end
     if (none_valid) begin
       last_progress = cycle;
       nones++;
@@ -231,6 +279,7 @@ module tb_vb_mode_tweak;
       accepted_at[req_stream] = cycle;
       // the seed was read at acceptance, so its landing slot may be reused at once
       if (req_first) free_lands.push_back(land_of[req_stream]);
+      requests_taken++;
       req_valid <= 1'b0;
     end else if (req_valid) begin
       return;
@@ -277,6 +326,7 @@ module tb_vb_mode_tweak;
     pending[stream] = 1'b1;
     req_valid <= 1'b1;
     req_stream <= STREAM_INDEX_W'(stream);
+    req_tenant <= stream_tenant(stream);
     req_first <= seeded[stream];
     req_land <= land_t'(seeded[stream] ? land_of[stream] : $urandom_range(LAND_SLOTS - 1, 0));
     seeded[stream] = 1'b0;
@@ -295,6 +345,12 @@ module tb_vb_mode_tweak;
           $display("jobs %0d, tweaks checked %0d, ends %0d, key reads %0d, longest request %0d cycles",
                    jobs_done, tweaks_checked, nones, key_reads, latency_max);
           if (tweaks_checked == 0) fail("no tweak was checked");
+          if (fails == 0) fail("no refused key read was reported");
+          if (answers != requests_taken) begin
+            fail($sformatf("%0d requests taken, %0d answered", requests_taken, answers));
+          end
+          if (tenant_busy != '0 || front_busy) fail("busy after the last request");
+          $display("refused key reads %0d", fails);
           if (errors == 0) $display("TEST PASSED");
           else $fatal(1, "vb_mode_tweak unit test failed with %0d errors", errors);
           $finish;
