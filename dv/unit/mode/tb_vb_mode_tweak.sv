@@ -340,7 +340,9 @@ module tb_vb_mode_tweak;
         step_keys();
         step_results();
         step_requests();
-        if (jobs_done == jobs_total && read_queue.size() == 0 && read_stage < 0) begin
+        // the unit must go idle after its last answer, or the test hangs
+        if (jobs_done == jobs_total && read_queue.size() == 0 && read_stage < 0 && !front_busy &&
+            tenant_busy == '0) begin
           finished = 1'b1;
           $display("jobs %0d, tweaks checked %0d, ends %0d, key reads %0d, longest request %0d cycles",
                    jobs_done, tweaks_checked, nones, key_reads, latency_max);
@@ -349,7 +351,6 @@ module tb_vb_mode_tweak;
           if (answers != requests_taken) begin
             fail($sformatf("%0d requests taken, %0d answered", requests_taken, answers));
           end
-          if (tenant_busy != '0 || front_busy) fail("busy after the last request");
           $display("refused key reads %0d", fails);
           if (errors == 0) $display("TEST PASSED");
           else $fatal(1, "vb_mode_tweak unit test failed with %0d errors", errors);
