@@ -483,7 +483,7 @@ M028   vb_desc_ctrl_rd.sv:264        retire compare != to ==         killed, tes
 M029   vb_desc_store.sv:51           free half inversion dropped     killed, test-desc
 M030   vb_desc_jobs.sv:184           push select reset 0 to 1        killed, test-desc
 M031   vb_mode_dispatch.sv:645       slot count AND to OR            killed, test-mode
-M032   vb_mode_tweak.sv:146          engine busy != to ==            not run yet
+M032   vb_mode_tweak.sv:146          engine busy != to ==            killed, test-mode
 =====  ============================  ==============================  ==============================
 
 ``M006.sby`` holds ``vb_keystore`` at 4 key slots and two pipes. Besides the
@@ -518,7 +518,8 @@ minutes a row with ``JOBS=3``) and every one was killed by test-mode.
 
 The tenant-checked key reads moved the lines of M003 to M008, M018, M021 and
 M031, and those rows were moved. They rewrote the line of M020, which left the
-table, and M032 was drawn in its place.
+table, and M032 was drawn in its place. ``make mutants IDS=M032`` killed it
+with mode_errors in 215 s.
 
 Formal proofs
 -------------

@@ -187,7 +187,7 @@ given above, and the small whole build has not been run.
 | tb_queues64_one_pipe fails its progress check | Sixty-four backlogged queues with equal work: when the watched queue has all six completions, queue 18 reads interrupt PENDING as 0, so it has fewer than five. The case passed before XTS and the top-level measurement changes were merged and fails with and without the sixteen control read tags. The cause is not found yet. The test stops at that check, so the data of the jobs still running is not compared. The specification gives no bound on how far one queue may fall behind another, so the check's threshold of five is the case's own. The test stays in the suite and is listed in `dv/known_issues.txt`. |
 | `make coverage` has not run to its end | It was run in parts on the tree before GCM was built and stopped with 132 of 179 tests done. The unit tests of csr, err, desc, dma, keystore and sm4 and the small-build test had not run, so the target fails on tests without data. Sixteen bins are missed: the GCM, XTS and invalid-mode crosses, CBC jobs of 1 to 15 bytes, AUTH_FAIL, reads of 9 or more beats (a read never exceeds 8 beats, so the bin should go) and the drop cover property of vb_err. `doc/verification.rst` lists the behaviour behind each missed line. The figures were not retaken after GCM was built. |
 | The order proof is undecided and the service bound is proved to a depth only | `make formal` proves the key store property (abc pdr, unbounded), ownership at 2, 4 and 8 cache entries (k-induction, depth 3) and the scheduler's invariants (k-induction, depth 4), and proves the service bound of 24 cycles for the first 80 cycles after reset. The order proof (vb_mode, 2 queues, k-induction) fails because its induction step still starts from states that no run from reset reaches, so its invariant set is incomplete. The harness offers ECB, CBC and CTR chunks only, besides chunks of a rejected mode, and does not cover GCM and XTS. For the service bound abc pdr did not decide, and k-induction, which needs a depth above the bound, had not finished after 25 minutes. `make formal` is not part of CI yet. |
-| `make mutants` is not part of CI | The 30 rows of `dv/mutants.tsv` (M001 to M032 without M019 and M020, whose lines were rewritten by the GCM change and by the tenant-checked key reads) are drawn. 27 are killed by their tests, M032 has not been run yet, and 2 are proved equivalent: M015 by eqy on vb_dma_free_list at the five parameter sets the data mover builds, and M006 by an sby miter of vb_keystore from reset (4 key slots, k-induction at depth 3). `make mutants-prove` runs both proofs. Each row rebuilds its target's testbenches in its own copy of the tree, 4 to 15 minutes a row on a shared machine, so the whole table takes about two hours on two cores and has not been run in one go. The rows were run in groups as they were drawn or moved (`make mutants IDS=...`). |
+| `make mutants` is not part of CI | The 30 rows of `dv/mutants.tsv` (M001 to M032 without M019 and M020, whose lines were rewritten by the GCM change and by the tenant-checked key reads) are drawn. 28 are killed by their tests and 2 are proved equivalent: M015 by eqy on vb_dma_free_list at the five parameter sets the data mover builds, and M006 by an sby miter of vb_keystore from reset (4 key slots, k-induction at depth 3). `make mutants-prove` runs both proofs. Each row rebuilds its target's testbenches in its own copy of the tree, 4 to 15 minutes a row on a shared machine, so the whole table takes about two hours on two cores and has not been run in one go. The rows were run in groups as they were drawn or moved (`make mutants IDS=...`). |
 | No layout has completed | `make pnr` of vb_err with input delays on all its inputs was still in global placement after two hours, held up by the timing updates described under Layout, and was stopped. It was restarted with delays on the loaded inputs only. vb_csr at 8 queues was started with the earlier SDC, which differs from the current one in 10 unloaded inputs. The other units have not been run through the flow. |
 | The stale-tweak top-level test is not written yet | A FREE now waits after its quiet check for the tweak requests taken before it, a tenant reset waits for the tenant's tweak requests, and every key read is checked against the slot's owner. The key store, mode and SM4 unit tests and the key store and ownership proofs cover this. The top-level case tb_key_stale_tweak specified in `doc/verification.rst` is not in the suite yet, and the timing of the owner check in the key store's stage cycle has not been synthesized (`make synth UNIT=vb_keystore`). |
 | Zero-length chunks land twice | The data mover reports a zero-length chunk as landed two cycles after the mode unit has already counted it. The landing slot cannot be reused inside that window today, but the margin is only a few cycles. |
