@@ -1340,7 +1340,21 @@ module tb_vb_sm4
     begin_phase("refused fill");
     manual_mode();
     refusals_expected = 1'b1;
-    slot = 6;
+
+    // a slot the cache does not hold, so the wrong tenant's pin misses
+    slot = -1;
+    for (int s = 0; s < SLOTS && slot < 0; s++) begin
+      bit cached;
+      cached = 1'b0;
+      for (int e = 0; e < CACHE_ENTRIES; e++) begin
+        if ((u_keycache.valid_r[e] && int'(u_keycache.tag_r[e]) == s) ||
+            (u_keycache.draining_r[e] && int'(u_keycache.reserve_slot_r[e]) == s)) begin
+          cached = 1'b1;
+        end
+      end
+      if (!cached) slot = s;
+    end
+    if (slot < 0) fail("no slot outside the cache");
     c_wrong = create_chunk(slot, 1'b0, 2, 0, 1'b1);
     chunk_tenant[c_wrong] = (slot_tenant[slot] + 1) % NUM_TENANTS;
     pin_until_acked(c_wrong, 40, entry);
