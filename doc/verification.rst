@@ -41,12 +41,45 @@ Run                     XTS content
                         discards
 ``mode_xts_load_16``    16 streams of 4 KiB sectors, pipe occupancy at least 95 %
 ``mode_errors``         XTS jobs among unsupported jobs and read errors
+``mode_key_refused``    a quarter of the XTS key slots refuse their tweak key reads,
+                        among every built mode, read errors and queue discards
 ======================  ==============================================================
+
+In ``mode_key_refused`` cache entry 15 is never ready and is marked refused
+from cycle 400, so its chunks first wait and then fail. A job on a refused
+entry or tweak key slot must send no data slot into the pipe and write no
+output block, and its chunks must end with KEY_ERROR. A chunk that writes no
+output may instead end with OK before the refusal arrives, and a queue discard
+may overtake the refusal. Every tweak key read must name the tenant of an open
+XTS job of its slot, and that tenant must be busy.
 
 ``tb_vb_mode_tweak.sv`` checks ``vb_mode_tweak`` alone (runs ``mode_tweak``)
 against unit tweaks of the model, with unit numbers next to the carries, a
 landing slot reused right after the seed was read and chunks that are not
 first written in between.
+
+Key read checks
+---------------
+
+The key store and SM4 unit testbenches check the owner test of key reads,
+which no port of ``vb_top`` can reach.
+
+=======================  ===========================================================
+Testbench                Cases
+=======================  ===========================================================
+``tb_vb_keystore``       reads for the owner, another tenant, an empty slot and a slot
+                         out of range; the owner's read in the wait and query steps of
+                         a FREE (key returned) and in the last cycle before the zero
+                         step and the zero, drain and invalidate steps (refused); a
+                         FREE held in its settle step by two outstanding tweak
+                         requests; a reload for the same tenant. A refused read must
+                         return zeros with the error flag and log ``KEY_REFUSED``
+                         with its slot and tenant in its stage cycle.
+``tb_vb_sm4``            a fill for a tenant that does not own the slot is refused;
+(phase refused fill)     the entry must drop its tag, stay pinned and refused, and the
+                         owner's next pin of the slot must miss, fill and run its
+                         blocks
+=======================  ===========================================================
 
 Programs
 --------
@@ -221,6 +254,63 @@ must be low. In every cycle in which ``i_rst_n`` is high and was sampled high
 at the previous rising edge, ``o_m_rready`` and ``o_m_bready`` must be high.
 ``o_in_tready`` and ``o_out_tvalid`` must stay low while the inline port is
 not built.
+
+Tweak key reads of dropped jobs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_key_stale_tweak`` (case ``key_stale_tweak``, small build, so every job and
+tweak read is on pipe 0) frees and reloads a slot while a dropped job of its old
+owner may still have tweak key reads outstanding. It forces no internal net.
+Whether a read is in flight at the drop depends on timing, so the test checks
+the outcome that the interface requires in either case. The memory answers
+after 20 to 50 cycles for the whole test, without stalls. Slot 5 is loaded
+for tenant 1 and slot 6 for tenant 2, and queues 0, 1 and 2 belong to tenants
+1, 2 and 3.
+
+Sequence A, tenant reset:
+
+#. Ring queue 0 with four XTS encryptions of 4 KiB on slot 5, data unit 512
+   bytes. Wait for the first payload read of queue 0 (an AR with ID 0 to 63),
+   then 30 cycles.
+#. Write RESET of tenant 1, then FREE slot 5 at once. Wait for TRESET_DONE[1],
+   then poll KEY_STATUS until it is not busy. The result must be OK.
+#. LOAD slot 5 for tenant 2 with new keys. SLOT_STATE of slot 5 must read
+   valid with owner 2.
+#. Set queue 0 to tenant 2 and enable it. Ring one XTS job on slot 5 on queue
+   0 and one on queue 1.
+
+Sequence B, read error, after A:
+
+#. LOAD slot 7 for tenant 1. Disable queue 0, wait until it is idle, write
+   TENANT = 1 and enable it.
+#. Ring queue 0 with one XTS job of 4 KiB on slot 7 whose first source read
+   is answered with SLVERR, and write FREE of slot 7 right after the doorbell.
+#. Wait for the completion, then poll KEY_STATUS until it is not busy (result
+   OK) and LOAD slot 7 for tenant 3 with new keys.
+#. Ring queue 2 with one XTS job on slot 7.
+
+Sequence C, same-tenant reload, after B:
+
+#. FREE slot 5 (owner 2), result OK. LOAD slot 5 for tenant 1.
+#. Run step 1 and 2 of sequence A again with queue 0, then LOAD slot 5 for
+   tenant 1 with new keys.
+#. Enable queue 0 and ring one XTS job on slot 5.
+
+Expected:
+
+* LOG_STATUS counts no entry at the end, so no ``KEY_REFUSED`` is logged.
+* Tenant 1's jobs of A and C write no completion, and TRESET_DONE[1] is set
+  after each reset.
+* Queue 0 in B gets exactly one completion, with READ_SLVERR.
+* Every other job completes with OK, and its destination equals the model's
+  XTS result under the keys loaded last for its slot.
+* No assertion fires.
+
+The refused read itself cannot be made at the ports, so it is tested in the
+unit testbenches of the key store and the mode unit and by the proofs. The
+inline port adds one case: INLINE_CFG names another tenant while a sector on
+a slot of the first tenant is in the engine. The sector must complete with
+status OK and the model's data, and no ``KEY_REFUSED`` entry is logged.
 
 Output
 ~~~~~~
@@ -533,7 +623,6 @@ M015   vb_dma_free_list.sv:77        base offset plus to minus       equivalent,
 M016   vb_dma_wr_ctrl.sv:383         response hit AND to OR          killed by dma_p2_mixed_s1
 M017   vb_mode_post.sv:117           write valid cleared to set      killed by mode_mixed_s1
 M018   vb_mode.sv:337                tenant compare == to !=         killed by mode_mixed_s1
-M020   vb_mode.sv:344                busy OR to AND                  killed by mode_capped_tail_s1
 M021   vb_mode_dispatch.sv:319       slot merge OR to AND            killed by mode_mixed_s1
 M022   vb_desc_jobs.sv:251           release test inverted           killed by desc_smoke_s1
 M023   vb_desc.sv:250                discard settle test inverted    killed by desc_smoke_s1
@@ -551,6 +640,7 @@ M034   vb_skid.sv:40                 skid valid clear 0 to 1         killed by c
 M035   vb_skid.sv:56                 reset condition inverted        killed by common_skid_s1
 M036   vb_rr_arb.sv:50               grant mask AND to OR            killed by common_rr_arb_n5_s1
 M037   vb_top.sv:711                 output valid 0 to 1             killed by tb_smoke_regs_min_s1
+M038   vb_mode_tweak.sv:146          engine busy != to ==            killed by mode_errors_s1
 =====  ============================  ==============================  ====================================
 
 ``M006.sby`` holds ``vb_keystore`` at 4 key slots and two pipes. Besides the
@@ -592,6 +682,11 @@ IDS=...`` in 10 min 37 s. They took 41 s (M034) to 6 min 25 s (M022) each,
 193 s on average, and gave the same outcomes. ``make mutants`` has not been run
 over the whole table in one go.
 
+The tenant-checked key reads moved the lines of M003 to M008, M018, M021 and
+M031, and those rows were moved. They rewrote the line of M020, which left the
+table, and M038 was drawn in its place. ``make mutants IDS=M038`` killed it
+with mode_errors in 215 s.
+
 Formal proofs
 -------------
 
@@ -611,10 +706,17 @@ never as a pass.
 Proof                   Property                            Size                        Method
 ======================  ==================================  ==========================  ========================
 ``keystore``            no key slot is rewritten while a    4 key slots, 2 pipes        abc pdr, unbounded
-                        job references it
+                        job or a tweak request references
+                        it, and a key read returns key
+                        material only for the slot's owner
+                        outside the zero step
 ``ownership_e2``,       no pipe slot pairs one tenant's     2, 4 and 8 cache entries    k-induction, depth 3
 ``ownership``,          data with another tenant's key
-``ownership_e8``        slot
+``ownership_e8``        slot, and every cache fill and
+                        tweak key read, also one whose
+                        chunk has ended, is for the
+                        slot's owner outside the zero
+                        step
 ``order``               every block of a chunk enters the   2 queues, 4 landing slots,  k-induction at depth 1
                         pipe, is written and handed over    4 output slots, 2 cache     (and 3 by hand),
                         exactly once and in order within    entries, chunks up to 63    undecided, listed as a
@@ -627,6 +729,15 @@ Proof                   Property                            Size                
                         while it has an offer, a landing                                reset (abc bmc3)
                         slot and a read tag
 ======================  ==================================  ==========================  ========================
+
+The key store harness takes tweak requests per pipe for slots with a job in the
+table and answers them in order, and lets the job leave while its request
+waits. The key read property is checked against the key store's own slot
+valid and owner registers. The ownership harness models the key store with
+the same owner check and settle step and proves that no read is refused, so
+the two proofs together cover the rule and its use. Its tweak requester holds
+one request at a time, and the request is answered in the cycle of its key
+read.
 
 The scheduler harness puts queues 0 and 1 in tenant 0 and queue 2 in tenant
 1, so requests collide at both levels of the round robin. Every weight is

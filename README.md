@@ -128,8 +128,8 @@ Figures at 533 MHz. Each row names the target that measured it.
 | Round-key cache, 16 entries, two pipes | +129 ps slack, 98,381 cells | met, cells over the 60,000 planned | `make synth UNIT=vb_keycache FILELIST="rtl/common/common.f rtl/sm4/sm4.f rtl/keycache/keycache.f"` |
 | Mode unit with the GCM tag stage and GHASH unit, before the XTS tweak unit | +73.5 ps slack, 138,336 cells | met | `make synth UNIT=vb_mode` |
 | GHASH unit | +677 ps slack, 39,395 cells | met | `make synth UNIT=vb_ghash` |
-| Key store proof, 4 slots: no slot written while a job references it | unbounded (abc pdr), passes | | `make formal` |
-| Ownership proof, round-key cache and pipe, 2, 4 and 8 entries | k-induction at depth 3, passes | | `make formal` |
+| Key store proof, 4 slots: no slot written while a job or a tweak request references it, key material only for the slot's owner | unbounded (abc pdr), passes | | `make formal` |
+| Ownership proof, round-key cache and pipe, 2, 4 and 8 entries, with cache fills and tweak key reads for the slot's owner | k-induction at depth 3, passes | | `make formal` |
 | Order proof, mode unit, 2 queues, ECB, CBC and CTR: every block leaves once and in order | undecided, k-induction at depth 1 (and 3 by hand) fails its induction step, listed as a known issue | | `make formal` |
 | Scheduler invariants, 3 queues in 2 tenants: grants, pins, credits and holds | k-induction at depth 4, passes | | `make formal` |
 | Scheduler service proof, same harness: queue 0 waits at most 24 cycles | bounded, 80 cycles from reset (abc bmc3), passes; not decided unbounded | | `make formal` |
@@ -215,7 +215,7 @@ given above, and the small whole build has not been run.
 | The order proof is undecided and the service bound is proved to a depth only | The order proof (vb_mode, 2 queues, ECB, CBC and CTR chunks) fails its induction step at depth 1 and at depth 3, because the harness invariants still admit states that no run from reset reaches. It is listed as `formal:order/order` in `dv/known_issues.txt`, so `make formal` reports it as KNOWN and does not fail on it. Even when closed it leaves out GCM and XTS chunks, block data, queue discard and sizes above 2 queues. The service bound of 24 cycles is proved for the first 80 cycles after reset only. k-induction at depth 27 fails its induction step on the bound, abc pdr did not decide in 50 minutes, and abc pdr with the proved scheduler invariants assumed had not decided after 45 minutes. The order property and the service bound have no concurrent twin in the top-level builds; they run as concurrent assertions in the harness tests and the scheduler unit testbench. |
 | `make mutants` has not been run over the whole table in one go | Every row was run against its own test, but in groups (`scripts/mutants.py find`, `make mutants IDS=...` and `make mutants-prove`) on a loaded machine, not as one `make mutants`. 33 rows are killed, M006 and M015 are proved equivalent and M032 is waived in `dv/known_issues.txt` with its reason. The rows of the inline port are not drawn yet, because the port is not built. |
 | No layout has completed | `make pnr` of vb_err with input delays on all its inputs was still in global placement after two hours, held up by the timing updates described under Layout, and was stopped. It was restarted with delays on the loaded inputs only. vb_csr at 8 queues was started with the earlier SDC, which differs from the current one in 10 unloaded inputs. The other units have not been run through the flow. |
-| A tweak-key read can outlive its job | A tweak request already in flight when its job is dropped by an error or a tenant reset reads the key store a few cycles later. The tweak engines are not part of the free interlock, so if the slot were freed and loaded again inside that window the engine would encrypt with the new owner's tweak key. The result is discarded and never written. |
+| The stale-tweak top-level test is not written yet | A FREE now waits after its quiet check for the tweak requests taken before it, a tenant reset waits for the tenant's tweak requests, and every key read is checked against the slot's owner. The key store, mode and SM4 unit tests and the key store and ownership proofs cover this. The top-level case tb_key_stale_tweak specified in `doc/verification.rst` is not in the suite yet, and the timing of the owner check in the key store's stage cycle has not been synthesized (`make synth UNIT=vb_keystore`). |
 | Zero-length chunks land twice | The data mover reports a zero-length chunk as landed two cycles after the mode unit has already counted it. The landing slot cannot be reused inside that window today, but the margin is only a few cycles. |
 | Destination mapping serves one request at a time | A request that waits for a destination SGL read holds up the write engine for every queue. The next element is prefetched, so the wait is rare. |
 | Chunks retire in the order the write engine took them | A chunk with a slow B response delays the retirement of later chunks of other queues. |
