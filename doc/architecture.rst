@@ -53,6 +53,8 @@ Mode unit              vb_mode         stream contexts, dispatcher, carry, CTR, 
                                        post-processing, end markers
 Data mover             vb_dma          AXI4 master, read engine, landing and output buffers,
                                        write engine, control transfers
+Inline port            vb_inline       AXI4-Stream sector ports, sector framing and key check,
+                                       input parts and output slots of pipe 0, output order
 =====================  ==============  ==========================================================
 
 Each unit is a folder under ``rtl/`` with its own file list. Types shared
@@ -79,6 +81,9 @@ Control read tag                16                            AR, last R beat
 Control write tag               8                             AW, B
 Cache entry pin                 one per granted chunk         grant, the chunk's last slot leaves the pipe
 Pipeline slot                   one per block in a pipe       dispatch, pipe exit
+Inline input part               8 x 256 bytes                 first beat of the part, landing release
+Inline output slot              16 x 256 bytes                grant, last output beat of the part
+Inline sector record            16                            first input beat, last output beat
 ==============================  ============================  =====================================
 
 Landing slots are separate from read tags, so 64 reads can be outstanding
@@ -156,7 +161,8 @@ A unit's busy bit for tenant ``t`` is high while it holds anything of ``t``.
 vb_desc counts job entries (reserved ones too), control reads and control
 writes of the tenant's queues. vb_sched counts read tags, buffer bytes and
 granted chunks not yet retired. vb_mode counts pipeline slots. vb_keycache
-counts pins. vb_dma counts data writes awaiting B. The reset waits for pins,
+counts pins. vb_dma counts data writes awaiting B. vb_inline counts the input
+parts it holds. The reset waits for pins,
 not for cached schedules, so a cached key never holds a reset.
 
 Descriptor engine and scheduler
@@ -406,6 +412,107 @@ their tweak ready. With 16 streams of 4 KiB sectors (data unit 4 KiB, 256-byte
 chunks) one pipe issued a data block in every cycle of the measured window
 (100.0 %, ``make test-mode``, run ``mode_xts_load_16``).
 
+Inline port
+-----------
+
+vb_inline turns the sectors of the AXI4-Stream input into chunks of the
+inline stream of pipe 0 and sends the results out in sector order. The inline
+stream is the one after the last queue (``INLINE_STREAM``, 64, in the full
+build), and only the mode unit of pipe 0 has it. A sector of 512 bytes is two chunks and one of 4 KiB is sixteen,
+each one 256-byte part. Each sector is one XTS job with one data unit: the
+chunk record carries the job parameters (XTS, the direction, LENGTH and data
+unit size equal to the sector size, IV from the LBA), and the tweak engines of
+pipe 0 compute ``E_K2(LBA)`` from the job seed like for a host job. Apart
+from its output slot, the mode unit does not tell the inline stream from a
+queue.
+
+Buffers
+~~~~~~~
+
+The port keeps its input parts and output slots in its own RAMs and borrows
+only identifiers from the data mover, so the data mover is not changed and
+the mode unit keeps its per-landing-slot state as it is.
+
+- Landing. A grant to the port pops a landing slot of pipe 0 from the data
+  mover's free list like any grant. No read is issued for it. The port records
+  that the landing number now names one of its eight input parts, and pulses
+  ``o_land_valid`` for it two cycles after the grant (one cycle later when the
+  data mover lands a chunk of pipe 0 in that cycle). Landing reads of pipe 0
+  whose slot is marked go to the port's input RAM and are masked from the data
+  mover. Both answer two cycles after the request, and the result is
+  multiplexed by the mark delayed two cycles. The landing release of pipe 0
+  clears the mark, frees the input part and returns the landing number to the
+  data mover.
+- Output. The data mover has 48 output slots per pipe and ``out_t`` counts to
+  63, so slots 48 to 63 of pipe 0 are the port's. The port allocates them as a
+  ring in grant order and passes the slot of each chunk in its chunk record.
+  The dispatcher takes that slot for the inline stream instead of claiming one
+  of the data mover, and writes and hand-overs of slots 48 and above go to the
+  port.
+
+The ring is allocated before the grant, so an inline chunk in the mode unit
+never waits for output space. When the output port stalls, the ring fills,
+the port stops offering, its input parts fill, and ``o_in_tready`` drops,
+while pipe 0 keeps serving host queues.
+
+Input
+~~~~~
+
+The input stage tracks the beat position in the current sector and keeps one
+record per sector (size, LBA, key slot, direction, tenant, status, parts
+taken by the pipeline). On the first beat it asks the key store's second
+admission port, which answers two cycles later with the same check as a
+descriptor's admission. The record exists from the request, so a FREE that
+marks the slot in the same cycle finds it. Beats are written into the input
+part of their position. A part is offered when its eight beats are in and the
+sector's key check has passed. A sector that fails the check, ends with a
+framing error or is aborted offers no more parts, and its unoffered parts are
+dropped at once.
+
+Scheduling
+~~~~~~~~~~
+
+vb_sched has 17 level-one clients: the 16 tenants and the port. The port's
+client has its own deficit, quantum and weight (INLINE_CFG) and is skipped
+when it has no part to offer, no free output slot, or its tenant is at a cap.
+A grant to the port raises ``o_inline_grant`` in place of ``o_grant.valid``
+and carries the pipe (always 0), landing number and cache entry. vb_desc does
+not see it. One cycle later the port broadcasts the chunk record to the mode
+unit of pipe 0, in the cycle in which vb_desc is silent because there was no
+grant to a queue. Caps are counted under the port's tenant. The sector's part
+retires to the scheduler when its result is in the port's output slot
+(``o_inline_retire_valid``).
+
+Output
+~~~~~~
+
+The output stage starts a sector when its input has ended and the results of
+all its parts are in the ring, or at once when its status is not OK. It
+reads the two 128-bit banks of the output RAM into a four-beat FIFO and frees
+each slot after its eighth beat. The FIFO carries the record number of every
+beat, and the data and status at the port are taken from the record, so that
+a sector aborted after its beats entered the FIFO but before its first beat
+was presented still leaves with zeros. A record is marked presented when its
+first beat is at the port, and from then on an abort leaves it alone.
+
+Key interlock and tenant reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``i_free_busy_inline`` is the registered OR over the 16 records of a compare
+of their key slot with the query slot, for every record whose key check
+passed or is pending and whose parts may still enter or are inside the
+pipeline. A record stops counting when its input has ended and every part
+taken has been handed to the ring, so the output port never holds a FREE.
+
+When ``o_treset_active`` of a record's tenant rises, the record is marked
+ABORTED unless presented. Its unoffered parts are dropped, and its parts in
+pipe 0 are discarded by the mode unit, because the inline stream's discard bit
+is the reset of the port's tenant. ``o_in_tready`` stays low until the reset is
+done. vb_err waits for the port's busy vector, which is high while the port
+holds an input part of the tenant. The remaining beats of a sector cut by the
+reset are accepted and dropped after it. Neither wait depends on the stream
+ports, so the reset time is bounded by the engine alone.
+
 GCM in the mode unit
 --------------------
 
@@ -488,8 +595,7 @@ GHASH unit
 vb_ghash computes the GCM tag of every stream of one pipe. Each mode unit has
 one instance in its tag stage and presents at most one block per cycle, with no
 backpressure. The parameter ``NUM_STREAMS`` defaults to 65, one stream per
-queue and the inline stream. The mode unit uses one stream per queue, because
-inline sectors are XTS. The types are in ``rtl/ghash/vb_ghash_pkg.sv``.
+queue and the inline stream, and the mode unit passes its own stream count. The types are in ``rtl/ghash/vb_ghash_pkg.sv``.
 
 Ports
 ~~~~~

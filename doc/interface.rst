@@ -94,7 +94,9 @@ Offset   Name            Access  Fields
 0x0020   QUEUE_ERROR_LO  RO      error state of queues 0 to 31
 0x0024   QUEUE_ERROR_HI  RO      error state of queues 32 to 63
 0x0028   TRESET_DONE     RW1C    [15:0] tenant reset done, per tenant
-0x002C   INLINE_CFG      RW      [7:0] inline weight, [19:16] inline tenant
+0x002C   INLINE_CFG      RW      [7:0] inline weight (0 counts as 1),
+                                 [19:16] inline tenant, reset 0
+0x0030   INLINE_STATUS   RO      [0] IDLE (the inline port holds no sector)
 =======  ==============  ======  ===================================================
 
 ``o_err_irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is nonzero.
@@ -385,14 +387,20 @@ Jobs of one queue on two pipes            cannot happen: a queue keeps its pipe 
                                           job, and completions stay in submission order
 Two queues writing one address            the order of the writes is free
 Host write and key port write             independent, no shared register
+Inline sector and host job, one key slot  both use the key and neither waits, see the
+                                          inline port section
+Inline sectors and host completions       not ordered
 ========================================  =====================================================
 
 Inline storage port
 -------------------
 
-The inline port carries 512-byte or 4 KiB sectors of XTS data between the two
-AXI4-Stream ports without touching host memory. It is not built yet. Until it
-is, ``o_in_tready`` and ``o_out_tvalid`` stay low.
+The inline port encrypts or decrypts 512-byte and 4 KiB sectors with SM4-XTS
+between two AXI4-Stream ports, without touching host memory. Sectors enter on
+the ``i_in_*`` port and leave on the ``o_out_*`` port in the order they entered,
+one output sector per input sector. The port has no TKEEP or TSTRB: every beat
+carries 32 bytes, byte ``i`` of a beat in bits ``[8i+7:8i]``, and byte 0 of a
+sector is byte 0 of its first beat.
 
 ===================  =========  =================================================
 Signal               Width      Meaning
@@ -401,11 +409,169 @@ i_in_tvalid          1          beat valid
 o_in_tready          1          beat accepted
 i_in_tdata           256        sector data
 i_in_tlast           1          last beat of a sector
-i_in_tuser           80         on the first beat: [63:0] LBA (tweak value),
-                                [73:64] key slot, [74] decrypt, [75] 4 KiB sector
+i_in_tuser           80         on the first beat of a sector: [63:0] LBA,
+                                [73:64] key slot, [74] decrypt, [75] 4 KiB
+                                sector, [79:76] reserved and ignored
 o_out_tvalid         1          beat valid
 i_out_tready         1          beat accepted
 o_out_tdata          256        processed data
 o_out_tlast          1          last beat of a sector
-o_out_tuser          4          on the last beat: status
+o_out_tuser          4          on the last beat: status, zero on other beats
 ===================  =========  =================================================
+
+Both ports follow the AXI4-Stream rules: a beat transfers in a cycle where
+valid and ready are both high, and ``o_out_tvalid`` stays high with its beat
+unchanged until it transfers. The first beat after reset and every beat after
+a beat with ``i_in_tlast`` starts a sector. ``i_in_tuser`` is sampled on that
+beat only. A 512-byte sector has 16 beats and a 4 KiB sector 128 beats.
+
+Processing
+~~~~~~~~~~
+
+A sector is processed as an XTS host job with one data unit: the data key of
+the slot is key 1, its tweak key is key 2, and the tweak value is the LBA
+zero-extended to a 128-bit little-endian integer. The first block uses
+``E_K2(LBA)`` and every following block the tweak multiplied by alpha, as IEEE
+Std 1619 defines. The result equals the destination of a host XTS job with IV
+equal to the LBA in bytes 0 to 7 and zero in bytes 8 to 15, LENGTH and data
+unit size equal to the sector size, and the same key slot and direction.
+Sectors never use ciphertext stealing.
+
+The port belongs to the tenant in INLINE_CFG[19:16]. The tenant is sampled
+with each sector's first beat, and a sector keeps it to its end. Software
+changes the tenant only while INLINE_STATUS.IDLE is set. The key slot
+is checked on the first beat exactly as a descriptor's is at admission: the
+slot must be below NUM_KEY_SLOTS, valid, not freeing, and owned by that
+tenant.
+
+Flow control
+~~~~~~~~~~~~
+
+``o_in_tready`` is low while ``i_rst_n`` is low, while CTRL.ENABLE is 0, while
+a reset of the port's tenant is running, and while the port has no room. Input
+data is held inside the port until the scheduler grants it a turn of pipe 0,
+and every result goes to output space that the port reserved before the grant.
+A full output space therefore stops the port's turns and then its input, and
+never holds pipe 0, so host queues keep running while ``i_out_tready`` is
+low. A sector's first output beat is sent only after its last input beat has
+been accepted, because its status is known only then. The output port has no
+other latency bound.
+
+``i_in_tvalid`` may drop at any point inside a sector. The port then waits
+for the rest of the sector without a time limit. Complete 256-byte parts of
+the waiting sector are processed, but the sector and every sector behind it
+stay in the port, and a key FREE of its slot waits for it (see below). Host
+queues are not affected.
+
+CTRL.ENABLE written to 0 in the middle of a sector stops the input until it is
+written to 1 again. Sectors already accepted are processed and sent.
+
+Status
+~~~~~~
+
+The last output beat of a sector carries its status on ``o_out_tuser``. A
+sector with any status other than OK leaves with every data beat zero. It
+never carries plaintext, input bytes or bytes made with another key.
+
+=================  ==========================================================
+Status             Cause
+=================  ==========================================================
+0 OK               processed
+2 KEY_ERROR        key slot at or above NUM_KEY_SLOTS, empty, freeing, or
+                   owned by a tenant other than the port's
+8 ABORTED          reset of the port's tenant (see below)
+9 FRAME_ERROR      the beat with ``i_in_tlast`` is not the last beat of the
+                   sector's size
+=================  ==========================================================
+
+When several causes apply, ABORTED is reported over FRAME_ERROR, and
+FRAME_ERROR over KEY_ERROR. No other status code appears on the port.
+
+Framing errors
+~~~~~~~~~~~~~~
+
+Every output sector has exactly the beat count of the size given on its first
+input beat (16 or 128), whatever its status.
+
+- tlast early. The input sector ends at the beat with ``i_in_tlast``, which may
+  be its first beat. The next beat starts a new sector. The output sector has
+  the full beat count of its size, all zero, with FRAME_ERROR.
+- tlast late. The last beat of the size arrives with ``i_in_tlast`` low. The
+  sector ends with that beat and leaves with the full beat count, all zero,
+  with FRAME_ERROR. The port then accepts and drops every following beat up to
+  and including the next beat with ``i_in_tlast``, and produces no output for
+  them. The beat after it starts a new sector.
+
+A sector with a key error or a framing error takes no turn of the pipeline
+after the error is seen, and it is still sent in its order.
+
+Key slot use
+~~~~~~~~~~~~
+
+A FREE of a key slot waits for every sector that names the slot and passed
+the key check, until the last block of the sector has left the pipeline. It
+does not wait for the output port, so a stalled ``i_out_tready`` never holds a
+FREE. A sector whose first beat is accepted after the FREE is written fails
+with KEY_ERROR, and one accepted in the cycle of the write or the cycle after
+may meet either outcome.
+
+Host jobs and inline sectors share key slots. When a queue's tenant and the
+port's tenant own the slot, both run with its key and neither waits for the
+other. A FREE then waits for both, and each later job and sector fails with
+KEY_ERROR while the FREE runs. A LOAD that completes before a sector's first
+beat is accepted is seen by that sector.
+
+Tenant reset
+~~~~~~~~~~~~
+
+A reset of the port's tenant aborts every sector of that tenant whose first
+output beat has not been presented. Such a sector leaves with ABORTED, and all
+its data beats are zero. A sector whose first output beat was presented
+(``o_out_tvalid`` high) before the RESET write was accepted on the host port
+keeps its data and status, however long the beat then waits for
+``i_out_tready``. A sector whose first output beat is presented between the
+write's acceptance and 8 cycles after its write response may leave either
+way. While the reset runs, ``o_in_tready`` is low and
+the output port keeps sending, so the aborted sectors leave in their order.
+When the reset is done, input is accepted again.
+
+A sector whose input was cut by the reset continues after it: its remaining
+beats, up to its last beat or its ``i_in_tlast``, are accepted and dropped, and
+the sector leaves with ABORTED and the beat count of its size.
+
+The reset does not wait for the input or output port, and it finishes within
+3,000 cycles like every tenant reset. Sectors of another tenant (after a change of
+INLINE_CFG) and all host queues of other tenants are not affected.
+
+Scheduling and caps
+~~~~~~~~~~~~~~~~~~~
+
+The scheduler treats the port as a 17th level-one client beside the 16
+tenants, with the weight in INLINE_CFG[7:0] (0 counts as 1), so the port's
+share of the chunk grants does not come out of its tenant's queues. Each turn
+moves one 256-byte part of a sector into pipe 0. The port never uses pipe 1.
+Four caps of the port's tenant include the port's work:
+
+==============  ===============================================================
+Cap             Use by the port
+==============  ===============================================================
+CAP_PIPE_SLOTS  blocks of the port's sectors inside pipe 0
+CAP_READ_TAGS   none, the port reads no memory
+CAP_BUF_BYTES   512 per part of a sector at its grant, of which 256 return when
+                pipe 0 has read the part and 256 when its result is in the
+                port's output space
+CAP_JOBS        sectors held by the port, counted apart from the tenant's job
+                entries
+CAP_CACHE       round-key cache entries pinned for the port's sectors
+==============  ===============================================================
+
+A sector is held by the port from its first input beat to its last output
+beat. While CAP_JOBS is nonzero and the port holds that many sectors of its
+tenant, the first beat of the next sector is not accepted.
+
+Reset
+~~~~~
+
+While ``i_rst_n`` is low no beat is accepted and ``o_out_tvalid`` is low. An
+engine reset drops every sector inside the port without output.
+

@@ -16,6 +16,7 @@
 #define VB_QUEUE_ERROR_HI       0x0024u
 #define VB_TRESET_DONE          0x0028u
 #define VB_INLINE_CFG           0x002Cu
+#define VB_INLINE_STATUS        0x0030u
 
 #define VB_ID_VALUE             0x56420100u
 #define VB_CTRL_ENABLE          (1u << 0)
@@ -25,6 +26,9 @@
 #define VB_IRQ_CFG_IGNORED      (1u << 2)
 #define VB_IRQ_TENANT_RESET     (1u << 3)
 #define VB_IRQ_LOG_OVERFLOW     (1u << 4)
+#define VB_INLINE_CFG_WEIGHT(w) ((uint32_t)(w) & 0xFFu)
+#define VB_INLINE_CFG_TENANT(t) (((uint32_t)(t) & 0xFu) << 16)
+#define VB_INLINE_STATUS_IDLE   (1u << 0)
 
 /* host port, queue registers */
 #define VB_QUEUE_BASE           0x1000u
@@ -117,8 +121,17 @@ enum vb_status {
   VB_ST_WRITE_SLVERR = 5,
   VB_ST_WRITE_DECERR = 6,
   VB_ST_AUTH_FAIL = 7,
-  VB_ST_ABORTED = 8
+  VB_ST_ABORTED = 8,
+  VB_ST_FRAME_ERROR = 9
 };
+
+/* inline port sideband, first input beat: LBA in [63:0] */
+#define VB_INLINE_USER_SLOT_SHIFT     64u
+#define VB_INLINE_USER_SLOT_MASK      0x3FFu
+#define VB_INLINE_USER_DECRYPT_BIT    74u
+#define VB_INLINE_USER_SECTOR_4K_BIT  75u
+#define VB_INLINE_SECTOR_BEATS_512    16u
+#define VB_INLINE_SECTOR_BEATS_4K     128u
 
 enum vb_log_code {
   VB_LOG_DESC_READ = 1,

@@ -123,7 +123,8 @@ package vb_pkg;
     ST_WRITE_SLVERR   = 4'd5,
     ST_WRITE_DECERR   = 4'd6,
     ST_AUTH_FAIL      = 4'd7,
-    ST_ABORTED        = 4'd8
+    ST_ABORTED        = 4'd8,
+    ST_FRAME_ERROR    = 4'd9
   } status_e;
 
   // global error log codes

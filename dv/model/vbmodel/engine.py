@@ -290,7 +290,7 @@ class Engine:
     def _decode_host(self, address):
         if address & 3:
             return None
-        if address <= regs.REG_INLINE_CFG:
+        if address <= regs.REG_INLINE_STATUS:
             return "global", 0, address
         if regs.QUEUE_BASE <= address < regs.QUEUE_BASE + regs.QUEUE_STRIDE * self.num_queues:
             index, offset = divmod(address - regs.QUEUE_BASE, regs.QUEUE_STRIDE)
@@ -347,6 +347,8 @@ class Engine:
             return self.treset_done
         if offset == regs.REG_INLINE_CFG:
             return self.inline_cfg
+        if offset == regs.REG_INLINE_STATUS:
+            return 1
         return 0
 
     def _write_global(self, offset, value, written):

@@ -43,7 +43,7 @@ completion.
 | GHASH unit (two-lane Karatsuba multiplier, constant-time tag compare) | built |
 | GCM with a 96-bit IV, tags of 4 to 16 bytes, the tag checked before the completion | built |
 | XTS with whole-job, 512-byte and 4 KiB data units, ciphertext stealing, two tweak engines per pipe | built |
-| Inline AXI4-Stream storage port | not built, held idle |
+| Inline AXI4-Stream storage port | specified (XTS, 512-byte and 4 KiB sectors on pipe 0), RTL in progress |
 
 ## Repository
 
