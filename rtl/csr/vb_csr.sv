@@ -34,10 +34,12 @@ module vb_csr
     output logic        [   NUM_QUEUES-1:0] o_abort_req,
     output logic        [  NUM_TENANTS-1:0] o_treset_start,
     output logic        [     WEIGHT_W-1:0] o_inline_weight,
+    output tenant_t                         o_inline_tenant,
     // state in
     input  ring_idx_t                       i_sq_head      [ NUM_QUEUES],
     input  ring_idx_t                       i_cq_tail      [ NUM_QUEUES],
     input  logic        [   NUM_QUEUES-1:0] i_queue_idle,
+    input  logic                            i_inline_idle,
     input  logic        [   NUM_QUEUES-1:0] i_queue_error,
     input  logic        [   NUM_QUEUES-1:0] i_abort_done,
     input  logic                            i_cq_post_valid,
@@ -317,6 +319,7 @@ module vb_csr
 
   assign o_engine_enable = engine_enable_r;
   assign o_inline_weight = inline_weight_r;
+  assign o_inline_tenant = inline_tenant_r;
   assign o_err_irq = (irq_status_r & irq_enable_r) != '0;
 
   // global read view
@@ -342,6 +345,7 @@ module vb_csr
     global_words[GREG_TRESET_DONE][NUM_TENANTS-1:0] = treset_done_r;
     global_words[GREG_INLINE_CFG][WEIGHT_W-1:0] = inline_weight_r;
     global_words[GREG_INLINE_CFG][16+:TENANT_W] = inline_tenant_r;
+    global_words[GREG_INLINE_STATUS][0] = i_inline_idle;
   end
 
   // read mux, the block first and then the word

@@ -23,10 +23,11 @@ package vb_csr_pkg;
     GREG_QUEUE_ERROR_LO = 4'd8,
     GREG_QUEUE_ERROR_HI = 4'd9,
     GREG_TRESET_DONE    = 4'd10,
-    GREG_INLINE_CFG     = 4'd11
+    GREG_INLINE_CFG     = 4'd11,
+    GREG_INLINE_STATUS  = 4'd12
   } global_reg_e;
 
-  localparam int unsigned GLOBAL_WORDS = 12;
+  localparam int unsigned GLOBAL_WORDS = 13;
 
   // queue registers, by word index within the 64-byte block
   typedef enum logic [3:0] {

@@ -107,6 +107,8 @@ module vb_top
   logic        [NUM_QUEUES-1:0] abort_req;
   logic        [NUM_TENANTS-1:0] treset_start;
   logic        [   WEIGHT_W-1:0] inline_weight;
+  tenant_t                      inline_tenant;
+  logic                         inline_idle;
 
   // error and reset controller signals
   logic        [NUM_QUEUES-1:0] queue_discard;
@@ -295,9 +297,11 @@ module vb_top
       .o_abort_req    (abort_req),
       .o_treset_start (treset_start),
       .o_inline_weight(inline_weight),
+      .o_inline_tenant(inline_tenant),
       .i_sq_head      (sq_head),
       .i_cq_tail      (cq_tail),
       .i_queue_idle   (queue_idle),
+      .i_inline_idle  (inline_idle),
       .i_queue_error  (queue_error),
       .i_abort_done   (abort_done),
       .i_cq_post_valid(cq_post_valid),
@@ -713,5 +717,6 @@ module vb_top
   assign o_out_tlast = 1'b0;
   assign o_out_tuser = ST_OK;
   assign free_busy_inline = 1'b0;
+  assign inline_idle = 1'b1;
 
 endmodule

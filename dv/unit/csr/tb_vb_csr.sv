@@ -49,6 +49,8 @@ module tb_vb_csr #(
   logic        [ NUM_QUEUES-1:0] abort_req;
   logic        [NUM_TENANTS-1:0] treset_start;
   logic        [   WEIGHT_W-1:0] inline_weight;
+  tenant_t                       inline_tenant;
+  logic                          inline_idle;
   ring_idx_t                     sq_head       [ NUM_QUEUES];
   ring_idx_t                     cq_tail       [ NUM_QUEUES];
   logic        [ NUM_QUEUES-1:0] queue_idle;
@@ -104,9 +106,11 @@ module tb_vb_csr #(
       .o_abort_req    (abort_req),
       .o_treset_start (treset_start),
       .o_inline_weight(inline_weight),
+      .o_inline_tenant(inline_tenant),
       .i_sq_head      (sq_head),
       .i_cq_tail      (cq_tail),
       .i_queue_idle   (queue_idle),
+      .i_inline_idle  (inline_idle),
       .i_queue_error  (queue_error),
       .i_abort_done   (abort_done),
       .i_cq_post_valid(cq_post_valid),
@@ -276,7 +280,7 @@ module tb_vb_csr #(
     if (addr[15:12] == 4'h0) begin
       kind   = 0;
       offset = int'(addr[11:2]) * 4;
-      return offset <= 16'h2C;
+      return offset <= 16'h30;
     end
     if (addr[15:12] == 4'h1) begin
       kind   = 1;
@@ -353,6 +357,7 @@ module tb_vb_csr #(
       'h24: return errors_all[63:32];
       'h28: return {16'd0, treset_done_model};
       'h2C: return {12'd0, inline_tenant_model, 8'd0, inline_weight_model};
+      'h30: return {31'd0, inline_idle};
       default: return '0;
     endcase
   endfunction
@@ -635,6 +640,7 @@ module tb_vb_csr #(
     end
     if (engine_enable !== engine_enable_model) fail("o_engine_enable differs");
     if (inline_weight !== inline_weight_model) fail("o_inline_weight differs");
+    if (inline_tenant !== inline_tenant_model) fail("o_inline_tenant differs");
     if (err_irq !== ((irq_status_model & irq_enable_model) != 0)) fail("o_err_irq differs");
     for (int q = 0; q < NUM_QUEUES; q++) begin
       queue_model_t m;
@@ -675,6 +681,7 @@ module tb_vb_csr #(
   int idle_force[NUM_QUEUES];
 
   task automatic drive_stubs();
+    if ($urandom_range(99) < idle_rate) inline_idle = ~inline_idle;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (idle_force[q] >= 0) begin
         queue_idle[q] = idle_force[q][0];
@@ -903,8 +910,8 @@ module tb_vb_csr #(
   task automatic test_outside_map();
     logic [15:0] addresses[$];
     addresses = '{
-        16'h0030,
         16'h0034,
+        16'h0038,
         16'h0FFC,
         16'h0040,
         16'h103C,
@@ -1178,6 +1185,7 @@ module tb_vb_csr #(
     reset_model();
     clear_stubs();
     queue_idle  = '1;
+    inline_idle = 1'b1;
     queue_error = '0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       sq_head[q] = 16'($urandom);
