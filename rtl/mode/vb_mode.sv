@@ -4,12 +4,17 @@ module vb_mode
 #(
     parameter int unsigned NUM_QUEUES    = 64,
     parameter int unsigned PIPE_INDEX    = 0,
-    parameter int unsigned CACHE_ENTRIES = 16
+    parameter int unsigned CACHE_ENTRIES = 16,
+    parameter int unsigned INLINE        = 0
 ) (
     input  logic                            i_clk,
     input  logic                            i_rst_n,
     input  tenant_cfg_t                     i_tenant_cfg      [NUM_TENANTS],
     input  logic        [   NUM_QUEUES-1:0] i_queue_discard,
+    // used only by the pipe with the inline stream
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                            i_inline_discard,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic        [  NUM_TENANTS-1:0] o_tenant_busy,
     // chunks
     input  logic                            i_chunk_valid,
@@ -18,6 +23,8 @@ module vb_mode
     input  chunk_t                          i_chunk,
     input  job_params_t                     i_chunk_params,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                            i_chunk_inline,
+    input  out_t                            i_chunk_out,
     // landing buffer
     input  logic                            i_land_valid,
     input  land_t                           i_land_slot,
@@ -60,13 +67,17 @@ module vb_mode
     input  block_t                          i_tk_rd_data
 );
 
-  localparam int unsigned NUM_STREAMS = NUM_QUEUES;
+  localparam int unsigned NUM_STREAMS = NUM_QUEUES + INLINE;
   localparam int unsigned STREAM_INDEX_W = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1;
   localparam int unsigned HELD_W = LAND_W + 1;
 
   typedef logic [HELD_W-1:0] held_t;
 
   logic                             accept;
+  stream_t                          accept_stream;
+  logic        [  NUM_STREAMS-1:0]  discard;
+  logic                             own_claim;
+  out_t                             own_slot;
   chunk_info_t                      accept_info;
   chunk_tag_t                       accept_tag;
   gcm_job_t                         accept_job;
@@ -111,6 +122,14 @@ module vb_mode
 
   // accepted chunks
   assign accept  = i_chunk_valid && (i_chunk.pipe == pipe_t'(PIPE_INDEX));
+  assign accept_stream = i_chunk_inline ? stream_t'(NUM_QUEUES) : stream_t'(i_chunk.queue);
+
+  // the inline stream follows the last queue
+  if (INLINE != 0) begin : g_inline_discard
+    assign discard = {i_inline_discard, i_queue_discard};
+  end else begin : g_queue_discard
+    assign discard = i_queue_discard;
+  end
 
   // A gcm encryption whose tag does not fit beside the partial last block
   // writes it in two blocks.
@@ -130,6 +149,8 @@ module vb_mode
     accept_info.split = (i_chunk_params.mode == MODE_GCM) && !i_chunk_params.decrypt &&
         (tag_end > 5'(BLOCK_BYTES));
     accept_info.du_size = i_chunk_params.du_size;
+    accept_info.own_out = i_chunk_inline;
+    accept_info.out_slot = i_chunk_out;
     accept_tag.job = i_chunk.job;
     accept_tag.key_slot = i_chunk.key_slot;
     accept_job.aad_len = i_chunk_params.aad_len;
@@ -144,7 +165,7 @@ module vb_mode
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_accept_valid (accept),
-      .i_accept_stream(i_chunk.queue),
+      .i_accept_stream(accept_stream),
       .i_accept_land  (i_chunk.land),
       .i_accept_info  (accept_info),
       .i_land_valid   (i_land_valid),
@@ -165,7 +186,7 @@ module vb_mode
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_tenant_cfg    (i_tenant_cfg),
-      .i_discard       (i_queue_discard),
+      .i_discard       (discard),
       .i_entry_ready   (i_entry_ready),
       .i_load_new      (load_new),
       .i_load_next     (load_next),
@@ -176,6 +197,8 @@ module vb_mode
       .i_out_avail     (i_out_avail),
       .i_out_slot      (i_out_slot),
       .o_out_claim     (o_out_claim),
+      .o_own_claim     (own_claim),
+      .o_own_slot      (own_slot),
       .i_exit_valid    (exit_valid),
       .i_exit_tenant   (exit_tenant),
       .o_tw_req_valid  (tw_req_valid),
@@ -295,7 +318,9 @@ module vb_mode
       .o_auth_fail (auth_fail)
   );
 
-  vb_mode_post u_post (
+  vb_mode_post #(
+      .NUM_OUT_SLOTS(INLINE != 0 ? 1 << OUT_W : OUT_SLOTS)
+  ) u_post (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_end_valid     (issue.valid && issue.chunk_last),
@@ -347,8 +372,10 @@ module vb_mode
 
 `ifndef SYNTHESIS
   // output slot bookkeeping for the end-marker checks
-  logic [ OUT_SLOTS-1:0] out_claimed_r;
-  logic [ OUT_SLOTS-1:0] out_ended_r;
+  localparam int unsigned ALL_OUT_SLOTS = 1 << OUT_W;
+
+  logic [ALL_OUT_SLOTS-1:0] out_claimed_r;
+  logic [ALL_OUT_SLOTS-1:0] out_ended_r;
   logic [LAND_SLOTS-1:0] land_in_use_r;
 
   always_ff @(posedge i_clk) begin
@@ -366,6 +393,9 @@ module vb_mode
       end
       if (o_out_claim) begin
         out_claimed_r[i_out_slot] <= 1'b1;
+      end
+      if (own_claim) begin
+        out_claimed_r[own_slot] <= 1'b1;
       end
       if (o_land_free_valid) begin
         land_in_use_r[o_land_free_slot] <= 1'b0;
@@ -402,6 +432,12 @@ module vb_mode
       o_out_wr_valid |-> 32'(o_out_wr_block) < OUT_SLOT_BLOCKS);
   a_claim_available :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_out_claim |-> i_out_avail);
+  a_own_claim_free_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      own_claim |-> !out_claimed_r[own_slot] && 32'(own_slot) >= OUT_SLOTS &&
+      !(o_out_claim && i_out_slot == own_slot));
+  a_inline_pipe :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_chunk_inline |-> INLINE != 0);
 
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_held_checks
     a_land_held_no_underflow :

@@ -9,7 +9,7 @@ module vb_mode_chunks
     input  logic                             i_rst_n,
     // accepted chunks
     input  logic                             i_accept_valid,
-    input  queue_t                           i_accept_stream,
+    input  stream_t                          i_accept_stream,
     input  land_t                            i_accept_land,
     input  chunk_info_t                      i_accept_info,
     // landing
@@ -107,7 +107,7 @@ module vb_mode_chunks
     o_load_new.info = i_accept_info;
 
     o_load_next.valid = next_exists;
-    o_load_next.stream = queue_t'(pop_stream_r);
+    o_load_next.stream = stream_t'(pop_stream_r);
     o_load_next.land = next_land;
     o_load_next.info = pop_single ? i_accept_info : info_r[next_land];
   end

@@ -22,6 +22,8 @@ module vb_mode_dispatch
     input  logic                             i_out_avail,
     input  out_t                             i_out_slot,
     output logic                             o_out_claim,
+    output logic                             o_own_claim,
+    output out_t                             o_own_slot,
     // pipe exits
     input  logic                             i_exit_valid,
     input  tenant_t                          i_exit_tenant,
@@ -163,6 +165,8 @@ module vb_mode_dispatch
   logic          [      NUM_STREAMS-1:0] claim_req;
   logic          [      NUM_STREAMS-1:0] claim_req_r;
   logic          [      NUM_STREAMS-1:0] claim_ask;
+  logic          [      NUM_STREAMS-1:0] own_out;
+  logic          [      NUM_STREAMS-1:0] own_claim;
   logic          [      NUM_STREAMS-1:0] issue_grant;
   stream_index_t                         issue_grant_index;
   logic                                  issue_valid;
@@ -175,7 +179,10 @@ module vb_mode_dispatch
 
   // pick
   pick_t                                 pick;
+  // the output slot of the picked plan is taken from the stream state
+  /* verilator lint_off UNUSEDSIGNAL */
   plan_t                                 plan;
+  /* verilator lint_on UNUSEDSIGNAL */
   issue_index_t                          index;
   issue_index_t                          step;
   logic                                  is_j0;
@@ -219,11 +226,34 @@ module vb_mode_dispatch
       skip_now[s] = plan_r[s].unsupported || (i_head_status[s] != ST_OK) || discard_r[s] ||
           (bad_r[s] && !plan_r[s].first);
       key_ok[s] = entry_ready_r[plan_r[s].entry] || skip_now[s];
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
       issue_req[s] = loaded_r[s] && claimed_r[s] && !waiting_r[s] && cap_ok[plan_r[s].tenant] &&
           key_ok[s] && !xts_hold[s];
       claim_req[s] = loaded_r[s] && !claimed_r[s] && i_head_landed[s] && key_ok[s];
     end
   end
+
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      own_out[s] = plan_r[s].own_out;
+    end
+  end
+
+  // A chunk that brings its own output slot takes it once it could claim one.
+  assign own_claim = claim_req & own_out;
+
+  always_comb begin
+    o_own_slot = '0;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      o_own_slot |= plan_r[s].out_slot & {OUT_W{own_claim[s]}};
+    end
+  end
+
+  assign o_own_claim = |own_claim;
 
   // An xts block that starts a unit waits for the unit tweak, and the final
   // partial block waits until every block that may have been the stolen one
@@ -281,7 +311,7 @@ module vb_mode_dispatch
   assign o_tw_req_land = tw_req_land_r;
 
   // A claim request is a cycle old, so a stream that claimed since is masked.
-  assign claim_ask = claim_req_r & loaded_r & ~claimed_r;
+  assign claim_ask = claim_req_r & loaded_r & ~claimed_r & ~own_out;
 
   vb_rr_arb #(
       .N(NUM_STREAMS)
@@ -377,7 +407,7 @@ module vb_mode_dispatch
     issue_nxt.valid = issue_valid;
     issue_nxt.slot_valid = skip || is_j0 || data || at_mark || at_seal || at_tag;
     issue_nxt.read = !skip && (is_block || (at_extra && plan.extra_read));
-    issue_nxt.stream = queue_t'(issue_grant_index);
+    issue_nxt.stream = stream_t'(issue_grant_index);
     issue_nxt.land = plan.land;
     issue_nxt.offset = (step == '0) ? LAND_OFFSET_W'(plan.offset) :
         plan.base + {step[BYTE_COUNT_W-1:0], 4'h0};
@@ -549,6 +579,10 @@ module vb_mode_dispatch
         claimed_nxt[s] = 1'b1;
         out_nxt[s] = i_out_slot;
       end
+      if (own_claim[s]) begin
+        claimed_nxt[s] = 1'b1;
+        out_nxt[s] = plan_r[s].out_slot;
+      end
 
       // issue
       if (issue_grant[s]) begin
@@ -574,7 +608,7 @@ module vb_mode_dispatch
       end
 
       // head loads
-      if (i_load_new.valid && (i_load_new.stream == queue_t'(s))) begin
+      if (i_load_new.valid && (i_load_new.stream == stream_t'(s))) begin
         plan_nxt[s] = plan_new;
         index_nxt[s] = '0;
         loaded_nxt[s] = 1'b1;
@@ -591,7 +625,7 @@ module vb_mode_dispatch
           tw_drop_nxt[s] = tw_pend_nxt[s];
         end
       end
-      if (i_load_next.valid && (i_load_next.stream == queue_t'(s))) begin
+      if (i_load_next.valid && (i_load_next.stream == stream_t'(s))) begin
         plan_nxt[s] = plan_next;
         index_nxt[s] = '0;
         loaded_nxt[s] = 1'b1;
@@ -684,6 +718,8 @@ module vb_mode_dispatch
   assign o_issue = issue_r;
 
 `ifndef SYNTHESIS
+  a_one_own_claim :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(own_claim));
   a_one_issue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(issue_grant));
   a_one_claim :

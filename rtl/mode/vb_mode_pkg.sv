@@ -35,6 +35,8 @@ package vb_mode_pkg;
     logic         decrypt;
     logic         split;
     du_size_e     du_size;
+    logic         own_out;
+    out_t         out_slot;
   } chunk_info_t;
 
   // gcm job fields that ride the side word of the j0 slot
@@ -54,7 +56,7 @@ package vb_mode_pkg;
   // a chunk that becomes the head of its stream
   typedef struct packed {
     logic        valid;
-    queue_t      stream;
+    stream_t     stream;
     land_t       land;
     chunk_info_t info;
   } head_load_t;
@@ -88,6 +90,8 @@ package vb_mode_pkg;
     issue_index_t tag_issue;
     out_block_t   tag_block;
     byte_count_t  tag_offset;
+    logic         own_out;
+    out_t         out_slot;
   } plan_t;
 
   // one dispatcher issue on its way to the pipe
@@ -95,7 +99,7 @@ package vb_mode_pkg;
     logic         valid;
     logic         slot_valid;
     logic         read;
-    queue_t       stream;
+    stream_t      stream;
     land_t        land;
     land_offset_t offset;
     kind_e        kind;
@@ -212,6 +216,8 @@ package vb_mode_pkg;
     plan.tag_issue = tag_issue;
     plan.tag_block = payload ? out_block_t'(blocks) : '0;
     plan.tag_offset = payload ? tail : '0;
+    plan.own_out = info.own_out;
+    plan.out_slot = info.out_slot;
     return plan;
   endfunction
 

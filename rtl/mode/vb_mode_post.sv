@@ -1,7 +1,9 @@
 module vb_mode_post
   import vb_pkg::*;
   import vb_mode_pkg::*;
-(
+#(
+    parameter int unsigned NUM_OUT_SLOTS = OUT_SLOTS
+) (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
     // chunk ends recorded at issue
@@ -38,8 +40,8 @@ module vb_mode_post
 );
 
   // chunk end records by output slot
-  status_e                     end_status_r       [OUT_SLOTS];
-  logic      [  OUT_SLOTS-1:0] end_first_r;
+  status_e                     end_status_r       [NUM_OUT_SLOTS];
+  logic      [NUM_OUT_SLOTS-1:0] end_first_r;
 
   logic                        is_data;
   logic                        steal_head;
@@ -155,10 +157,10 @@ module vb_mode_post
       o_out_wr_valid |-> 32'(o_out_wr_block) < OUT_SLOT_BLOCKS);
   a_end_slot_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_end_valid |-> 32'(i_end_slot) < OUT_SLOTS);
+      i_end_valid |-> 32'(i_end_slot) < NUM_OUT_SLOTS);
   a_pipe_out_slot_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_pipe_slot.valid |-> 32'(i_pipe_slot.out_slot) < OUT_SLOTS);
+      i_pipe_slot.valid |-> 32'(i_pipe_slot.out_slot) < NUM_OUT_SLOTS);
 `endif
 
 endmodule

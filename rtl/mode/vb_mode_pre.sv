@@ -260,7 +260,7 @@ module vb_mode_pre
 
     slot_nxt.valid = data_r.valid && data_r.slot_valid;
     slot_nxt.job = tag.job;
-    slot_nxt.queue = data_r.stream;
+    slot_nxt.queue = queue_t'(data_r.stream);
     slot_nxt.tenant = data_r.tenant;
     slot_nxt.key_slot = tag.key_slot;
     slot_nxt.entry = data_r.entry;
