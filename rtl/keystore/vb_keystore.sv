@@ -32,6 +32,11 @@ module vb_keystore
     input  tenant_t                        i_adm_tenant,
     output logic                           o_adm_rsp_valid,
     output logic                           o_adm_rsp_ok,
+    input  logic                           i_inline_adm_valid,
+    input  key_slot_t                      i_inline_adm_slot,
+    input  tenant_t                        i_inline_adm_tenant,
+    output logic                           o_inline_adm_rsp_valid,
+    output logic                           o_inline_adm_rsp_ok,
     // cache fill reads
     input  logic                           i_key_rd_valid,
     output logic                           o_key_rd_ready,
@@ -141,6 +146,12 @@ module vb_keystore
   logic                            adm_rsp_valid_r;
   logic                            adm_rsp_ok_r;
   logic                            adm_ok;
+  logic                            inline_stage_valid_r;
+  key_slot_t                       inline_stage_slot_r;
+  tenant_t                         inline_stage_tenant_r;
+  logic                            inline_rsp_valid_r;
+  logic                            inline_rsp_ok_r;
+  logic                            inline_ok;
 
   // key sram
   logic                            sram_wr_valid;
@@ -488,6 +499,39 @@ module vb_keystore
   assign o_adm_rsp_valid = adm_rsp_valid_r && i_rst_n;
   assign o_adm_rsp_ok = adm_rsp_ok_r && i_rst_n;
 
+  // inline sector key check, the same lookup on a second port
+  always_comb begin
+    logic    valid;
+    tenant_t owner;
+    valid = (32'(inline_stage_slot_r) < NUM_KEY_SLOTS) &&
+        slot_valid_r[INDEX_W'(inline_stage_slot_r)];
+    owner = slot_owner_r[INDEX_W'(inline_stage_slot_r)];
+    inline_ok = valid && (owner == inline_stage_tenant_r) &&
+        !(free_active_r && free_slot_r == inline_stage_slot_r);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inline_stage_valid_r <= 1'b0;
+      inline_rsp_valid_r <= 1'b0;
+      inline_rsp_ok_r <= 1'b0;
+    end else begin
+      inline_stage_valid_r <= i_inline_adm_valid;
+      inline_rsp_valid_r <= inline_stage_valid_r;
+      inline_rsp_ok_r <= inline_stage_valid_r && inline_ok;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_inline_adm_valid) begin
+      inline_stage_slot_r   <= i_inline_adm_slot;
+      inline_stage_tenant_r <= i_inline_adm_tenant;
+    end
+  end
+
+  assign o_inline_adm_rsp_valid = inline_rsp_valid_r && i_rst_n;
+  assign o_inline_adm_rsp_ok = inline_rsp_ok_r && i_rst_n;
+
   // key sram
   assign sram_rd_valid = {i_tk_rd_valid, i_key_rd_valid};
   assign sram_rd_slot[0] = i_key_rd_slot;
@@ -575,6 +619,13 @@ module vb_keystore
   // admission timing
   a_adm_two_cycles :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_adm_valid |-> ##2 o_adm_rsp_valid);
+  a_inline_adm_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_inline_adm_valid |-> ##2 o_inline_adm_rsp_valid);
+  a_inline_adm_freeing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      inline_stage_valid_r && free_active_r && inline_stage_slot_r == free_slot_r |=>
+      !o_inline_adm_rsp_ok);
   a_adm_response_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_adm_rsp_valid |-> $past(
       i_adm_valid, 2

@@ -27,6 +27,8 @@ module tb_vb_keystore #(
   tenant_t                    adm_tenant;
   logic                       adm_rsp_valid;
   logic                       adm_rsp_ok;
+  logic                       inline_adm_rsp_valid;
+  logic                       inline_adm_rsp_ok;
   logic                       key_rd_valid;
   logic                       key_rd_ready;
   key_slot_t                  key_rd_slot;
@@ -78,6 +80,11 @@ module tb_vb_keystore #(
       .i_adm_tenant       (adm_tenant),
       .o_adm_rsp_valid    (adm_rsp_valid),
       .o_adm_rsp_ok       (adm_rsp_ok),
+      .i_inline_adm_valid    (adm_valid),
+      .i_inline_adm_slot     (adm_slot),
+      .i_inline_adm_tenant   (adm_tenant),
+      .o_inline_adm_rsp_valid(inline_adm_rsp_valid),
+      .o_inline_adm_rsp_ok   (inline_adm_rsp_ok),
       .i_key_rd_valid     (key_rd_valid),
       .o_key_rd_ready     (key_rd_ready),
       .i_key_rd_slot      (key_rd_slot),
@@ -453,6 +460,11 @@ module tb_vb_keystore #(
     if (log_valid) fail($sformatf("unexpected log event %p", log_event));
 
     observe_register_side();
+
+    // the inline port's key check mirrors the admission port on the same requests
+    if (inline_adm_rsp_valid !== adm_rsp_valid || inline_adm_rsp_ok !== adm_rsp_ok) begin
+      fail("inline key check differs from the admission answer");
+    end
 
     // admission requests see the state of their own cycle
     if (adm_valid) begin
