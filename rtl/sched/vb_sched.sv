@@ -43,6 +43,15 @@ module vb_sched
     /* verilator lint_off UNUSEDSIGNAL */
     input  retire_t                       i_retire,
     /* verilator lint_on UNUSEDSIGNAL */
+    // inline port, one more level-one client
+    input  tenant_t                       i_inline_tenant,
+    input  logic        [   WEIGHT_W-1:0] i_inline_weight,
+    input  logic                          i_inline_offer_valid,
+    input  key_slot_t                     i_inline_offer_slot,
+    input  tenant_t                       i_inline_offer_tenant,
+    output logic                          o_inline_grant,
+    input  logic                          i_inline_retire_valid,
+    input  tenant_t                       i_inline_retire_tenant,
     output logic        [NUM_TENANTS-1:0] o_tenant_busy
 );
 
@@ -51,9 +60,12 @@ module vb_sched
   localparam int unsigned ZERO_CHARGE = 16;
   localparam int unsigned RETRY_W = $clog2(PIN_RETRY_CYCLES);
   localparam int unsigned HOLD_W = $clog2(ROUND_HOLD_CYCLES + 1);
+  localparam int unsigned NUM_CLIENTS = NUM_TENANTS + 1;
+  localparam int unsigned INLINE_CLIENT = NUM_TENANTS;
 
   typedef logic [NUM_QUEUES-1:0] queue_vec_t;
   typedef logic [NUM_TENANTS-1:0] tenant_vec_t;
+  typedef logic [NUM_CLIENTS-1:0] client_vec_t;
 
   // queue decode
   queue_vec_t                  queue_backlog;
@@ -66,6 +78,21 @@ module vb_sched
   tenant_vec_t                 queue_tenant           [ NUM_QUEUES];
   queue_vec_t                  member                 [NUM_TENANTS];
   tenant_vec_t                 tenant_backlog;
+  client_vec_t                 client_backlog;
+  client_vec_t                 client_ready;
+  client_vec_t                 client_clear;
+
+  // inline client
+  tenant_vec_t                 inline_tenant_oh;
+  tenant_vec_t                 inline_offer_tenant_oh;
+  logic                        inline_hazard;
+  logic                        inline_eligible;
+  logic                        select_inline;
+  logic                        cand_inline_r;
+  client_vec_t                 cand_client_oh_r;
+  logic                        inline_granted1_r;
+  logic                        inline_granted2_r;
+  logic                        inline_pin_wait_r;
   queue_vec_t                  queue_clear;
   queue_vec_t                  cand_group;
 
@@ -75,12 +102,12 @@ module vb_sched
   tenant_vec_t                 buf_room;
 
   // round state
-  tenant_vec_t                 tenant_had;
-  tenant_vec_t                 tenant_early;
-  tenant_vec_t                 tenant_positive;
-  tenant_vec_t                 tenant_ample;
-  tenant_vec_t                 tenant_after;
-  tenant_vec_t                 tenant_last;
+  client_vec_t                 tenant_had;
+  client_vec_t                 tenant_early;
+  client_vec_t                 tenant_positive;
+  client_vec_t                 tenant_ample;
+  client_vec_t                 tenant_after;
+  client_vec_t                 tenant_last;
   queue_vec_t                  queue_had;
   queue_vec_t                  queue_early;
   queue_vec_t                  queue_positive;
@@ -105,13 +132,13 @@ module vb_sched
   tenant_vec_t                 tenant_stuck;
   tenant_vec_t                 tenant_queue_round_end;
   logic        [   HOLD_W-1:0] queue_hold_r           [NUM_TENANTS];
-  tenant_vec_t                 committing_tenant;
-  tenant_vec_t                 tenant_funded;
-  tenant_vec_t                 tenant_credit;
-  tenant_vec_t                 tenant_joiner;
-  tenant_vec_t                 tenant_fresh;
-  tenant_vec_t                 tenant_holding;
-  tenant_vec_t                 tenant_pick;
+  client_vec_t                 committing_tenant;
+  client_vec_t                 tenant_funded;
+  client_vec_t                 tenant_credit;
+  client_vec_t                 tenant_joiner;
+  client_vec_t                 tenant_fresh;
+  client_vec_t                 tenant_holding;
+  client_vec_t                 tenant_pick;
   logic                        tenant_stuck_all;
   logic                        tenant_round_end;
   logic        [   HOLD_W-1:0] tenant_hold_r;
@@ -142,6 +169,7 @@ module vb_sched
   logic                        commit_cap;
   logic                        commit_room;
   logic                        grant;
+  logic                        queue_grant;
   logic        [NUM_PIPES-1:0] cand_pipe_oh;
   read_tag_t                   grant_tag;
   land_t                       grant_land;
@@ -166,12 +194,26 @@ module vb_sched
         member[t][q] = queue_tenant[q][t];
       end
       queue_clear[q] = |(queue_tenant[q] & i_tenant_clear);
-      cand_group[q]  = |(queue_tenant[q] & cand_tenant_oh_r);
+      cand_group[q]  = |(queue_tenant[q] & cand_client_oh_r[NUM_TENANTS-1:0]);
     end
     for (int t = 0; t < NUM_TENANTS; t++) begin
       tenant_backlog[t] = |(queue_backlog & member[t]);
     end
   end
+
+  // inline client, always on pipe 0 and without a read tag
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      inline_tenant_oh[t] = i_inline_tenant == tenant_t'(t);
+      inline_offer_tenant_oh[t] = i_inline_offer_tenant == tenant_t'(t);
+    end
+  end
+
+  assign inline_hazard = (cand_valid_r && cand_inline_r) || inline_granted1_r || inline_granted2_r;
+  assign inline_eligible = i_inline_offer_valid && !inline_hazard && !inline_pin_wait_r &&
+      i_land_avail[0] && |(inline_offer_tenant_oh & buf_room & tag_room_zero);
+  assign client_backlog = {i_inline_offer_valid, tenant_backlog};
+  assign client_clear = {|(inline_tenant_oh & i_tenant_clear), i_tenant_clear};
 
   // offer hazard window
   // An offer sampled up to two cycles after a grant to its queue may be
@@ -190,7 +232,7 @@ module vb_sched
         .i_offer_zero  (offer_zero),
         .i_land_avail  (i_land_avail),
         .i_tag_avail   (i_tag_avail),
-        .i_grant       (grant),
+        .i_grant       (queue_grant),
         .i_grant_queue (cand_queue_r),
         .i_grant_pipe  (cand_pipe_r),
         .i_retire_valid(i_retire_valid),
@@ -262,7 +304,7 @@ module vb_sched
       end
     end else begin
       for (int t = 0; t < NUM_TENANTS; t++) begin
-        if ((grant && cand_tenant_oh_r[t]) || tenant_queue_round_end[t]) begin
+        if ((grant && cand_client_oh_r[t]) || tenant_queue_round_end[t]) begin
           queue_hold_r[t] <= '0;
         end else if (tenant_stuck[t] && queue_hold_r[t] != HOLD_W'(ROUND_HOLD_CYCLES)) begin
           queue_hold_r[t] <= queue_hold_r[t] + 1'b1;
@@ -274,15 +316,16 @@ module vb_sched
   // level one classes
   // The tenant being committed needs more than one chunk of credit, because
   // its deficit has not been charged yet.
-  assign committing_tenant = cand_tenant_oh_r & {NUM_TENANTS{cand_valid_r}};
+  assign client_ready = {inline_eligible, tenant_ready};
+  assign committing_tenant = cand_client_oh_r & {NUM_CLIENTS{cand_valid_r}};
   assign tenant_funded = (tenant_positive & ~committing_tenant) | (tenant_ample & committing_tenant);
-  assign tenant_credit = tenant_ready & tenant_had & tenant_funded;
-  assign tenant_joiner = tenant_ready & ~tenant_had & tenant_early;
-  assign tenant_fresh = tenant_ready & ~tenant_had & ~tenant_early;
-  assign tenant_holding = (tenant_backlog & tenant_had & tenant_positive) | committing_tenant;
+  assign tenant_credit = client_ready & tenant_had & tenant_funded;
+  assign tenant_joiner = client_ready & ~tenant_had & tenant_early;
+  assign tenant_fresh = client_ready & ~tenant_had & ~tenant_early;
+  assign tenant_holding = (client_backlog & tenant_had & tenant_positive) | committing_tenant;
 
   vb_sched_pick #(
-      .CLIENTS(NUM_TENANTS)
+      .CLIENTS(NUM_CLIENTS)
   ) u_pick_tenant (
       .i_credit(tenant_credit),
       .i_early (tenant_joiner),
@@ -294,7 +337,7 @@ module vb_sched
   );
 
   // level one round end, held open like level two
-  assign tenant_stuck_all = |tenant_ready && !select_valid;
+  assign tenant_stuck_all = |client_ready && !select_valid;
   assign tenant_round_end = tenant_stuck_all &&
       (!(|tenant_holding) || tenant_hold_r == HOLD_W'(ROUND_HOLD_CYCLES));
 
@@ -333,11 +376,22 @@ module vb_sched
       select_tenant_index |= tenant_t'(t) & {TENANT_W{tenant_pick[t]}};
       select_tenant_weight |= i_tenant_cfg[t].weight & {WEIGHT_W{tenant_pick[t]}};
     end
+    if (select_inline) begin
+      select_tenant_index = i_inline_offer_tenant;
+      select_tenant_weight = i_inline_weight;
+      select_offer.valid = 1'b1;
+      select_offer.len = chunk_len_t'(CHUNK_MAX_BYTES);
+      select_offer.key_slot = i_inline_offer_slot;
+    end
   end
+
+  assign select_inline = tenant_pick[INLINE_CLIENT];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cand_valid_r <= 1'b0;
+      cand_inline_r <= 1'b0;
+      cand_client_oh_r <= '0;
       cand_queue_oh_r <= '0;
       cand_queue_r <= '0;
       cand_tenant_oh_r <= '0;
@@ -350,9 +404,11 @@ module vb_sched
       cand_tenant_weight_r <= '0;
     end else begin
       cand_valid_r <= select_valid;
+      cand_inline_r <= select_inline;
+      cand_client_oh_r <= tenant_pick;
       cand_queue_oh_r <= select_queue;
       cand_queue_r <= select_queue_index;
-      cand_tenant_oh_r <= tenant_pick;
+      cand_tenant_oh_r <= select_inline ? inline_offer_tenant_oh : tenant_pick[NUM_TENANTS-1:0];
       cand_tenant_r <= select_tenant_index;
       cand_pipe_r <= select_pipe;
       cand_has_tag_r <= !select_offer.zero;
@@ -368,7 +424,8 @@ module vb_sched
     assign cand_pipe_oh[p] = cand_pipe_r == pipe_t'(p);
   end
 
-  assign commit_live = |(cand_queue_oh_r & queue_backlog & offer_valid);
+  assign commit_live = |(cand_queue_oh_r & queue_backlog & offer_valid) ||
+      (cand_inline_r && i_inline_offer_valid);
   assign commit_cap = |(cand_tenant_oh_r & buf_room & (cand_has_tag_r ? tag_room : tag_room_zero));
   assign commit_room = |(cand_pipe_oh & i_land_avail & (i_tag_avail |{NUM_PIPES{!cand_has_tag_r}}));
 
@@ -390,9 +447,13 @@ module vb_sched
     if (!i_rst_n) begin
       granted1_r <= '0;
       granted2_r <= '0;
+      inline_granted1_r <= 1'b0;
+      inline_granted2_r <= 1'b0;
     end else begin
       granted1_r <= cand_queue_oh_r & {NUM_QUEUES{grant}};
       granted2_r <= granted1_r;
+      inline_granted1_r <= cand_inline_r && grant;
+      inline_granted2_r <= inline_granted1_r;
     end
   end
 
@@ -406,9 +467,12 @@ module vb_sched
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pin_wait_r <= '0;
+      inline_pin_wait_r <= 1'b0;
       retry_r <= '0;
     end else begin
       pin_wait_r <= pin_wait_nxt;
+      inline_pin_wait_r <= (inline_pin_wait_r && !retry_wrap) ||
+          (cand_valid_r && cand_inline_r && !i_pin_ack);
       retry_r <= retry_wrap ? '0 : retry_r + 1'b1;
     end
   end
@@ -416,7 +480,7 @@ module vb_sched
   // outputs
   always_comb begin
     o_grant = '0;
-    o_grant.valid = grant;
+    o_grant.valid = queue_grant;
     o_grant.queue = cand_queue_r;
     o_grant.pipe = cand_pipe_r;
     o_grant.has_tag = cand_has_tag_r;
@@ -425,6 +489,8 @@ module vb_sched
     o_grant.entry = i_pin_entry;
   end
 
+  assign o_inline_grant = grant && cand_inline_r;
+  assign queue_grant = grant && !cand_inline_r;
   assign o_alloc = cand_pipe_oh & {NUM_PIPES{grant}};
   assign o_alloc_has_tag = cand_pipe_oh & {NUM_PIPES{grant && cand_has_tag_r}};
   assign o_pin_req_valid = cand_valid_r;
@@ -434,19 +500,19 @@ module vb_sched
 
   // round state
   vb_sched_credit #(
-      .CLIENTS(NUM_TENANTS),
+      .CLIENTS(NUM_CLIENTS),
       .QUANTUM(TENANT_QUANTUM)
   ) u_tenant_credit (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_backlog      (tenant_backlog),
-      .i_round_clear  ({NUM_TENANTS{tenant_round_end}}),
-      .i_clear        (i_tenant_clear),
+      .i_backlog      (client_backlog),
+      .i_round_clear  ({NUM_CLIENTS{tenant_round_end}}),
+      .i_clear        (client_clear),
       .i_grant        (grant),
-      .i_grant_client (cand_tenant_oh_r),
+      .i_grant_client (cand_client_oh_r),
       .i_grant_weight (cand_tenant_weight_r),
       .i_grant_charge (cand_charge_r),
-      .i_pointer_group({NUM_TENANTS{1'b1}}),
+      .i_pointer_group({NUM_CLIENTS{1'b1}}),
       .o_had          (tenant_had),
       .o_early        (tenant_early),
       .o_positive     (tenant_positive),
@@ -467,7 +533,7 @@ module vb_sched
       .i_backlog      (queue_backlog),
       .i_round_clear  (queue_round_clear),
       .i_clear        (queue_clear),
-      .i_grant        (grant),
+      .i_grant        (queue_grant),
       .i_grant_client (cand_queue_oh_r),
       .i_grant_weight (cand_queue_weight_r),
       .i_grant_charge (cand_charge_r),
@@ -497,6 +563,8 @@ module vb_sched
       .i_land_free_tenant(i_land_free_tenant),
       .i_retire_valid    (i_retire_valid),
       .i_retire_tenant   (i_retire.tenant),
+      .i_inline_retire_valid (i_inline_retire_valid),
+      .i_inline_retire_tenant(i_inline_retire_tenant),
       .o_tag_room        (tag_room),
       .o_tag_room_zero   (tag_room_zero),
       .o_buf_room        (buf_room),
@@ -526,7 +594,7 @@ module vb_sched
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       o_alloc
-  ) && o_grant.valid == (o_alloc != '0));
+  ) && (o_grant.valid || o_inline_grant) == (o_alloc != '0));
   a_grant_offer_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_grant.valid |-> 32'(o_grant.queue) < NUM_QUEUES && i_offer[grant_queue_index].valid);
@@ -543,9 +611,17 @@ module vb_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_pin_commit |-> o_pin_req_valid && i_pin_ack);
   a_pin_commit_grant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pin_commit == o_grant.valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_pin_commit == (o_grant.valid || o_inline_grant));
+  a_inline_grant_pipe0 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_inline_grant |-> o_alloc[0] && !o_alloc_has_tag[0] && i_inline_offer_valid &&
+      !o_grant.valid);
+  a_inline_hazard :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_inline_grant |-> !$past(o_inline_grant, 1) && !$past(o_inline_grant, 2));
   a_cand_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cand_valid_r |-> $onehot(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cand_valid_r && !cand_inline_r |-> $onehot(
       cand_queue_oh_r
   ) && $onehot(
       cand_tenant_oh_r

@@ -17,6 +17,8 @@ module vb_sched_count
     input  tenant_t                       i_land_free_tenant[  NUM_PIPES],
     input  logic                          i_retire_valid,
     input  tenant_t                       i_retire_tenant,
+    input  logic                          i_inline_retire_valid,
+    input  tenant_t                       i_inline_retire_tenant,
     // room under the caps
     output logic        [NUM_TENANTS-1:0] o_tag_room,
     output logic        [NUM_TENANTS-1:0] o_tag_room_zero,
@@ -29,7 +31,7 @@ module vb_sched_count
   localparam int unsigned SLOT_COUNT_W = BUF_BYTES_W - SLOT_SHIFT;
   localparam int unsigned CHUNK_COUNT_W = 9;
   localparam int unsigned SLOTS_PER_GRANT = 2;
-  localparam int unsigned SLOT_DEC_W = $clog2(NUM_PIPES + 2);
+  localparam int unsigned SLOT_DEC_W = $clog2(NUM_PIPES + 3);
 
   typedef logic [TAG_COUNT_W-1:0] tag_count_t;
   typedef logic [SLOT_COUNT_W-1:0] slot_count_t;
@@ -45,7 +47,7 @@ module vb_sched_count
   logic         [NUM_TENANTS-1:0] tag_inc;
   logic         [NUM_TENANTS-1:0] tag_dec;
   logic         [NUM_TENANTS-1:0] chunk_inc;
-  logic         [NUM_TENANTS-1:0] chunk_dec;
+  logic         [            1:0] chunk_dec        [NUM_TENANTS];
   logic         [ SLOT_DEC_W-1:0] slot_dec         [NUM_TENANTS];
 
   // tenant events
@@ -54,7 +56,8 @@ module vb_sched_count
       tag_inc[t]   = i_grant && i_grant_has_tag && i_grant_tenant == tenant_t'(t);
       tag_dec[t]   = i_tag_free_valid && i_tag_free_tenant == tenant_t'(t);
       chunk_inc[t] = i_grant && i_grant_tenant == tenant_t'(t);
-      chunk_dec[t] = i_retire_valid && i_retire_tenant == tenant_t'(t);
+      chunk_dec[t] = 2'(i_retire_valid && i_retire_tenant == tenant_t'(t)) +
+          2'(i_inline_retire_valid && i_inline_retire_tenant == tenant_t'(t));
       slot_dec[t]  = SLOT_DEC_W'(chunk_dec[t]);
       for (int p = 0; p < NUM_PIPES; p++) begin
         slot_dec[t] += SLOT_DEC_W'(i_land_free_valid[p] && i_land_free_tenant[p] == tenant_t'(t));
@@ -114,7 +117,7 @@ module vb_sched_count
         chunk_inc[t] |-> 32'(slots_r[t]) + SLOTS_PER_GRANT < (1 << SLOT_COUNT_W));
     a_chunks_underflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        chunk_dec[t] |-> tenant_chunks_r[t] != '0);
+        32'(chunk_dec[t]) <= 32'(tenant_chunks_r[t]));
     a_chunks_overflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         chunk_inc[t] |-> tenant_chunks_r[t] != '1);

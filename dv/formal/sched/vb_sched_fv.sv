@@ -105,6 +105,14 @@ module vb_sched_fv
       .i_land_free_tenant(land_free_tenant),
       .i_retire_valid    (1'b0),
       .i_retire          ('0),
+      .i_inline_tenant       ('0),
+      .i_inline_weight       ('0),
+      .i_inline_offer_valid  (1'b0),
+      .i_inline_offer_slot   ('0),
+      .i_inline_offer_tenant ('0),
+      .o_inline_grant        (),
+      .i_inline_retire_valid (1'b0),
+      .i_inline_retire_tenant('0),
       .o_tenant_busy     (tenant_busy)
   );
 

@@ -172,6 +172,7 @@ module tb_vb_sched
   logic                          retire_valid;
   retire_t                       retire;
   logic        [NUM_TENANTS-1:0] tenant_busy;
+  logic                          inline_grant;
 
   vb_sched #(
       .NUM_QUEUES       (NUM_QUEUES),
@@ -205,6 +206,14 @@ module tb_vb_sched
       .i_land_free_tenant(land_free_tenant),
       .i_retire_valid    (retire_valid),
       .i_retire          (retire),
+      .i_inline_tenant       ('0),
+      .i_inline_weight       ('0),
+      .i_inline_offer_valid  (1'b0),
+      .i_inline_offer_slot   ('0),
+      .i_inline_offer_tenant ('0),
+      .o_inline_grant        (inline_grant),
+      .i_inline_retire_valid (1'b0),
+      .i_inline_retire_tenant('0),
       .o_tenant_busy     (tenant_busy)
   );
 
@@ -740,6 +749,7 @@ module tb_vb_sched
       q = int'(grant.queue);
       $display("grant %0d %0d %0d %0d %0d", now, q, queue_cfg[q].tenant, offer[q].len, grant.pipe);
     end
+    if (inline_grant) fail("inline grant without an inline offer");
     if (!grant.valid) begin
       if (alloc != '0 || alloc_has_tag != '0 || pin_commit) fail("allocation without a grant");
     end else begin
