@@ -13,6 +13,7 @@ module vb_err
     input  logic       [NUM_TENANTS-1:0] i_busy_sched,
     input  logic       [NUM_TENANTS-1:0] i_busy_keycache,
     input  logic       [NUM_TENANTS-1:0] i_busy_dma,
+    input  logic       [NUM_TENANTS-1:0] i_busy_inline,
     input  logic       [NUM_TENANTS-1:0] i_busy_mode     [ NUM_PIPES],
     output logic       [ NUM_QUEUES-1:0] o_queue_discard,
     output logic       [NUM_TENANTS-1:0] o_treset_active,
@@ -72,7 +73,7 @@ module vb_err
 
   // a tenant is busy while any unit holds anything of it
   always_comb begin
-    busy_any = i_busy_desc | i_busy_sched | i_busy_keycache | i_busy_dma;
+    busy_any = i_busy_desc | i_busy_sched | i_busy_keycache | i_busy_dma | i_busy_inline;
     for (int p = 0; p < NUM_PIPES; p++) begin
       busy_any = busy_any | i_busy_mode[p];
     end

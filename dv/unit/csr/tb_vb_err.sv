@@ -18,6 +18,7 @@ module tb_vb_err #(
   logic       [NUM_TENANTS-1:0] busy_sched;
   logic       [NUM_TENANTS-1:0] busy_keycache;
   logic       [NUM_TENANTS-1:0] busy_dma;
+  logic       [NUM_TENANTS-1:0] busy_inline;
   logic       [NUM_TENANTS-1:0] busy_mode     [ NUM_PIPES];
   logic       [ NUM_QUEUES-1:0] queue_discard;
   logic       [NUM_TENANTS-1:0] treset_active;
@@ -42,6 +43,7 @@ module tb_vb_err #(
       .i_busy_sched    (busy_sched),
       .i_busy_keycache (busy_keycache),
       .i_busy_dma      (busy_dma),
+      .i_busy_inline   (busy_inline),
       .i_busy_mode     (busy_mode),
       .o_queue_discard (queue_discard),
       .o_treset_active (treset_active),
@@ -102,7 +104,7 @@ module tb_vb_err #(
 
   function automatic logic [NUM_TENANTS-1:0] busy_any();
     logic [NUM_TENANTS-1:0] result;
-    result = busy_desc | busy_sched | busy_keycache | busy_dma;
+    result = busy_desc | busy_sched | busy_keycache | busy_dma | busy_inline;
     for (int p = 0; p < NUM_PIPES; p++) result |= busy_mode[p];
     return result;
   endfunction
@@ -122,8 +124,8 @@ module tb_vb_err #(
 
   task automatic drive();
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      logic [3 + NUM_PIPES:0] bits;
-      for (int b = 0; b < 4 + NUM_PIPES; b++) bits[b] = ($urandom_range(99) < busy_rate);
+      logic [4 + NUM_PIPES:0] bits;
+      for (int b = 0; b < 5 + NUM_PIPES; b++) bits[b] = ($urandom_range(99) < busy_rate);
       // one unit of one tenant stays busy while a test holds it
       if (t == hold_tenant && hold_unit >= 0) bits[hold_unit] = 1'b1;
       busy_desc[t] = bits[0];
@@ -131,6 +133,7 @@ module tb_vb_err #(
       busy_keycache[t] = bits[2];
       busy_dma[t] = bits[3];
       for (int p = 0; p < NUM_PIPES; p++) busy_mode[p][t] = bits[4+p];
+      busy_inline[t] = bits[4+NUM_PIPES];
       treset_start[t] = ($urandom_range(999) < start_rate);
     end
     for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -274,7 +277,7 @@ module tb_vb_err #(
   task automatic test_each_unit_holds();
     busy_rate  = 0;
     start_rate = 0;
-    for (int unit = 0; unit < 4 + NUM_PIPES; unit++) begin
+    for (int unit = 0; unit < 5 + NUM_PIPES; unit++) begin
       int t;
       t = unit % NUM_TENANTS;
       hold_tenant = t;
