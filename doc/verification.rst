@@ -89,7 +89,11 @@ Command                             Action
 ``key_w_resp ADDR DATA STRB RESP``  as csr_w_resp on the key port
 ``key_r_resp ADDR DATA MASK RESP``  as csr_r_resp on the key port
 ``inline_in SLOT LBA FLAGS BYTES``  queues one sector on the inline input (FLAGS bit 0
-                                    decrypt, bit 1 4 KiB sector)
+                                    decrypt, bit 1 4 KiB sector), TLAST on the last
+                                    beat of BYTES
+``inline_out STATUS CYCLES BYTES``  waits up to CYCLES (decimal) for the next sector on
+                                    the inline output, which must hold BYTES in as
+                                    many beats, TLAST on the last, and STATUS
 ``wait N``                          N idle cycles (decimal)
 ``reset N``                         holds i_rst_n low for N cycles (decimal)
 ``irq Q LEVEL``                     o_irq[Q] must be LEVEL now (Q decimal, 64 is
@@ -154,7 +158,8 @@ entries of zero-length jobs against values read from the interface
 specification and need no model.
 ``dv/tb/programs.py`` writes programs whose payloads come from SM4 of the
 cryptography package (``reset_traffic``, ``reset_traffic_min`` and
-``measure``). The case files are turned into programs by the reference model's
+``measure``), and ``inline_smoke``, whose sectors are checked against the XTS
+of the reference model. The case files are turned into programs by the reference model's
 generator. Written programs use the test's seed and are kept in the build
 folder.
 
@@ -204,8 +209,8 @@ In every cycle in which ``i_rst_n`` is low and was sampled low at the previous
 rising edge, every valid and ready output of ``vb_top`` and every interrupt
 must be low. In every cycle in which ``i_rst_n`` is high and was sampled high
 at the previous rising edge, ``o_m_rready`` and ``o_m_bready`` must be high.
-``o_in_tready`` and ``o_out_tvalid`` must stay low while the inline port is
-not built.
+At the end no beat may remain on the inline output that no ``inline_out``
+command took.
 
 Output
 ~~~~~~
@@ -369,21 +374,21 @@ M002   vb_sm4_iter.sv:46             step compare inverted           killed, tes
 M003   vb_keycache.sv:248            victim check AND to OR          killed, test-sm4
 M004   vb_keycache.sv:285            unpin match AND to OR           killed, test-sm4
 M005   vb_keycache.sv:319            fill flag cleared to set        killed, test-sm4
-M006   vb_keystore.sv:377            drain count step 1 to 0         equivalent, ``M006.sby``
-M007   vb_keystore.sv:463            admission check AND to OR       killed, test-keystore
-M008   vb_keystore.sv:345            inline busy term dropped        killed, test-keystore
+M006   vb_keystore.sv:388            drain count step 1 to 0         equivalent, ``M006.sby``
+M007   vb_keystore.sv:474            admission check AND to OR       killed, test-keystore
+M008   vb_keystore.sv:356            inline busy term dropped        killed, test-keystore
 M009   vb_csr_log.sv:44              reset condition inverted        killed, test-csr
 M010   vb_csr_queue.sv:152           timer stop to start             killed, test-csr
-M011   vb_err.sv:196                 log valid OR to AND             killed, test-csr
+M011   vb_err.sv:197                 log valid OR to AND             killed, test-csr
 M012   vb_dma_free_list.sv:102       push count plus to minus        killed, test-dma
 M013   vb_dma_rd.sv:343              untagged chunk test inverted    killed, test-dma
 M014   vb_dma_ram_fifo.sv:68         in-flight test inverted         killed, test-dma
 M015   vb_dma_free_list.sv:77        base offset plus to minus       equivalent, ``M015.eqy``
 M016   vb_dma_wr_ctrl.sv:382         response hit AND to OR          killed, test-dma
-M017   vb_mode_post.sv:117           write valid cleared to set      killed, test-mode
-M018   vb_mode.sv:337                tenant compare == to !=         killed, test-mode
-M020   vb_mode.sv:344                busy OR to AND                  killed, test-mode
-M021   vb_mode_dispatch.sv:319       slot merge OR to AND            killed, test-mode
+M017   vb_mode_post.sv:119           write valid cleared to set      killed, test-mode
+M018   vb_mode.sv:362                tenant compare == to !=         killed, test-mode
+M020   vb_mode.sv:369                busy OR to AND                  killed, test-mode
+M021   vb_mode_dispatch.sv:349       slot merge OR to AND            killed, test-mode
 M022   vb_desc_jobs.sv:251           release test inverted           killed, test-desc
 M023   vb_desc.sv:249                discard settle test inverted    killed, test-desc
 M024   vb_sched_credit.sv:116        ample flag on clear 0 to 1      killed, test-sched
@@ -393,7 +398,7 @@ M027   vb_desc_fetch.sv:126          no-cap compare == to !=         killed, tes
 M028   vb_desc_ctrl_rd.sv:264        retire compare != to ==         killed, test-desc
 M029   vb_desc_store.sv:51           free half inversion dropped     killed, test-desc
 M030   vb_desc_jobs.sv:184           push select reset 0 to 1        killed, test-desc
-M031   vb_mode_dispatch.sv:618       slot count AND to OR            killed, test-mode
+M031   vb_mode_dispatch.sv:652       slot count AND to OR            killed, test-mode
 =====  ============================  ==============================  ==============================
 
 ``M006.sby`` holds ``vb_keystore`` at 4 key slots and two pipes. Besides the

@@ -21,6 +21,9 @@ module fv_keystore_miter
     input logic                          i_adm_valid,
     input key_slot_t                     i_adm_slot,
     input tenant_t                       i_adm_tenant,
+    input logic                          i_inline_adm_valid,
+    input key_slot_t                     i_inline_adm_slot,
+    input tenant_t                       i_inline_adm_tenant,
     input logic                          i_key_rd_valid,
     input key_slot_t                     i_key_rd_slot,
     input logic      [    NUM_PIPES-1:0] i_tk_rd_valid,
@@ -43,6 +46,8 @@ module fv_keystore_miter
     logic [1:0]                               key_rresp;
     logic                                     adm_rsp_valid;
     logic                                     adm_rsp_ok;
+    logic                                     inline_adm_rsp_valid;
+    logic                                     inline_adm_rsp_ok;
     logic                                     key_rd_ready;
     logic                                     key_rd_data_valid;
     logic [KEY_W-1:0]                         key_rd_data;
@@ -97,6 +102,11 @@ module fv_keystore_miter
       .i_adm_tenant       (i_adm_tenant),
       .o_adm_rsp_valid    (original.adm_rsp_valid),
       .o_adm_rsp_ok       (original.adm_rsp_ok),
+      .i_inline_adm_valid    (i_inline_adm_valid),
+      .i_inline_adm_slot     (i_inline_adm_slot),
+      .i_inline_adm_tenant   (i_inline_adm_tenant),
+      .o_inline_adm_rsp_valid(original.inline_adm_rsp_valid),
+      .o_inline_adm_rsp_ok   (original.inline_adm_rsp_ok),
       .i_key_rd_valid     (i_key_rd_valid),
       .o_key_rd_ready     (original.key_rd_ready),
       .i_key_rd_slot      (i_key_rd_slot),
@@ -149,6 +159,11 @@ module fv_keystore_miter
       .i_adm_tenant       (i_adm_tenant),
       .o_adm_rsp_valid    (mutant.adm_rsp_valid),
       .o_adm_rsp_ok       (mutant.adm_rsp_ok),
+      .i_inline_adm_valid    (i_inline_adm_valid),
+      .i_inline_adm_slot     (i_inline_adm_slot),
+      .i_inline_adm_tenant   (i_inline_adm_tenant),
+      .o_inline_adm_rsp_valid(mutant.inline_adm_rsp_valid),
+      .o_inline_adm_rsp_ok   (mutant.inline_adm_rsp_ok),
       .i_key_rd_valid     (i_key_rd_valid),
       .o_key_rd_ready     (mutant.key_rd_ready),
       .i_key_rd_slot      (i_key_rd_slot),
@@ -189,6 +204,11 @@ module fv_keystore_miter
       assume (u_original.adm_stage_slot_r == u_mutant.adm_stage_slot_r);
       assume (u_original.adm_stage_tenant_r == u_mutant.adm_stage_tenant_r);
       assume (u_original.adm_stage_valid_r == u_mutant.adm_stage_valid_r);
+      assume (u_original.inline_rsp_ok_r == u_mutant.inline_rsp_ok_r);
+      assume (u_original.inline_rsp_valid_r == u_mutant.inline_rsp_valid_r);
+      assume (u_original.inline_stage_slot_r == u_mutant.inline_stage_slot_r);
+      assume (u_original.inline_stage_tenant_r == u_mutant.inline_stage_tenant_r);
+      assume (u_original.inline_stage_valid_r == u_mutant.inline_stage_valid_r);
       assume (u_original.busy_r == u_mutant.busy_r);
       assume (u_original.check_cmd_r == u_mutant.check_cmd_r);
       assume (u_original.check_in_range_r == u_mutant.check_in_range_r);
@@ -241,6 +261,11 @@ module fv_keystore_miter
       (u_original.adm_stage_slot_r == u_mutant.adm_stage_slot_r) &&
       (u_original.adm_stage_tenant_r == u_mutant.adm_stage_tenant_r) &&
       (u_original.adm_stage_valid_r == u_mutant.adm_stage_valid_r) &&
+      (u_original.inline_rsp_ok_r == u_mutant.inline_rsp_ok_r) &&
+      (u_original.inline_rsp_valid_r == u_mutant.inline_rsp_valid_r) &&
+      (u_original.inline_stage_slot_r == u_mutant.inline_stage_slot_r) &&
+      (u_original.inline_stage_tenant_r == u_mutant.inline_stage_tenant_r) &&
+      (u_original.inline_stage_valid_r == u_mutant.inline_stage_valid_r) &&
       (u_original.busy_r == u_mutant.busy_r) &&
       (u_original.check_cmd_r == u_mutant.check_cmd_r) &&
       (u_original.check_in_range_r == u_mutant.check_in_range_r) &&
