@@ -142,8 +142,8 @@ Error and reset controller
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 vb_err takes ``i_abort_req``, ``i_treset_start``, the queue tenants and one
-per-tenant busy vector from each of vb_desc, vb_sched, vb_keycache, vb_dma and
-every vb_mode (``o_tenant_busy``, packed ``[NUM_TENANTS]``). It drives:
+per-tenant busy vector from each of vb_desc, vb_sched, vb_keycache, vb_dma,
+vb_inline and every vb_mode (``o_tenant_busy``, packed ``[NUM_TENANTS]``). It drives:
 
 ========================  ==========================================================================
 Signal (vb_err)           Meaning
@@ -276,7 +276,9 @@ Key store
 
 Admission (``i_adm_valid``, ``i_adm_slot``, ``i_adm_tenant``) is answered two
 cycles later with ``o_adm_rsp_valid`` and ``o_adm_rsp_ok`` (slot in range,
-valid, not freeing, owned by the tenant). A FREE marks the slot freeing, waits
+valid, not freeing, owned by the tenant). The inline port's key check uses a
+second port with the same lookup and timing (``i_inline_adm_*`` and
+``o_inline_adm_rsp_*``). A FREE marks the slot freeing, waits
 two cycles so every admission that read the slot before has written its job
 entry, then presents ``o_free_query_valid`` and ``o_free_query_slot`` until
 ``i_free_busy_desc``, ``i_free_busy_cache`` and ``i_free_busy_inline`` have all
@@ -474,14 +476,16 @@ Scheduling
 
 vb_sched has 17 level-one clients: the 16 tenants and the port. The port's
 client has its own deficit, quantum and weight (INLINE_CFG) and is skipped
-when it has no part to offer, no free output slot, or its tenant is at a cap.
-A grant to the port raises ``o_inline_grant`` in place of ``o_grant.valid``
-and carries the pipe (always 0), landing number and cache entry. vb_desc does
-not see it. One cycle later the port broadcasts the chunk record to the mode
+when it has no part to offer (``i_inline_offer_valid`` with the key slot and
+tenant of the part), no free output slot, no free landing slot of pipe 0, or
+its tenant is at a cap. Like a queue, the port rests for two cycles after a
+grant and waits for a retry period after a refused pin. A grant to the port
+raises ``o_inline_grant`` in place of ``o_grant.valid``, and the landing
+number and cache entry are in ``o_grant``. vb_desc does not see it. One cycle later the port broadcasts the chunk record to the mode
 unit of pipe 0, in the cycle in which vb_desc is silent because there was no
-grant to a queue. Caps are counted under the port's tenant. The sector's part
-retires to the scheduler when its result is in the port's output slot
-(``o_inline_retire_valid``).
+grant to a queue. Caps are counted under the port's tenant. A part
+retires to the scheduler one cycle after its result is in the port's output
+slot (``i_inline_retire_valid`` of vb_sched).
 
 Output
 ~~~~~~

@@ -511,9 +511,9 @@ Key slot use
 A FREE of a key slot waits for every sector that names the slot and passed
 the key check, until the last block of the sector has left the pipeline. It
 does not wait for the output port, so a stalled ``i_out_tready`` never holds a
-FREE. A sector whose first beat is accepted after the FREE is written fails
-with KEY_ERROR, and one accepted in the cycle of the write or the cycle after
-may meet either outcome.
+FREE. A sector whose first beat is accepted after the write response of the FREE
+fails with KEY_ERROR, and one accepted between the acceptance of the write and
+its response may meet either outcome.
 
 Host jobs and inline sectors share key slots. When a queue's tenant and the
 port's tenant own the slot, both run with its key and neither waits for the
