@@ -9,7 +9,7 @@ module vb_inline
     input  tenant_t                         i_inline_tenant,
     // only the job cap is used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  tenant_cfg_t                     i_tenant_cfg      [NUM_TENANTS],
+    input  tenant_cfg_t                     i_tenant_cfg       [NUM_TENANTS],
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic        [  NUM_TENANTS-1:0] i_treset_active,
     output logic        [  NUM_TENANTS-1:0] o_tenant_busy,
@@ -82,106 +82,106 @@ module vb_inline
 
   // the reserved bits of the sideband are ignored
   /* verilator lint_off UNUSEDSIGNAL */
-  inline_user_t                         user;
+  inline_user_t                      user;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // sector records
-  record_vec_t                          rec_valid_r;
-  record_vec_t                          rec_valid_nxt;
-  tenant_t                              rec_tenant_r     [RECORDS];
-  key_slot_t                            rec_slot_r       [RECORDS];
-  logic         [                 63:0] rec_lba_r        [RECORDS];
-  record_vec_t                          rec_4k_r;
-  record_vec_t                          rec_decrypt_r;
-  status_e                              rec_status_r     [RECORDS];
-  status_e                              rec_status_nxt   [RECORDS];
-  status_e                              rec_status_evt   [RECORDS];
-  record_vec_t                          rec_key_wait_r;
-  record_vec_t                          rec_key_wait_nxt;
-  record_vec_t                          rec_key_good_r;
-  record_vec_t                          rec_key_good_nxt;
-  record_vec_t                          rec_in_done_r;
-  record_vec_t                          rec_in_done_nxt;
-  record_vec_t                          rec_presented_r;
-  record_vec_t                          rec_presented_nxt;
-  open_count_t                          rec_open_r       [RECORDS];
-  open_count_t                          rec_open_nxt     [RECORDS];
-  part_count_t                          rec_engine_r     [RECORDS];
-  part_count_t                          rec_engine_nxt   [RECORDS];
-  part_count_t                          rec_ring_r       [RECORDS];
-  part_count_t                          rec_ring_nxt     [RECORDS];
-  record_vec_t                          rec_settled;
-  status_e                              status_base;
-  record_vec_t                          rec_key_live;
-  record_t                              rec_head_r;
-  record_t                              rec_tail_r;
-  record_t                              rec_emit_r;
-  logic         [   RECORD_COUNT_W-1:0] rec_count_r;
-  logic         [   RECORD_COUNT_W-1:0] rec_count_nxt;
+  record_vec_t                       rec_valid_r;
+  record_vec_t                       rec_valid_nxt;
+  tenant_t                           rec_tenant_r      [    RECORDS];
+  key_slot_t                         rec_slot_r        [    RECORDS];
+  logic         [              63:0] rec_lba_r         [    RECORDS];
+  record_vec_t                       rec_4k_r;
+  record_vec_t                       rec_decrypt_r;
+  status_e                           rec_status_r      [    RECORDS];
+  status_e                           rec_status_nxt    [    RECORDS];
+  status_e                           rec_status_evt    [    RECORDS];
+  record_vec_t                       rec_key_wait_r;
+  record_vec_t                       rec_key_wait_nxt;
+  record_vec_t                       rec_key_good_r;
+  record_vec_t                       rec_key_good_nxt;
+  record_vec_t                       rec_in_done_r;
+  record_vec_t                       rec_in_done_nxt;
+  record_vec_t                       rec_presented_r;
+  record_vec_t                       rec_presented_nxt;
+  open_count_t                       rec_open_r        [    RECORDS];
+  open_count_t                       rec_open_nxt      [    RECORDS];
+  part_count_t                       rec_engine_r      [    RECORDS];
+  part_count_t                       rec_engine_nxt    [    RECORDS];
+  part_count_t                       rec_ring_r        [    RECORDS];
+  part_count_t                       rec_ring_nxt      [    RECORDS];
+  record_vec_t                       rec_settled;
+  status_e                           status_base;
+  record_vec_t                       rec_key_live;
+  record_t                           rec_head_r;
+  record_t                           rec_tail_r;
+  record_t                           rec_emit_r;
+  logic         [RECORD_COUNT_W-1:0] rec_count_r;
+  logic         [RECORD_COUNT_W-1:0] rec_count_nxt;
 
   // input framing
-  logic                                 in_fire;
-  logic                                 in_active_r;
-  logic                                 in_drop_r;
-  record_t                              in_record_r;
-  sector_beat_t                         in_pos_r;
-  logic                                 fill_valid_r;
-  part_id_t                             fill_part_r;
-  record_t                              beat_record;
-  logic                                 beat_4k;
-  logic                                 beat_ok;
-  logic                                 beat_size_end;
-  logic                                 beat_end;
-  logic                                 beat_frame_error;
-  logic                                 beat_part_start;
-  logic                                 beat_part_end;
-  logic                                 new_record;
-  logic                                 fill_drop;
-  logic                                 cap_room;
-  logic                                 ready;
-  logic                                 part_avail;
-  part_id_t                             part_id;
-  logic                                 part_take;
-  logic                                 wr_valid;
-  part_id_t                             wr_part;
-  logic         [         IN_PARTS-1:0] part_drop;
-  logic         [         IN_PARTS-1:0] part_held;
+  logic                              in_fire;
+  logic                              in_active_r;
+  logic                              in_drop_r;
+  record_t                           in_record_r;
+  sector_beat_t                      in_pos_r;
+  logic                              fill_valid_r;
+  part_id_t                          fill_part_r;
+  record_t                           beat_record;
+  logic                              beat_4k;
+  logic                              beat_ok;
+  logic                              beat_size_end;
+  logic                              beat_end;
+  logic                              beat_frame_error;
+  logic                              beat_part_start;
+  logic                              beat_part_end;
+  logic                              new_record;
+  logic                              fill_drop;
+  logic                              cap_room;
+  logic                              ready;
+  logic                              part_avail;
+  part_id_t                          part_id;
+  logic                              part_take;
+  logic                              wr_valid;
+  part_id_t                          wr_part;
+  logic         [      IN_PARTS-1:0] part_drop;
+  logic         [      IN_PARTS-1:0] part_held;
 
   // key check responses, in request order
-  logic         [     ADM_LATENCY-1:0]  adm_pend_r;
-  record_t                              adm_record_r     [ADM_LATENCY];
+  logic         [   ADM_LATENCY-1:0] adm_pend_r;
+  record_t                           adm_record_r      [ADM_LATENCY];
 
   // offers
-  logic                                 entry_push;
-  part_entry_t                          entry_in;
-  logic                                 entry_ready;
-  logic                                 entry_valid;
-  part_entry_t                          entry_head;
-  logic                                 entry_pop;
-  logic                                 entry_drop;
-  logic                                 offer_ok;
-  logic         [                  1:0] offer_hold_r;
-  ring_t                                ring_tail_r;
-  logic         [     RING_COUNT_W-1:0] ring_count_r;
-  record_t                              ring_record_r    [RING_SLOTS];
-  logic                                 ring_free;
+  logic                              entry_push;
+  part_entry_t                       entry_in;
+  logic                              entry_ready;
+  logic                              entry_valid;
+  part_entry_t                       entry_head;
+  logic                              entry_pop;
+  logic                              entry_drop;
+  logic                              offer_ok;
+  logic         [               1:0] offer_hold_r;
+  ring_t                             ring_tail_r;
+  logic         [  RING_COUNT_W-1:0] ring_count_r;
+  record_t                           ring_record_r     [ RING_SLOTS];
+  logic                              ring_free;
 
   // chunk record
-  logic                                 chunk_valid_r;
-  chunk_t                               chunk_r;
-  job_params_t                          params_r;
-  out_t                                 chunk_out_r;
+  logic                              chunk_valid_r;
+  chunk_t                            chunk_r;
+  job_params_t                       params_r;
+  out_t                              chunk_out_r;
 
   // hand-overs
-  ring_t                                done_ring;
-  record_t                              done_record;
-  logic                                 done_bad;
+  ring_t                             done_ring;
+  record_t                           done_record;
+  logic                              done_bad;
 
   // output
-  logic                                 start_valid;
-  logic                                 start_ready;
-  logic                                 present;
-  logic                                 pop;
+  logic                              start_valid;
+  logic                              start_ready;
+  logic                              present;
+  logic                              pop;
 
   // input port
   assign user = inline_user_t'(i_in_tuser);
@@ -247,7 +247,7 @@ module vb_inline
         in_record_r <= beat_record;
         if (part_take) begin
           fill_valid_r <= 1'b1;
-          fill_part_r <= part_id;
+          fill_part_r  <= part_id;
         end
         if (beat_end) begin
           in_active_r <= 1'b0;
@@ -353,7 +353,7 @@ module vb_inline
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       offer_hold_r <= '0;
-      ring_tail_r <= '0;
+      ring_tail_r  <= '0;
       ring_count_r <= '0;
     end else begin
       offer_hold_r <= {offer_hold_r[0], i_grant_valid};
@@ -425,7 +425,7 @@ module vb_inline
   // record status events other than framing
   always_comb begin
     for (int r = 0; r < RECORDS; r++) begin
-      rec_status_evt[r] = rec_status_r[r];
+      rec_status_evt[r]   = rec_status_r[r];
       rec_key_wait_nxt[r] = rec_key_wait_r[r];
       rec_key_good_nxt[r] = rec_key_good_r[r];
       if (adm_pend_r[ADM_LATENCY-1] && adm_record_r[ADM_LATENCY-1] == record_t'(r)) begin
@@ -510,13 +510,13 @@ module vb_inline
       rec_presented_r <= '0;
       for (int r = 0; r < RECORDS; r++) begin
         rec_status_r[r] <= ST_OK;
-        rec_open_r[r] <= '0;
+        rec_open_r[r]   <= '0;
         rec_engine_r[r] <= '0;
-        rec_ring_r[r] <= '0;
+        rec_ring_r[r]   <= '0;
       end
-      rec_head_r <= '0;
-      rec_tail_r <= '0;
-      rec_emit_r <= '0;
+      rec_head_r  <= '0;
+      rec_tail_r  <= '0;
+      rec_emit_r  <= '0;
       rec_count_r <= '0;
     end else begin
       rec_valid_r <= rec_valid_nxt;
@@ -568,26 +568,26 @@ module vb_inline
       rec_settled[rec_emit_r] && !rec_key_wait_r[rec_emit_r];
 
   vb_inline_out u_out (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_wr_valid    (i_out_wr_valid),
-      .i_wr_slot     (ring_t'(i_out_wr_slot - out_t'(OUT_SLOTS))),
-      .i_wr_block    (i_out_wr_block),
-      .i_wr_data     (i_out_wr_data),
-      .i_start_valid (start_valid),
-      .o_start_ready (start_ready),
-      .i_start_ok    (rec_status_r[rec_emit_r] == ST_OK),
-      .i_start_4k    (rec_4k_r[rec_emit_r]),
-      .i_start_parts (rec_ring_r[rec_emit_r]),
-      .o_ring_free   (ring_free),
-      .i_head_status (rec_status_r[rec_head_r]),
-      .o_present     (present),
-      .o_pop         (pop),
-      .o_out_tvalid  (o_out_tvalid),
-      .i_out_tready  (i_out_tready),
-      .o_out_tdata   (o_out_tdata),
-      .o_out_tlast   (o_out_tlast),
-      .o_out_tuser   (o_out_tuser)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_wr_valid   (i_out_wr_valid),
+      .i_wr_slot    (ring_t'(i_out_wr_slot - out_t'(OUT_SLOTS))),
+      .i_wr_block   (i_out_wr_block),
+      .i_wr_data    (i_out_wr_data),
+      .i_start_valid(start_valid),
+      .o_start_ready(start_ready),
+      .i_start_ok   (rec_status_r[rec_emit_r] == ST_OK),
+      .i_start_4k   (rec_4k_r[rec_emit_r]),
+      .i_start_parts(rec_ring_r[rec_emit_r]),
+      .o_ring_free  (ring_free),
+      .i_head_status(rec_status_r[rec_head_r]),
+      .o_present    (present),
+      .o_pop        (pop),
+      .o_out_tvalid (o_out_tvalid),
+      .i_out_tready (i_out_tready),
+      .o_out_tdata  (o_out_tdata),
+      .o_out_tlast  (o_out_tlast),
+      .o_out_tuser  (o_out_tuser)
   );
 
   // key interlock and tenant busy
@@ -621,8 +621,7 @@ module vb_inline
   a_grant_offered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant_valid |-> o_offer_valid);
   a_ring_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(ring_count_r) <= RING_SLOTS);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(ring_count_r) <= RING_SLOTS);
   a_done_mine :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_out_done_valid |-> 32'(i_out_done.slot) >= OUT_SLOTS);
@@ -633,8 +632,7 @@ module vb_inline
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_out_done_valid |-> rec_valid_r[done_record] && rec_engine_r[done_record] != '0);
   a_record_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      new_record |-> !rec_valid_r[rec_tail_r]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) new_record |-> !rec_valid_r[rec_tail_r]);
   a_part_record_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       entry_valid |-> rec_valid_r[entry_head.record]);
@@ -642,8 +640,7 @@ module vb_inline
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_adm_rsp_valid == adm_pend_r[ADM_LATENCY-1]);
   a_parts_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fill_valid_r |-> part_held[fill_part_r]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_valid_r |-> part_held[fill_part_r]);
   a_presented_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_out_tvalid && !i_out_tready |=> $stable(

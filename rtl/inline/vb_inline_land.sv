@@ -2,35 +2,35 @@ module vb_inline_land
   import vb_pkg::*;
   import vb_inline_pkg::*;
 (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
     // input part allocation and release
-    output logic                  o_part_avail,
-    output part_id_t              o_part_id,
-    input  logic                  i_part_take,
-    input  logic [  IN_PARTS-1:0] i_part_drop,
+    output logic                       o_part_avail,
+    output part_id_t                   o_part_id,
+    input  logic                       i_part_take,
+    input  logic     [   IN_PARTS-1:0] i_part_drop,
     // input beats
-    input  logic                  i_wr_valid,
-    input  part_id_t              i_wr_part,
-    input  logic [PART_BEAT_W-1:0] i_wr_beat,
-    input  beat_t                 i_wr_data,
+    input  logic                       i_wr_valid,
+    input  part_id_t                   i_wr_part,
+    input  logic     [PART_BEAT_W-1:0] i_wr_beat,
+    input  beat_t                      i_wr_data,
     // landing numbers lent by the data mover
-    input  logic                  i_map_valid,
-    input  land_t                 i_map_land,
-    input  part_id_t              i_map_part,
-    input  logic                  i_dma_land_valid,
-    output logic                  o_land_valid,
-    output land_t                 o_land_slot,
+    input  logic                       i_map_valid,
+    input  land_t                      i_map_land,
+    input  part_id_t                   i_map_part,
+    input  logic                       i_dma_land_valid,
+    output logic                       o_land_valid,
+    output land_t                      o_land_slot,
     // landing reads and releases of pipe 0
-    input  logic                  i_rd_valid,
-    input  land_t                 i_rd_slot,
-    input  logic [           7:0] i_rd_offset,
-    output logic                  o_rd_mine,
-    output logic                  o_rd_data_mine,
-    output block_t                o_rd_data,
-    input  logic                  i_free_valid,
-    input  land_t                 i_free_slot,
-    output logic [  IN_PARTS-1:0] o_part_held
+    input  logic                       i_rd_valid,
+    input  land_t                      i_rd_slot,
+    input  logic     [            7:0] i_rd_offset,
+    output logic                       o_rd_mine,
+    output logic                       o_rd_data_mine,
+    output block_t                     o_rd_data,
+    input  logic                       i_free_valid,
+    input  land_t                      i_free_slot,
+    output logic     [   IN_PARTS-1:0] o_part_held
 );
 
   localparam int unsigned RAM_DEPTH = IN_PARTS * PART_BEATS;
@@ -40,7 +40,7 @@ module vb_inline_land
   logic     [  IN_PARTS-1:0] free_nxt;
   logic     [LAND_SLOTS-1:0] mine_r;
   logic     [LAND_SLOTS-1:0] mine_nxt;
-  part_id_t                  part_of_r  [LAND_SLOTS];
+  part_id_t                  part_of_r      [LAND_SLOTS];
   logic     [  IN_PARTS-1:0] take_mask;
   logic     [  IN_PARTS-1:0] land_free_mask;
   logic                      land_free_mine;
@@ -52,7 +52,7 @@ module vb_inline_land
   land_t                     notice_land;
 
   logic                      rd_mine;
-  logic     [1:0]            rd_mine_r;
+  logic     [           1:0] rd_mine_r;
   logic                      rd_half_r;
   beat_t                     rd_beat;
   block_t                    rd_data_r;
@@ -146,7 +146,7 @@ module vb_inline_land
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign o_land_valid = notice_valid && !i_dma_land_valid;
-  assign o_land_slot  = notice_land;
+  assign o_land_slot = notice_land;
 
   // input RAM, one beat per row
   assign rd_mine = i_rd_valid && mine_r[i_rd_slot];

@@ -2,30 +2,30 @@ module vb_inline_out
   import vb_pkg::*;
   import vb_inline_pkg::*;
 (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
     // results of pipe 0 for the port's output slots
-    input  logic                   i_wr_valid,
-    input  ring_t                  i_wr_slot,
-    input  logic [OUT_BLOCK_W-1:0] i_wr_block,
-    input  block_t                 i_wr_data,
+    input  logic                          i_wr_valid,
+    input  ring_t                         i_wr_slot,
+    input  logic        [OUT_BLOCK_W-1:0] i_wr_block,
+    input  block_t                        i_wr_data,
     // next sector to send
-    input  logic                   i_start_valid,
-    output logic                   o_start_ready,
-    input  logic                   i_start_ok,
-    input  logic                   i_start_4k,
-    input  part_count_t            i_start_parts,
-    output logic                   o_ring_free,
+    input  logic                          i_start_valid,
+    output logic                          o_start_ready,
+    input  logic                          i_start_ok,
+    input  logic                          i_start_4k,
+    input  part_count_t                   i_start_parts,
+    output logic                          o_ring_free,
     // status of the oldest record, whose beats are at the port
-    input  status_e                i_head_status,
-    output logic                   o_present,
-    output logic                   o_pop,
+    input  status_e                       i_head_status,
+    output logic                          o_present,
+    output logic                          o_pop,
     // output port
-    output logic                   o_out_tvalid,
-    input  logic                   i_out_tready,
-    output beat_t                  o_out_tdata,
-    output logic                   o_out_tlast,
-    output status_e                o_out_tuser
+    output logic                          o_out_tvalid,
+    input  logic                          i_out_tready,
+    output beat_t                         o_out_tdata,
+    output logic                          o_out_tlast,
+    output status_e                       o_out_tuser
 );
 
   localparam int unsigned FIFO_DEPTH = 4;
@@ -34,31 +34,31 @@ module vb_inline_out
   localparam int unsigned BANK_ADDR_W = $clog2(BANK_DEPTH);
 
   // walk over the beats of one sector
-  logic                            walk_r;
-  logic                            walk_ok_r;
-  logic                            walk_4k_r;
-  part_count_t                     walk_parts_r;
-  sector_beat_t                    walk_beat_r;
-  ring_t                           ring_head_r;
-  logic                            walk_step;
-  logic                            walk_end;
-  logic                            part_end;
-  part_count_t                     walk_part;
+  logic                           walk_r;
+  logic                           walk_ok_r;
+  logic                           walk_4k_r;
+  part_count_t                    walk_parts_r;
+  sector_beat_t                   walk_beat_r;
+  ring_t                          ring_head_r;
+  logic                           walk_step;
+  logic                           walk_end;
+  logic                           part_end;
+  part_count_t                    walk_part;
 
   // read stage
-  logic                            rd_valid_r;
-  logic                            rd_first_r;
-  logic                            rd_last_r;
-  logic                            rd_zero_r;
-  logic        [     BLOCK_W-1:0]  bank_rdata      [BLOCKS_PER_BEAT];
-  logic        [ BANK_ADDR_W-1:0]  bank_waddr;
-  logic        [ BANK_ADDR_W-1:0]  bank_raddr;
-  out_beat_t                       fifo_in;
-  out_beat_t                       fifo_out;
-  logic                            fifo_ready;
-  logic                            fifo_valid;
-  logic        [     COUNT_W-1:0]  fifo_count;
-  logic        [     COUNT_W-1:0]  in_flight;
+  logic                           rd_valid_r;
+  logic                           rd_first_r;
+  logic                           rd_last_r;
+  logic                           rd_zero_r;
+  logic         [    BLOCK_W-1:0] bank_rdata   [BLOCKS_PER_BEAT];
+  logic         [BANK_ADDR_W-1:0] bank_waddr;
+  logic         [BANK_ADDR_W-1:0] bank_raddr;
+  out_beat_t                      fifo_in;
+  out_beat_t                      fifo_out;
+  logic                           fifo_ready;
+  logic                           fifo_valid;
+  logic         [    COUNT_W-1:0] fifo_count;
+  logic         [    COUNT_W-1:0] in_flight;
 
   // sector walk
   assign o_start_ready = !walk_r;
@@ -127,15 +127,15 @@ module vb_inline_out
   always_ff @(posedge i_clk) begin
     if (walk_step) begin
       rd_first_r <= walk_beat_r == '0;
-      rd_last_r <= walk_end;
-      rd_zero_r <= !walk_ok_r;
+      rd_last_r  <= walk_end;
+      rd_zero_r  <= !walk_ok_r;
     end
   end
 
   always_comb begin
     fifo_in.first = rd_first_r;
-    fifo_in.last = rd_last_r;
-    fifo_in.data = {bank_rdata[1], bank_rdata[0]} & {DATA_W{!rd_zero_r}};
+    fifo_in.last  = rd_last_r;
+    fifo_in.data  = {bank_rdata[1], bank_rdata[0]} & {DATA_W{!rd_zero_r}};
   end
 
   vb_fifo #(
@@ -167,10 +167,14 @@ module vb_inline_out
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_valid_r |-> fifo_ready);
   a_parts_fit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_start_valid && o_start_ready |-> i_start_parts <= sector_parts(i_start_4k));
+      i_start_valid && o_start_ready |-> i_start_parts <= sector_parts(
+      i_start_4k
+  ));
   a_ok_has_all_parts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_start_valid && o_start_ready && i_start_ok |-> i_start_parts == sector_parts(i_start_4k));
+      i_start_valid && o_start_ready && i_start_ok |-> i_start_parts == sector_parts(
+      i_start_4k
+  ));
   a_write_block_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wr_valid |-> 32'(i_wr_block) < PART_BEATS * BLOCKS_PER_BEAT);

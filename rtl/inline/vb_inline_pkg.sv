@@ -29,10 +29,10 @@ package vb_inline_pkg;
 
   // input part ready for the scheduler
   typedef struct packed {
-    part_id_t    part;
-    record_t     record;
-    logic        first;
-    logic        last;
+    part_id_t part;
+    record_t  record;
+    logic     first;
+    logic     last;
   } part_entry_t;
 
   // output beat on its way to the port, always of the oldest record

@@ -46,9 +46,9 @@ module vb_keystore
     // tweak key reads
     input  logic       [    NUM_PIPES-1:0] i_tk_rd_valid,
     output logic       [    NUM_PIPES-1:0] o_tk_rd_ready,
-    input  key_slot_t                      i_tk_rd_slot       [NUM_PIPES],
+    input  key_slot_t                      i_tk_rd_slot          [NUM_PIPES],
     output logic       [    NUM_PIPES-1:0] o_tk_rd_data_valid,
-    output block_t                         o_tk_rd_data       [NUM_PIPES],
+    output block_t                         o_tk_rd_data          [NUM_PIPES],
     // free interlock
     output logic                           o_free_query_valid,
     output key_slot_t                      o_free_query_slot,
@@ -93,8 +93,8 @@ module vb_keystore
   logic                            rd_hit;
 
   // key-port registers
-  word_t                           staging_r          [STAGING_WORDS];
-  word_t                           staging_nxt        [STAGING_WORDS];
+  word_t                           staging_r             [STAGING_WORDS];
+  word_t                           staging_nxt           [STAGING_WORDS];
   key_slot_t                       key_slot_r;
   key_slot_t                       key_slot_nxt;
   tenant_t                         key_owner_r;
@@ -134,7 +134,7 @@ module vb_keystore
   // slot state
   logic        [NUM_KEY_SLOTS-1:0] slot_valid_r;
   logic        [NUM_KEY_SLOTS-1:0] slot_valid_nxt;
-  tenant_t                         slot_owner_r       [NUM_KEY_SLOTS];
+  tenant_t                         slot_owner_r          [NUM_KEY_SLOTS];
   logic                            owner_write;
   logic        [      INDEX_W-1:0] owner_write_index;
   tenant_t                         owner_write_value;
@@ -159,7 +159,7 @@ module vb_keystore
   logic        [        KEY_W-1:0] sram_wr_data;
   logic        [      READERS-1:0] sram_rd_valid;
   logic        [      READERS-1:0] sram_rd_ready;
-  key_slot_t                       sram_rd_slot       [      READERS];
+  key_slot_t                       sram_rd_slot          [      READERS];
   logic        [      READERS-1:0] sram_rd_data_valid;
   logic        [        KEY_W-1:0] sram_rd_data;
   logic                            lost_valid;

@@ -75,7 +75,7 @@ module vb_mode
 
   logic                             accept;
   stream_t                          accept_stream;
-  logic        [  NUM_STREAMS-1:0]  discard;
+  logic        [   NUM_STREAMS-1:0] discard;
   logic                             own_claim;
   out_t                             own_slot;
   chunk_info_t                      accept_info;
@@ -121,7 +121,7 @@ module vb_mode
   held_t                            out_held_r      [NUM_TENANTS];
 
   // accepted chunks
-  assign accept  = i_chunk_valid && (i_chunk.pipe == pipe_t'(PIPE_INDEX));
+  assign accept = i_chunk_valid && (i_chunk.pipe == pipe_t'(PIPE_INDEX));
   assign accept_stream = i_chunk_inline ? stream_t'(NUM_QUEUES) : stream_t'(i_chunk.queue);
 
   // the inline stream follows the last queue

@@ -40,29 +40,29 @@ module vb_mode_post
 );
 
   // chunk end records by output slot
-  status_e                     end_status_r       [NUM_OUT_SLOTS];
+  status_e                       end_status_r       [NUM_OUT_SLOTS];
   logic      [NUM_OUT_SLOTS-1:0] end_first_r;
 
-  logic                        is_data;
-  logic                        steal_head;
-  logic                        stolen;
-  logic                        with_side;
-  logic                        write;
-  logic                        chunk_end;
-  block_t                      keep;
-  block_t                      result;
-  out_done_t                   done_nxt;
+  logic                          is_data;
+  logic                          steal_head;
+  logic                          stolen;
+  logic                          with_side;
+  logic                          write;
+  logic                          chunk_end;
+  block_t                        keep;
+  block_t                        result;
+  out_done_t                     done_nxt;
 
-  logic                        wr_valid_r;
-  out_t                        wr_slot_r;
-  logic      [OUT_BLOCK_W-1:0] wr_block_r;
-  block_t                      wr_data_r;
-  logic                        unpin_valid_r;
-  entry_t                      unpin_entry_r;
-  logic                        done_stage_valid_r;
-  out_done_t                   done_stage_r;
-  logic                        done_valid_r;
-  out_done_t                   done_r;
+  logic                          wr_valid_r;
+  out_t                          wr_slot_r;
+  logic      [  OUT_BLOCK_W-1:0] wr_block_r;
+  block_t                        wr_data_r;
+  logic                          unpin_valid_r;
+  entry_t                        unpin_entry_r;
+  logic                          done_stage_valid_r;
+  out_done_t                     done_stage_r;
+  logic                          done_valid_r;
+  out_done_t                     done_r;
 
   always_ff @(posedge i_clk) begin
     if (i_end_valid) begin

@@ -10,20 +10,20 @@ module vb_sched
     input  logic                          i_rst_n,
     // only enable, tenant and weight of a queue and the scheduler's caps are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  queue_cfg_t                    i_queue_cfg       [ NUM_QUEUES],
-    input  tenant_cfg_t                   i_tenant_cfg      [NUM_TENANTS],
+    input  queue_cfg_t                    i_queue_cfg           [ NUM_QUEUES],
+    input  tenant_cfg_t                   i_tenant_cfg          [NUM_TENANTS],
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic        [ NUM_QUEUES-1:0] i_queue_discard,
     input  logic        [NUM_TENANTS-1:0] i_tenant_clear,
     // offers
-    input  offer_t                        i_offer           [ NUM_QUEUES],
+    input  offer_t                        i_offer               [ NUM_QUEUES],
     input  logic        [ NUM_QUEUES-1:0] i_backlog,
     output grant_t                        o_grant,
     // data mover allocation
     input  logic        [  NUM_PIPES-1:0] i_tag_avail,
-    input  read_tag_t                     i_tag_id          [  NUM_PIPES],
+    input  read_tag_t                     i_tag_id              [  NUM_PIPES],
     input  logic        [  NUM_PIPES-1:0] i_land_avail,
-    input  land_t                         i_land_id         [  NUM_PIPES],
+    input  land_t                         i_land_id             [  NUM_PIPES],
     output logic        [  NUM_PIPES-1:0] o_alloc,
     output logic        [  NUM_PIPES-1:0] o_alloc_has_tag,
     // round-key cache pins
@@ -37,7 +37,7 @@ module vb_sched
     input  logic                          i_tag_free_valid,
     input  tenant_t                       i_tag_free_tenant,
     input  logic        [  NUM_PIPES-1:0] i_land_free_valid,
-    input  tenant_t                       i_land_free_tenant[  NUM_PIPES],
+    input  tenant_t                       i_land_free_tenant    [  NUM_PIPES],
     input  logic                          i_retire_valid,
     // a retirement is counted by queue and tenant only
     /* verilator lint_off UNUSEDSIGNAL */
@@ -551,24 +551,24 @@ module vb_sched
   vb_sched_count #(
       .NUM_PIPES(NUM_PIPES)
   ) u_count (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_tenant_cfg      (i_tenant_cfg),
-      .i_grant           (grant),
-      .i_grant_tenant    (cand_tenant_r),
-      .i_grant_has_tag   (cand_has_tag_r),
-      .i_tag_free_valid  (i_tag_free_valid),
-      .i_tag_free_tenant (i_tag_free_tenant),
-      .i_land_free_valid (i_land_free_valid),
-      .i_land_free_tenant(i_land_free_tenant),
-      .i_retire_valid    (i_retire_valid),
-      .i_retire_tenant   (i_retire.tenant),
+      .i_clk                 (i_clk),
+      .i_rst_n               (i_rst_n),
+      .i_tenant_cfg          (i_tenant_cfg),
+      .i_grant               (grant),
+      .i_grant_tenant        (cand_tenant_r),
+      .i_grant_has_tag       (cand_has_tag_r),
+      .i_tag_free_valid      (i_tag_free_valid),
+      .i_tag_free_tenant     (i_tag_free_tenant),
+      .i_land_free_valid     (i_land_free_valid),
+      .i_land_free_tenant    (i_land_free_tenant),
+      .i_retire_valid        (i_retire_valid),
+      .i_retire_tenant       (i_retire.tenant),
       .i_inline_retire_valid (i_inline_retire_valid),
       .i_inline_retire_tenant(i_inline_retire_tenant),
-      .o_tag_room        (tag_room),
-      .o_tag_room_zero   (tag_room_zero),
-      .o_buf_room        (buf_room),
-      .o_tenant_busy     (o_tenant_busy)
+      .o_tag_room            (tag_room),
+      .o_tag_room_zero       (tag_room_zero),
+      .o_buf_room            (buf_room),
+      .o_tenant_busy         (o_tenant_busy)
   );
 
 `ifndef SYNTHESIS
@@ -618,8 +618,11 @@ module vb_sched
       o_inline_grant |-> o_alloc[0] && !o_alloc_has_tag[0] && i_inline_offer_valid &&
       !o_grant.valid);
   a_inline_hazard :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_inline_grant |-> !$past(o_inline_grant, 1) && !$past(o_inline_grant, 2));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_inline_grant |-> !$past(
+      o_inline_grant, 1
+  ) && !$past(
+      o_inline_grant, 2
+  ));
   a_cand_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cand_valid_r && !cand_inline_r |-> $onehot(
       cand_queue_oh_r

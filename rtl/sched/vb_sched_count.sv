@@ -5,7 +5,7 @@ module vb_sched_count
 ) (
     input  logic                          i_clk,
     input  logic                          i_rst_n,
-    input  tenant_cfg_t                   i_tenant_cfg      [NUM_TENANTS],
+    input  tenant_cfg_t                   i_tenant_cfg          [NUM_TENANTS],
     // grant
     input  logic                          i_grant,
     input  tenant_t                       i_grant_tenant,
@@ -14,7 +14,7 @@ module vb_sched_count
     input  logic                          i_tag_free_valid,
     input  tenant_t                       i_tag_free_tenant,
     input  logic        [  NUM_PIPES-1:0] i_land_free_valid,
-    input  tenant_t                       i_land_free_tenant[  NUM_PIPES],
+    input  tenant_t                       i_land_free_tenant    [  NUM_PIPES],
     input  logic                          i_retire_valid,
     input  tenant_t                       i_retire_tenant,
     input  logic                          i_inline_retire_valid,
@@ -53,12 +53,12 @@ module vb_sched_count
   // tenant events
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      tag_inc[t]   = i_grant && i_grant_has_tag && i_grant_tenant == tenant_t'(t);
-      tag_dec[t]   = i_tag_free_valid && i_tag_free_tenant == tenant_t'(t);
+      tag_inc[t] = i_grant && i_grant_has_tag && i_grant_tenant == tenant_t'(t);
+      tag_dec[t] = i_tag_free_valid && i_tag_free_tenant == tenant_t'(t);
       chunk_inc[t] = i_grant && i_grant_tenant == tenant_t'(t);
       chunk_dec[t] = 2'(i_retire_valid && i_retire_tenant == tenant_t'(t)) +
           2'(i_inline_retire_valid && i_inline_retire_tenant == tenant_t'(t));
-      slot_dec[t]  = SLOT_DEC_W'(chunk_dec[t]);
+      slot_dec[t] = SLOT_DEC_W'(chunk_dec[t]);
       for (int p = 0; p < NUM_PIPES; p++) begin
         slot_dec[t] += SLOT_DEC_W'(i_land_free_valid[p] && i_land_free_tenant[p] == tenant_t'(t));
       end

@@ -29,7 +29,7 @@ module tb_vb_inline;
 
   logic clk;
   logic rst_n;
-  int   errors;
+  int errors;
   longint cycle;
 
   tenant_cfg_t tenant_cfg[NUM_TENANTS];
@@ -184,8 +184,9 @@ module tb_vb_inline;
       adm_ok_pipe <= '0;
     end else begin
       adm_pend <= {adm_pend[0], adm_valid};
-      adm_ok_pipe <= {adm_ok_pipe[0], adm_valid && int'(adm_slot) < GOOD_SLOTS &&
-                      adm_tenant == tenant_t'(TENANT)};
+      adm_ok_pipe <= {
+        adm_ok_pipe[0], adm_valid && int'(adm_slot) < GOOD_SLOTS && adm_tenant == tenant_t'(TENANT)
+      };
     end
   end
 
@@ -209,30 +210,30 @@ module tb_vb_inline;
     longint      ready_at;
   } pipe_chunk_t;
 
-  pipe_chunk_t pipe_chunks[$];
-  logic [63:0] stream_lba;
-  int stream_part;
-  bit land_seen[LAND_SLOTS];
-  int reading;
-  int read_block;
-  block_t read_data[16];
-  int rd_pending[$];
-  bit pipe_busy;
+  pipe_chunk_t        pipe_chunks     [         $];
+  logic        [63:0] stream_lba;
+  int                 stream_part;
+  bit                 land_seen       [LAND_SLOTS];
+  int                 reading;
+  int                 read_block;
+  block_t             read_data       [        16];
+  int                 rd_pending      [         $];
+  bit                 pipe_busy;
 
   // drive everything at the falling edge
-  sector_in_t  to_send[$];
-  sector_out_t expected[$];
-  int          send_beat;
-  sector_in_t  current;
-  bit          sending;
-  int          reset_at;
-  int          reset_cycles;
-  int          out_beats;
-  byte_queue_t out_data;
-  int          sectors_out;
-  int          aborted;
-  bit          in_reset_window;
-  int          busy_since;
+  sector_in_t         to_send         [         $];
+  sector_out_t        expected        [         $];
+  int                 send_beat;
+  sector_in_t         current;
+  bit                 sending;
+  int                 reset_at;
+  int                 reset_cycles;
+  int                 out_beats;
+  byte_queue_t        out_data;
+  int                 sectors_out;
+  int                 aborted;
+  bit                 in_reset_window;
+  int                 busy_since;
 
   function automatic sector_in_t make_sector(input int index);
     sector_in_t s;
@@ -275,8 +276,8 @@ module tb_vb_inline;
       in_tvalid = 1'b0;
     end
     if (!sending && to_send.size() != 0) begin
-      current = to_send.pop_front();
-      sending = 1;
+      current   = to_send.pop_front();
+      sending   = 1;
       send_beat = 0;
     end
     if (sending && !in_tvalid && !chance(20)) begin
@@ -304,9 +305,9 @@ module tb_vb_inline;
       if (grant_wait > 0) grant_wait--;
       else begin
         grant_valid = 1'b1;
-        grant_land = land_t'(land_free_list.pop_front());
+        grant_land  = land_t'(land_free_list.pop_front());
         grant_entry = entry_t'($urandom);
-        grant_wait = $urandom_range(3);
+        grant_wait  = $urandom_range(3);
         granted++;
       end
     end
@@ -341,8 +342,8 @@ module tb_vb_inline;
         void'(pipe_chunks.pop_front());
         pipe_busy = 0;
       end else if (reading < 16) begin
-        land_rd_valid = 1'b1;
-        land_rd_slot = c.chunk.land;
+        land_rd_valid  = 1'b1;
+        land_rd_slot   = c.chunk.land;
         land_rd_offset = 8'(16 * reading);
         reading++;
         if (reading == 16) begin
@@ -374,9 +375,9 @@ module tb_vb_inline;
       pipe_chunk_t c = pipe_chunks[0];
       if (!land_rd_data_mine) fail("landing read answered by the data mover");
       out_wr_valid = 1'b1;
-      out_wr_slot = c.out_slot;
+      out_wr_slot  = c.out_slot;
       out_wr_block = OUT_BLOCK_W'(rd_block_pipe[1]);
-      out_wr_data = land_rd_data ^ pattern(c.lba, 16 * c.part + rd_block_pipe[1]);
+      out_wr_data  = land_rd_data ^ pattern(c.lba, 16 * c.part + rd_block_pipe[1]);
       read_block++;
     end
     rd_valid_pipe[1] = rd_valid_pipe[0];
@@ -392,11 +393,11 @@ module tb_vb_inline;
         pipe_chunk_t c;
         c.chunk = chunk;
         if (chunk.first) begin
-          stream_lba = block_to_le(chunk_params.iv)[63:0];
+          stream_lba  = block_to_le(chunk_params.iv) [63:0];
           stream_part = 0;
           if (chunk_params.mode != MODE_XTS) fail("inline chunk not XTS");
         end
-        c.lba = stream_lba;
+        c.lba  = stream_lba;
         c.part = stream_part;
         stream_part++;
         c.out_slot = chunk_out;
@@ -424,29 +425,41 @@ module tb_vb_inline;
           end else begin
             e = expected.pop_front();
             if (out_data.size() != e.data.size()) begin
-              fail($sformatf("sector %0d: %0d bytes out, %0d expected", sectors_out,
-                             out_data.size(), e.data.size()));
+              fail($sformatf(
+                   "sector %0d: %0d bytes out, %0d expected",
+                   sectors_out,
+                   out_data.size(),
+                   e.data.size()
+                   ));
             end else if (out_tuser == ST_ABORTED) begin
               aborted++;
-              foreach (out_data[i]) if (out_data[i] != 0) begin
+              foreach (out_data[i])
+              if (out_data[i] != 0) begin
                 fail($sformatf("sector %0d: aborted with data", sectors_out));
                 break;
               end
-              if (!in_reset_window) fail($sformatf("sector %0d: aborted outside a reset", sectors_out));
+              if (!in_reset_window)
+                fail($sformatf("sector %0d: aborted outside a reset", sectors_out));
             end else begin
               if (out_tuser != e.status) begin
-                fail($sformatf("sector %0d: status %0d, expected %0d", sectors_out, out_tuser,
-                               e.status));
+                fail($sformatf(
+                     "sector %0d: status %0d, expected %0d", sectors_out, out_tuser, e.status));
               end
-              foreach (out_data[i]) if (out_data[i] != e.data[i]) begin
-                fail($sformatf("sector %0d: byte %0d is %h, expected %h", sectors_out, i,
-                               out_data[i], e.data[i]));
+              foreach (out_data[i])
+              if (out_data[i] != e.data[i]) begin
+                fail($sformatf(
+                     "sector %0d: byte %0d is %h, expected %h",
+                     sectors_out,
+                     i,
+                     out_data[i],
+                     e.data[i]
+                     ));
                 break;
               end
             end
           end
           sectors_out++;
-          out_data = {};
+          out_data  = {};
           out_beats = 0;
         end
       end
@@ -520,7 +533,7 @@ module tb_vb_inline;
       pipe_data();
       if (free_query_valid == 0 && chance(1)) begin
         free_query_valid = 1'b1;
-        free_query_slot = key_slot_t'($urandom_range(GOOD_SLOTS - 1));
+        free_query_slot  = key_slot_t'($urandom_range(GOOD_SLOTS - 1));
       end else if (chance(5)) begin
         free_query_valid = 1'b0;
       end
