@@ -31,6 +31,10 @@ Block diagram
                         │                                     ▲  │ landed, landing reads   vb_sm4_pipe x NUM_PIPES
                         │                                     │  ▼                            ▲
                         └──────── irq ◄─────────────────   vb_mode x NUM_PIPES ◄──────────────┘
+                                                              ▲ pipe 0: inline chunks, landing
+                                                              │ reads, output slots 48 to 63
+   AXI4-Stream in, out ◄══════════════════════════════════► vb_inline ── offers ──► vb_sched
+                                                                       └─ key checks ──► vb_keystore
 
 Units
 -----
