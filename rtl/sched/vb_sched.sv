@@ -411,7 +411,7 @@ module vb_sched
       cand_tenant_oh_r <= select_inline ? inline_offer_tenant_oh : tenant_pick[NUM_TENANTS-1:0];
       cand_tenant_r <= select_tenant_index;
       cand_pipe_r <= select_pipe;
-      cand_has_tag_r <= !select_offer.zero;
+      cand_has_tag_r <= !select_offer.zero && !select_inline;
       cand_charge_r <= select_offer.zero ? chunk_len_t'(ZERO_CHARGE) : select_offer.len;
       cand_slot_r <= select_offer.key_slot;
       cand_queue_weight_r <= select_queue_weight;
