@@ -1,8 +1,13 @@
 import argparse
+import os
 import random
 import sys
 
 from cryptography.hazmat.primitives.ciphers import Cipher, algorithms, modes
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
+from vbmodel import modes as model_modes  # noqa: E402
+from vbmodel.sm4 import Sm4  # noqa: E402
 
 LINE_BYTES = 256
 RING_BASE = 0x1_0000_0000
@@ -16,6 +21,13 @@ MODE_CTR = 2
 KEY_CYCLES = 1000
 JOBS_PER_PHASE = 8
 MEASURE_JOB_BYTES = 8192
+GLOBAL_CTRL = 0x0008
+INLINE_CFG = 0x002C
+INLINE_STATUS = 0x0030
+INLINE_OK = 0
+INLINE_KEY_ERROR = 2
+INLINE_FRAME_ERROR = 9
+INLINE_CYCLES = 20000
 
 
 def queue_register(queue, offset):
@@ -230,7 +242,53 @@ def reset_traffic_min(seed):
     return reset_traffic(seed, (4, 16, 1), ((0, 0, 3), (3, 1, 15)))
 
 
-PROGRAMS = {"reset_traffic": reset_traffic, "reset_traffic_min": reset_traffic_min, "measure": measure}
+# one sector of each size and direction through the inline port, then one with
+# an empty key slot, one ended early and one ended late, each followed by a good
+# sector, expected data from the reference model's XTS
+def inline_smoke(seed):
+    rng = random.Random(seed)
+    program = Program(seed, (4, 16, 1))
+    slot, empty_slot, tenant = 3, 5, 0
+    data_key, tweak_key = rng.randbytes(16), rng.randbytes(16)
+    program.load_key(slot, tenant, data_key + tweak_key)
+    program.csr_w(INLINE_CFG, tenant << 16 | 1)
+    program.csr_w(GLOBAL_CTRL, 1)
+
+    def good_sector(size, decrypt):
+        lba = rng.randrange(1 << 64)
+        data = rng.randbytes(size)
+        function = model_modes.xts_decrypt if decrypt else model_modes.xts_encrypt
+        result = function(Sm4(data_key), Sm4(tweak_key), lba, data, size)
+        flags = decrypt | (size == 4096) << 1
+        program.comment(f"sector of {size} bytes, decrypt {decrypt}, lba {lba:x}")
+        program.emit("inline_in", f"{slot:x}", f"{lba:x}", f"{flags:x}", data.hex())
+        program.emit("inline_out", f"{INLINE_OK:x}", INLINE_CYCLES, result.hex())
+
+    for size, decrypt in [(512, 0), (512, 1), (4096, 0), (4096, 1)]:
+        good_sector(size, decrypt)
+    program.comment("sector naming an empty key slot")
+    program.emit("inline_in", f"{empty_slot:x}", "0", "0", rng.randbytes(512).hex())
+    program.emit("inline_out", f"{INLINE_KEY_ERROR:x}", INLINE_CYCLES, bytes(512).hex())
+    good_sector(512, 0)
+    # the testbench source raises TLAST on the last beat of the bytes it is given
+    program.comment("512-byte sector with TLAST on its eighth beat")
+    program.emit("inline_in", f"{slot:x}", "0", "0", rng.randbytes(256).hex())
+    program.emit("inline_out", f"{INLINE_FRAME_ERROR:x}", INLINE_CYCLES, bytes(512).hex())
+    good_sector(512, 1)
+    program.comment("512-byte sector with TLAST four beats after its last")
+    program.emit("inline_in", f"{slot:x}", "0", "0", rng.randbytes(640).hex())
+    program.emit("inline_out", f"{INLINE_FRAME_ERROR:x}", INLINE_CYCLES, bytes(512).hex())
+    good_sector(4096, 0)
+    program.csr_r(INLINE_STATUS, 1)
+    return program.finish()
+
+
+PROGRAMS = {
+    "reset_traffic": reset_traffic,
+    "reset_traffic_min": reset_traffic_min,
+    "measure": measure,
+    "inline_smoke": inline_smoke,
+}
 
 
 def main(argv=None):

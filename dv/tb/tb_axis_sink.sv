@@ -15,6 +15,7 @@ module tb_axis_sink
   import tb_pkg::*;
 
   beat_t   beats   [$];
+  bit      lasts   [$];
   status_e statuses[$];
 
   initial begin
@@ -26,6 +27,7 @@ module tb_axis_sink
       if (!i_rst_n) o_tready = 1'b0;
       else if (i_tvalid && o_tready) begin
         beats.push_back(i_tdata);
+        lasts.push_back(i_tlast);
         if (i_tlast) statuses.push_back(i_tuser);
       end
     end

@@ -364,8 +364,6 @@ module tb_top
         if (m_rready !== 1'b1 || m_bready !== 1'b1)
           fail("o_m_rready or o_m_bready low outside reset");
       end
-      if (in_tready !== 1'b0) fail("o_in_tready high, the inline port is not built");
-      if (out_tvalid !== 1'b0) fail("o_out_tvalid high, the inline port is not built");
     end
   end
 
@@ -575,7 +573,8 @@ module tb_top
       "interleave", "wait", "reset": return arguments == 1;
       "mem", "allow", "csr_w", "key_w", "irq", "expect", "check", "share", "backlog":
       return arguments == 2;
-      "config", "err", "csr_r", "key_r", "track", "fairness", "latency": return arguments == 3;
+      "config", "err", "csr_r", "key_r", "track", "fairness", "latency", "inline_out":
+      return arguments == 3;
       "measure": return arguments == 3 || arguments == 4;
       "lat", "inline_in", "csr_w_resp", "key_w_resp", "csr_r_resp", "key_r_resp", "csr_poll", "key_poll":
       return arguments == 4;
@@ -811,6 +810,10 @@ module tb_top
         user.sector_4k = values[2][1];
         u_inline_in.send(user, data);
       end
+      "inline_out": begin
+        if (!operands(words, "hd", values) || !bytes(words[3], data)) return;
+        inline_expect(status_e'(values[0][3:0]), values[1], data);
+      end
       "end":   done = 1'b1;
       default: ;
     endcase
@@ -943,8 +946,44 @@ module tb_top
   endtask
 
   // final checks of the end command
+  // the next sector of the inline output port, its beats and its status
+  task automatic inline_expect(input status_e status, input longint unsigned cycles,
+                               input byte_queue_t data);
+    longint unsigned start = cycle;
+    int beats = data.size() / BEAT_BYTES;
+    int wrong = 0;
+    while (u_inline_out.statuses.size() == 0) begin
+      if (cycle - start >= cycles) begin
+        fail($sformatf("line %0d: no inline sector out after %0d cycles", command_line, cycles));
+        return;
+      end
+      @(negedge clk);
+    end
+    for (int b = 0; b < beats; b++) begin
+      if (u_inline_out.beats.size() == 0 || (u_inline_out.lasts[0] != (b == beats - 1))) begin
+        fail($sformatf("line %0d: inline sector out ends at beat %0d, expected %0d beats",
+                       command_line, b, beats));
+        return;
+      end
+      for (int i = 0; i < BEAT_BYTES; i++) begin
+        if (u_inline_out.beats[0][8*i+:8] !== data[BEAT_BYTES*b+i]) wrong++;
+      end
+      void'(u_inline_out.beats.pop_front());
+      void'(u_inline_out.lasts.pop_front());
+    end
+    if (wrong != 0) fail($sformatf("line %0d: %0d inline output bytes differ", command_line, wrong));
+    if (u_inline_out.statuses[0] != status) begin
+      fail($sformatf("line %0d: inline status %0d, expected %0d", command_line,
+                     u_inline_out.statuses[0], status));
+    end
+    void'(u_inline_out.statuses.pop_front());
+  endtask
+
   task automatic end_checks();
     defer_finish = 1'b1;
+    if (u_inline_out.beats.size() != 0) begin
+      fail($sformatf("%0d inline output beats no test expected", u_inline_out.beats.size()));
+    end
     foreach (expectations[i]) begin
       command_line = expectations[i].line;
       compare_memory(expectations[i].alternatives.size() > 1 ? "expect_any" : "expect",

@@ -436,8 +436,10 @@ module vb_mode
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       own_claim |-> !out_claimed_r[own_slot] && 32'(own_slot) >= OUT_SLOTS &&
       !(o_out_claim && i_out_slot == own_slot));
-  a_inline_pipe :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_chunk_inline |-> INLINE != 0);
+  if (INLINE == 0) begin : g_no_inline
+    a_no_inline_chunk :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_chunk_inline);
+  end
 
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_held_checks
     a_land_held_no_underflow :

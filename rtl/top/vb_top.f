@@ -9,4 +9,5 @@
 -f rtl/ghash/ghash.f
 -f rtl/mode/mode.f
 -f rtl/dma/dma.f
+-f rtl/inline/inline.f
 rtl/top/vb_top.sv

@@ -125,6 +125,7 @@ module vb_top
   logic        [NUM_TENANTS-1:0] busy_keycache;
   logic        [NUM_TENANTS-1:0] busy_dma;
   logic        [NUM_TENANTS-1:0] busy_mode          [NUM_PIPES];
+  logic        [NUM_TENANTS-1:0] busy_inline;
 
   // descriptor engine signals
   ring_idx_t                    sq_head            [NUM_QUEUES];
@@ -257,6 +258,45 @@ module vb_top
   ctrl_tag_t                    cw_rsp_tag;
   axi_resp_e                    cw_rsp_resp;
 
+  // inline port signals
+  logic                         inline_adm_valid;
+  key_slot_t                    inline_adm_slot;
+  tenant_t                      inline_adm_tenant;
+  logic                         inline_adm_rsp_valid;
+  logic                         inline_adm_rsp_ok;
+  logic                         inline_offer_valid;
+  key_slot_t                    inline_offer_slot;
+  tenant_t                      inline_offer_tenant;
+  logic                         inline_grant;
+  logic                         inline_retire_valid;
+  tenant_t                      inline_retire_tenant;
+  logic                         inline_chunk_valid;
+  chunk_t                       inline_chunk;
+  job_params_t                  inline_chunk_params;
+  out_t                         inline_chunk_out;
+  logic                         inline_discard;
+  logic                         inline_land_valid;
+  land_t                        inline_land_slot;
+  logic                         inline_rd_mine;
+  logic                         inline_rd_data_mine;
+  block_t                       inline_rd_data;
+
+  // pipe-side views, pipe 0 shared with the inline port
+  logic        [ NUM_PIPES-1:0] mode_chunk_valid;
+  chunk_t                       mode_chunk         [NUM_PIPES];
+  job_params_t                  mode_chunk_params  [NUM_PIPES];
+  logic        [ NUM_PIPES-1:0] mode_chunk_inline;
+  out_t                         mode_chunk_out     [NUM_PIPES];
+  logic        [ NUM_PIPES-1:0] mode_land_valid;
+  land_t                        mode_land_slot     [NUM_PIPES];
+  status_e                      mode_land_status   [NUM_PIPES];
+  block_t                       mode_land_rd_data  [NUM_PIPES];
+  logic        [ NUM_PIPES-1:0] dma_land_rd_valid;
+  logic        [ NUM_PIPES-1:0] out_wr_inline;
+  logic        [ NUM_PIPES-1:0] out_done_inline;
+  logic        [ NUM_PIPES-1:0] dma_out_wr_valid;
+  logic        [ NUM_PIPES-1:0] dma_out_done_valid;
+
   // pipeline signals
   slot_t                        pipe_in_slot       [NUM_PIPES];
   block_t                       pipe_in_block      [NUM_PIPES];
@@ -329,6 +369,7 @@ module vb_top
       .i_busy_sched    (busy_sched),
       .i_busy_keycache (busy_keycache),
       .i_busy_dma      (busy_dma),
+      .i_busy_inline   (busy_inline),
       .i_busy_mode     (busy_mode),
       .o_queue_discard (queue_discard),
       .o_treset_active (treset_active),
@@ -449,6 +490,14 @@ module vb_top
       .i_land_free_tenant(land_free_tenant),
       .i_retire_valid    (retire_valid),
       .i_retire          (retire),
+      .i_inline_tenant       (inline_tenant),
+      .i_inline_weight       (inline_weight),
+      .i_inline_offer_valid  (inline_offer_valid),
+      .i_inline_offer_slot   (inline_offer_slot),
+      .i_inline_offer_tenant (inline_offer_tenant),
+      .o_inline_grant        (inline_grant),
+      .i_inline_retire_valid (inline_retire_valid),
+      .i_inline_retire_tenant(inline_retire_tenant),
       .o_tenant_busy     (busy_sched)
   );
 
@@ -482,6 +531,11 @@ module vb_top
       .i_adm_tenant       (adm_tenant),
       .o_adm_rsp_valid    (adm_rsp_valid),
       .o_adm_rsp_ok       (adm_rsp_ok),
+      .i_inline_adm_valid    (inline_adm_valid),
+      .i_inline_adm_slot     (inline_adm_slot),
+      .i_inline_adm_tenant   (inline_adm_tenant),
+      .o_inline_adm_rsp_valid(inline_adm_rsp_valid),
+      .o_inline_adm_rsp_ok   (inline_adm_rsp_ok),
       .i_key_rd_valid     (key_rd_valid),
       .o_key_rd_ready     (key_rd_ready),
       .i_key_rd_slot      (key_rd_slot),
@@ -540,26 +594,63 @@ module vb_top
   );
 
   for (genvar p = 0; p < NUM_PIPES; p++) begin : g_pipe
+    // Slots 48 and above of pipe 0 are the inline port's. Its chunks never meet
+    // a chunk of the descriptor engine, because each follows a grant of its own.
+    if (p == 0) begin : g_inline_mux
+      assign mode_chunk_valid[p] = chunk_valid || inline_chunk_valid;
+      assign mode_chunk[p] = inline_chunk_valid ? inline_chunk : chunk;
+      assign mode_chunk_params[p] = inline_chunk_valid ? inline_chunk_params : chunk_params;
+      assign mode_chunk_inline[p] = inline_chunk_valid;
+      assign mode_chunk_out[p] = inline_chunk_out;
+      assign mode_land_valid[p] = land_valid[p] || inline_land_valid;
+      assign mode_land_slot[p] = land_valid[p] ? land_slot[p] : inline_land_slot;
+      assign mode_land_status[p] = land_valid[p] ? land_status[p] : ST_OK;
+      assign mode_land_rd_data[p] = inline_rd_data_mine ? inline_rd_data : land_rd_data[p];
+      assign dma_land_rd_valid[p] = land_rd_valid[p] && !inline_rd_mine;
+      assign out_wr_inline[p] = out_wr_valid[p] && (32'(out_wr_slot[p]) >= OUT_SLOTS);
+      assign out_done_inline[p] = out_done_valid[p] && (32'(out_done[p].slot) >= OUT_SLOTS);
+    end else begin : g_host_only
+      assign mode_chunk_valid[p] = chunk_valid;
+      assign mode_chunk[p] = chunk;
+      assign mode_chunk_params[p] = chunk_params;
+      assign mode_chunk_inline[p] = 1'b0;
+      assign mode_chunk_out[p] = '0;
+      assign mode_land_valid[p] = land_valid[p];
+      assign mode_land_slot[p] = land_slot[p];
+      assign mode_land_status[p] = land_status[p];
+      assign mode_land_rd_data[p] = land_rd_data[p];
+      assign dma_land_rd_valid[p] = land_rd_valid[p];
+      assign out_wr_inline[p] = 1'b0;
+      assign out_done_inline[p] = 1'b0;
+    end
+
+    assign dma_out_wr_valid[p] = out_wr_valid[p] && !out_wr_inline[p];
+    assign dma_out_done_valid[p] = out_done_valid[p] && !out_done_inline[p];
+
     vb_mode #(
         .NUM_QUEUES   (NUM_QUEUES),
         .PIPE_INDEX   (p),
-        .CACHE_ENTRIES(CACHE_ENTRIES)
+        .CACHE_ENTRIES(CACHE_ENTRIES),
+        .INLINE       (p == 0 ? 1 : 0)
     ) u_mode (
         .i_clk             (i_clk),
         .i_rst_n           (i_rst_n),
         .i_tenant_cfg      (tenant_cfg),
         .i_queue_discard   (queue_discard),
+        .i_inline_discard  (inline_discard),
         .o_tenant_busy     (busy_mode[p]),
-        .i_chunk_valid     (chunk_valid),
-        .i_chunk           (chunk),
-        .i_chunk_params    (chunk_params),
-        .i_land_valid      (land_valid[p]),
-        .i_land_slot       (land_slot[p]),
-        .i_land_status     (land_status[p]),
+        .i_chunk_valid     (mode_chunk_valid[p]),
+        .i_chunk           (mode_chunk[p]),
+        .i_chunk_params    (mode_chunk_params[p]),
+        .i_chunk_inline    (mode_chunk_inline[p]),
+        .i_chunk_out       (mode_chunk_out[p]),
+        .i_land_valid      (mode_land_valid[p]),
+        .i_land_slot       (mode_land_slot[p]),
+        .i_land_status     (mode_land_status[p]),
         .o_land_rd_valid   (land_rd_valid[p]),
         .o_land_rd_slot    (land_rd_slot[p]),
         .o_land_rd_offset  (land_rd_offset[p]),
-        .i_land_rd_data    (land_rd_data[p]),
+        .i_land_rd_data    (mode_land_rd_data[p]),
         .o_land_free_valid (land_free_valid[p]),
         .o_land_free_slot  (land_free_slot[p]),
         .o_land_free_tenant(land_free_tenant[p]),
@@ -657,7 +748,7 @@ module vb_top
       .o_land_status    (land_status),
       .o_tag_free_valid (tag_free_valid),
       .o_tag_free_tenant(tag_free_tenant),
-      .i_land_rd_valid  (land_rd_valid),
+      .i_land_rd_valid  (dma_land_rd_valid),
       .i_land_rd_slot   (land_rd_slot),
       .i_land_rd_offset (land_rd_offset),
       .o_land_rd_data   (land_rd_data),
@@ -666,11 +757,11 @@ module vb_top
       .o_out_avail      (out_avail),
       .o_out_slot       (out_slot),
       .i_out_claim      (out_claim),
-      .i_out_wr_valid   (out_wr_valid),
+      .i_out_wr_valid   (dma_out_wr_valid),
       .i_out_wr_slot    (out_wr_slot),
       .i_out_wr_block   (out_wr_block),
       .i_out_wr_data    (out_wr_data),
-      .i_out_done_valid (out_done_valid),
+      .i_out_done_valid (dma_out_done_valid),
       .i_out_done       (out_done),
       .o_dst_req_valid  (dst_req_valid),
       .i_dst_req_ready  (dst_req_ready),
@@ -710,13 +801,70 @@ module vb_top
       .o_log            (dma_log)
   );
 
-  // inline port held idle until its unit is built
-  assign o_in_tready = 1'b0;
-  assign o_out_tvalid = 1'b0;
-  assign o_out_tdata = '0;
-  assign o_out_tlast = 1'b0;
-  assign o_out_tuser = ST_OK;
-  assign free_busy_inline = 1'b0;
-  assign inline_idle = 1'b1;
+  vb_inline u_inline (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_engine_enable    (engine_enable),
+      .i_inline_tenant    (inline_tenant),
+      .i_tenant_cfg       (tenant_cfg),
+      .i_treset_active    (treset_active),
+      .o_tenant_busy      (busy_inline),
+      .o_idle             (inline_idle),
+      .i_in_tvalid        (i_in_tvalid),
+      .o_in_tready        (o_in_tready),
+      .i_in_tdata         (i_in_tdata),
+      .i_in_tlast         (i_in_tlast),
+      .i_in_tuser         (i_in_tuser),
+      .o_out_tvalid       (o_out_tvalid),
+      .i_out_tready       (i_out_tready),
+      .o_out_tdata        (o_out_tdata),
+      .o_out_tlast        (o_out_tlast),
+      .o_out_tuser        (o_out_tuser),
+      .o_adm_valid        (inline_adm_valid),
+      .o_adm_slot         (inline_adm_slot),
+      .o_adm_tenant       (inline_adm_tenant),
+      .i_adm_rsp_valid    (inline_adm_rsp_valid),
+      .i_adm_rsp_ok       (inline_adm_rsp_ok),
+      .i_free_query_valid (free_query_valid),
+      .i_free_query_slot  (free_query_slot),
+      .o_free_busy        (free_busy_inline),
+      .o_offer_valid      (inline_offer_valid),
+      .o_offer_slot       (inline_offer_slot),
+      .o_offer_tenant     (inline_offer_tenant),
+      .i_grant_valid      (inline_grant),
+      .i_grant_land       (grant.land),
+      .i_grant_entry      (grant.entry),
+      .o_retire_valid     (inline_retire_valid),
+      .o_retire_tenant    (inline_retire_tenant),
+      .o_chunk_valid      (inline_chunk_valid),
+      .o_chunk            (inline_chunk),
+      .o_chunk_params     (inline_chunk_params),
+      .o_chunk_out        (inline_chunk_out),
+      .o_discard          (inline_discard),
+      .i_dma_land_valid   (land_valid[0]),
+      .o_land_valid       (inline_land_valid),
+      .o_land_slot        (inline_land_slot),
+      .i_land_rd_valid    (land_rd_valid[0]),
+      .i_land_rd_slot     (land_rd_slot[0]),
+      .i_land_rd_offset   (land_rd_offset[0]),
+      .o_land_rd_mine     (inline_rd_mine),
+      .o_land_rd_data_mine(inline_rd_data_mine),
+      .o_land_rd_data     (inline_rd_data),
+      .i_land_free_valid  (land_free_valid[0]),
+      .i_land_free_slot   (land_free_slot[0]),
+      .i_out_wr_valid     (out_wr_inline[0]),
+      .i_out_wr_slot      (out_wr_slot[0]),
+      .i_out_wr_block     (out_wr_block[0]),
+      .i_out_wr_data      (out_wr_data[0]),
+      .i_out_done_valid   (out_done_inline[0]),
+      .i_out_done         (out_done[0])
+  );
+
+`ifndef SYNTHESIS
+  a_inline_chunk_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(chunk_valid && inline_chunk_valid));
+  a_inline_land_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(land_valid[0] && inline_land_valid));
+`endif
 
 endmodule
