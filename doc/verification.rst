@@ -48,6 +48,23 @@ against unit tweaks of the model, with unit numbers next to the carries, a
 landing slot reused right after the seed was read and chunks that are not
 first written in between.
 
+Inline port testbench
+---------------------
+
+``dv/unit/inline/tb_vb_inline.sv`` drives one ``vb_inline`` with 400 random
+sectors per run. Stand-ins take the place of the engine: the key check passes
+slots 0 to 7 of the port's tenant, the scheduler grants each offer after zero
+to three cycles, and pipe 0 reads each landed part and writes it back XORed
+with a pattern of the LBA and the block number. Sectors have both sizes, 6 %
+end early and 6 % late, 10 % name a bad slot, the input pauses at random and
+the output stalls in 70 % of the cycles for 1,500 of every 5,000 cycles and in
+10 % otherwise. Every sector
+must leave in order with its declared beat count, its status and either its
+expected data or zeros. The ``inline_treset`` runs add tenant resets of the
+port's tenant, accept ABORTED with zero data for any sector after the first
+reset, and fail when a beat is accepted during a reset or the port stays busy
+500 cycles into one.
+
 Programs
 --------
 
