@@ -442,8 +442,8 @@ the mode unit keeps its per-landing-slot state as it is.
 - Landing. A grant to the port pops a landing slot of pipe 0 from the data
   mover's free list like any grant. No read is issued for it. The port records
   that the landing number now names one of its eight input parts, and pulses
-  ``o_land_valid`` for it two cycles after the grant (one cycle later when the
-  data mover lands a chunk of pipe 0 in that cycle). Landing reads of pipe 0
+  ``o_land_valid`` for it two cycles after the grant, or in the first cycle
+  after that in which the data mover lands no chunk of pipe 0. Landing reads of pipe 0
   whose slot is marked go to the port's input RAM and are masked from the data
   mover. Both answer two cycles after the request, and the result is
   multiplexed by the mark delayed two cycles. The landing release of pipe 0
