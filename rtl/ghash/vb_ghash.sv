@@ -126,10 +126,10 @@ module vb_ghash
       .WIDTH(STREAM_KEY_W)
   ) u_key_ram (
       .i_clk  (i_clk),
-      .i_we   (i_valid && i_start),
+      .i_we   (i_valid && i_start && i_rst_n),
       .i_waddr(in_index),
       .i_wdata(key_wdata),
-      .i_re   (read),
+      .i_re   (read && i_rst_n),
       .i_raddr(in_index),
       .o_rdata(key_rdata)
   );
@@ -139,10 +139,10 @@ module vb_ghash
       .WIDTH(STATE_W)
   ) u_state_ram (
       .i_clk  (i_clk),
-      .i_we   (state_write),
+      .i_we   (state_write && i_rst_n),
       .i_waddr(STREAM_INDEX_W'(beat_stream_r)),
       .i_wdata(state_nxt),
-      .i_re   (read),
+      .i_re   (read && i_rst_n),
       .i_raddr(in_index),
       .o_rdata(state_rdata)
   );
@@ -155,10 +155,10 @@ module vb_ghash
         .WIDTH(BLOCK_W)
     ) u_lane_ram (
         .i_clk  (i_clk),
-        .i_we   (lane_write && (product_info.lane == lane_t'(l))),
+        .i_we   (lane_write && (product_info.lane == lane_t'(l)) && i_rst_n),
         .i_waddr(product_index),
         .i_wdata(product),
-        .i_re   (read),
+        .i_re   (read && i_rst_n),
         .i_raddr(in_index),
         .o_rdata(lane_rdata[l])
     );

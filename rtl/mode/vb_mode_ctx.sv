@@ -32,10 +32,10 @@ module vb_mode_ctx
       .WIDTH(CONTEXT_W)
   ) u_ram (
       .i_clk  (i_clk),
-      .i_we   (i_wr_valid),
+      .i_we   (i_wr_valid && i_rst_n),
       .i_waddr(i_wr_stream),
       .i_wdata(i_wr_context),
-      .i_re   (i_rd_valid),
+      .i_re   (i_rd_valid && i_rst_n),
       .i_raddr(i_rd_stream),
       .o_rdata(ram_rdata)
   );

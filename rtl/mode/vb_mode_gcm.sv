@@ -98,10 +98,10 @@ module vb_mode_gcm
       .WIDTH(GCM_JOB_W)
   ) u_job_ram (
       .i_clk  (i_clk),
-      .i_we   (job_write),
+      .i_we   (job_write && i_rst_n),
       .i_waddr(pipe_index),
       .i_wdata(i_pipe_job),
-      .i_re   (pipe_gcm),
+      .i_re   (pipe_gcm && i_rst_n),
       .i_raddr(pipe_index),
       .o_rdata(job_rdata)
   );
@@ -114,7 +114,7 @@ module vb_mode_gcm
       .i_we   (tag_valid && i_rst_n),
       .i_waddr(stream_index_t'(tag_stream)),
       .i_wdata({tag_fail, tag}),
-      .i_re   (pipe_gcm && (i_pipe_slot.kind == KIND_TAG)),
+      .i_re   (pipe_gcm && (i_pipe_slot.kind == KIND_TAG) && i_rst_n),
       .i_raddr(pipe_index),
       .o_rdata(tag_rdata)
   );
@@ -127,7 +127,7 @@ module vb_mode_gcm
       .i_we   (tail_write && i_rst_n),
       .i_waddr(exit_index),
       .i_wdata(ciphertext[BLOCK_W-1-:CARRY_W]),
-      .i_re   (pipe_gcm && (i_pipe_slot.kind == KIND_TAG)),
+      .i_re   (pipe_gcm && (i_pipe_slot.kind == KIND_TAG) && i_rst_n),
       .i_raddr(pipe_index),
       .o_rdata(tail_rdata)
   );

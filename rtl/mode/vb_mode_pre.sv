@@ -156,10 +156,10 @@ module vb_mode_pre
       .WIDTH(BLOCK_W)
   ) u_chain_ram (
       .i_clk  (i_clk),
-      .i_we   (i_feedback_valid),
+      .i_we   (i_feedback_valid && i_rst_n),
       .i_waddr(i_feedback_stream),
       .i_wdata(i_feedback_block),
-      .i_re   (read_r.valid && !read_r.job_block),
+      .i_re   (read_r.valid && !read_r.job_block && i_rst_n),
       .i_raddr(stream_index_t'(read_r.stream)),
       .o_rdata(chain_rdata)
   );

@@ -123,10 +123,10 @@ module vb_mode_tweak
       .WIDTH(SEED_W)
   ) u_next_ram (
       .i_clk  (i_clk),
-      .i_we   (next_write),
+      .i_we   (next_write && i_rst_n),
       .i_waddr(stream_r),
       .i_wdata(next_wdata),
-      .i_re   (o_req_ready && i_req_valid && !i_req_first),
+      .i_re   (o_req_ready && i_req_valid && !i_req_first && i_rst_n),
       .i_raddr(i_req_stream),
       .o_rdata(next_rdata)
   );
@@ -250,10 +250,10 @@ module vb_mode_tweak
       .WIDTH(BLOCK_W)
   ) u_tweak_ram (
       .i_clk  (i_clk),
-      .i_we   (tweak_write),
+      .i_we   (tweak_write && i_rst_n),
       .i_waddr(tweak_stream),
       .i_wdata(tweak_data),
-      .i_re   (i_rd_valid),
+      .i_re   (i_rd_valid && i_rst_n),
       .i_raddr(i_rd_stream),
       .o_rdata(o_rd_tweak)
   );
