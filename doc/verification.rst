@@ -81,6 +81,23 @@ Testbench                Cases
                          blocks
 =======================  ===========================================================
 
+Inline port testbench
+---------------------
+
+``dv/unit/inline/tb_vb_inline.sv`` drives one ``vb_inline`` with 400 random
+sectors per run. Stand-ins take the place of the engine: the key check passes
+slots 0 to 7 of the port's tenant, the scheduler grants each offer after zero
+to three cycles, and pipe 0 reads each landed part and writes it back XORed
+with a pattern of the LBA and the block number. Sectors have both sizes, 6 %
+end early and 6 % late, 10 % name a bad slot, the input pauses at random and
+the output stalls in 70 % of the cycles for 1,500 of every 5,000 cycles and in
+10 % otherwise. Every sector
+must leave in order with its declared beat count, its status and either its
+expected data or zeros. The ``inline_treset`` runs add tenant resets of the
+port's tenant, accept ABORTED with zero data for any sector after the first
+reset, and fail when a beat is accepted during a reset or the port stays busy
+500 cycles into one.
+
 Programs
 --------
 
@@ -125,7 +142,11 @@ Command                             Action
 ``key_w_resp ADDR DATA STRB RESP``  as csr_w_resp on the key port
 ``key_r_resp ADDR DATA MASK RESP``  as csr_r_resp on the key port
 ``inline_in SLOT LBA FLAGS BYTES``  queues one sector on the inline input (FLAGS bit 0
-                                    decrypt, bit 1 4 KiB sector)
+                                    decrypt, bit 1 4 KiB sector), TLAST on the last
+                                    beat of BYTES
+``inline_out STATUS CYCLES BYTES``  waits up to CYCLES (decimal) for the next sector on
+                                    the inline output, which must hold BYTES in as
+                                    many beats, TLAST on the last, and STATUS
 ``wait N``                          N idle cycles (decimal)
 ``reset N``                         holds i_rst_n low for N cycles (decimal)
 ``irq Q LEVEL``                     o_irq[Q] must be LEVEL now (Q decimal, 64 is
@@ -200,7 +221,8 @@ entries of zero-length jobs against values read from the interface
 specification and need no model.
 ``dv/tb/programs.py`` writes programs whose payloads come from SM4 of the
 cryptography package (``reset_traffic``, ``reset_traffic_min`` and
-``measure``). The case files are turned into programs by the reference model's
+``measure``), and ``inline_smoke``, whose sectors are checked against the XTS
+of the reference model. The case files are turned into programs by the reference model's
 generator. Written programs use the test's seed and are kept in the build
 folder.
 
@@ -252,8 +274,8 @@ In every cycle in which ``i_rst_n`` is low and was sampled low at the previous
 rising edge, every valid and ready output of ``vb_top`` and every interrupt
 must be low. In every cycle in which ``i_rst_n`` is high and was sampled high
 at the previous rising edge, ``o_m_rready`` and ``o_m_bready`` must be high.
-``o_in_tready`` and ``o_out_tvalid`` must stay low while the inline port is
-not built.
+At the end no beat may remain on the inline output that no ``inline_out``
+command took.
 
 Tweak key reads of dropped jobs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -156,10 +156,10 @@ module vb_mode_pre
       .WIDTH(BLOCK_W)
   ) u_chain_ram (
       .i_clk  (i_clk),
-      .i_we   (i_feedback_valid),
+      .i_we   (i_feedback_valid && i_rst_n),
       .i_waddr(i_feedback_stream),
       .i_wdata(i_feedback_block),
-      .i_re   (read_r.valid && !read_r.job_block),
+      .i_re   (read_r.valid && !read_r.job_block && i_rst_n),
       .i_raddr(stream_index_t'(read_r.stream)),
       .o_rdata(chain_rdata)
   );
@@ -260,7 +260,7 @@ module vb_mode_pre
 
     slot_nxt.valid = data_r.valid && data_r.slot_valid;
     slot_nxt.job = tag.job;
-    slot_nxt.queue = data_r.stream;
+    slot_nxt.queue = queue_t'(data_r.stream);
     slot_nxt.tenant = data_r.tenant;
     slot_nxt.key_slot = tag.key_slot;
     slot_nxt.entry = data_r.entry;
