@@ -6,7 +6,7 @@ module vb_err
 ) (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
-    input  queue_cfg_t                   i_queue_cfg     [NUM_QUEUES],
+    input  tenant_t                      i_queue_tenant  [NUM_QUEUES],
     input  logic       [ NUM_QUEUES-1:0] i_abort_req,
     input  logic       [NUM_TENANTS-1:0] i_treset_start,
     input  logic       [NUM_TENANTS-1:0] i_busy_desc,
@@ -128,9 +128,9 @@ module vb_err
       clear_r   <= '0;
     end else begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        discard_r[q] <= i_abort_req[q] || active_nxt[i_queue_cfg[q].tenant] ||
-            done_nxt[i_queue_cfg[q].tenant];
-        clear_r[q] <= done_nxt[i_queue_cfg[q].tenant];
+        discard_r[q] <= i_abort_req[q] || active_nxt[i_queue_tenant[q]] ||
+            done_nxt[i_queue_tenant[q]];
+        clear_r[q] <= done_nxt[i_queue_tenant[q]];
       end
     end
   end
@@ -240,7 +240,7 @@ module vb_err
     logic    check_r;
 
     always_ff @(posedge i_clk) begin
-      tenant_d_r <= i_queue_cfg[q].tenant;
+      tenant_d_r <= i_queue_tenant[q];
       check_r <= i_rst_n;
     end
 

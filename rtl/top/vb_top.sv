@@ -102,6 +102,7 @@ module vb_top
 
   // register block signals
   queue_cfg_t                   queue_cfg          [NUM_QUEUES];
+  tenant_t                      queue_tenant       [NUM_QUEUES];
   tenant_cfg_t                  tenant_cfg         [NUM_TENANTS];
   logic                         engine_enable;
   logic        [NUM_QUEUES-1:0] abort_req;
@@ -312,13 +313,17 @@ module vb_top
       .o_err_irq      (o_err_irq)
   );
 
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_tenant
+    assign queue_tenant[q] = queue_cfg[q].tenant;
+  end
+
   vb_err #(
       .NUM_QUEUES(NUM_QUEUES),
       .NUM_PIPES (NUM_PIPES)
   ) u_err (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_queue_cfg     (queue_cfg),
+      .i_queue_tenant  (queue_tenant),
       .i_abort_req     (abort_req),
       .i_treset_start  (treset_start),
       .i_busy_desc     (busy_desc),

@@ -11,7 +11,7 @@ module tb_vb_err #(
 
   logic                         clk;
   logic                         rst_n;
-  queue_cfg_t                   queue_cfg     [NUM_QUEUES];
+  tenant_t                      queue_tenant  [NUM_QUEUES];
   logic       [ NUM_QUEUES-1:0] abort_req;
   logic       [NUM_TENANTS-1:0] treset_start;
   logic       [NUM_TENANTS-1:0] busy_desc;
@@ -35,7 +35,7 @@ module tb_vb_err #(
   ) u_dut (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
-      .i_queue_cfg     (queue_cfg),
+      .i_queue_tenant  (queue_tenant),
       .i_abort_req     (abort_req),
       .i_treset_start  (treset_start),
       .i_busy_desc     (busy_desc),
@@ -115,7 +115,7 @@ module tb_vb_err #(
     end
     for (int q = 0; q < NUM_QUEUES; q++) begin
       abort_prev[q]  = 0;
-      tenant_prev[q] = queue_cfg[q].tenant;
+      tenant_prev[q] = queue_tenant[q];
     end
     sent.delete();
   endtask
@@ -135,7 +135,7 @@ module tb_vb_err #(
     end
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if ($urandom_range(99) < abort_rate) abort_req[q] = ~abort_req[q];
-      if ($urandom_range(499) == 0) queue_cfg[q].tenant = tenant_t'($urandom);
+      if ($urandom_range(499) == 0) queue_tenant[q] = tenant_t'($urandom);
     end
     for (int s = 0; s < SOURCES; s++) begin
       source_valid[s] = ($urandom_range(99) < log_rate);
@@ -184,7 +184,7 @@ module tb_vb_err #(
       if (queue_discard[q] !== expected) fail($sformatf("queue %0d discard differs", q));
       if (queue_clear[q] !== clear_expected) fail($sformatf("queue %0d clear differs", q));
       abort_prev[q]  = abort_req[q];
-      tenant_prev[q] = queue_cfg[q].tenant;
+      tenant_prev[q] = queue_tenant[q];
     end
     for (int t = 0; t < NUM_TENANTS; t++) begin
       if (done_due[t] == cycle) begin
@@ -329,8 +329,7 @@ module tb_vb_err #(
     hold_tenant = 0;
     abort_req = '0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      queue_cfg[q] = '0;
-      queue_cfg[q].tenant = tenant_t'(q % NUM_TENANTS);
+      queue_tenant[q] = tenant_t'(q % NUM_TENANTS);
     end
     rst_n = 1'b0;
     wait_cycles(3);
