@@ -72,8 +72,7 @@ module vb_csr_queue
   logic      [     TIMER_W-1:0] timer_nxt;
 
   // write decode
-  word_t                        current_word;
-  word_t                        merged;
+  word_t                        merged             [QUEUE_WORDS];
   logic                         cfg_writable;
   logic                         enable_rising;
   logic                         ctrl_refused;
@@ -92,13 +91,14 @@ module vb_csr_queue
 
   assign sq_mask = ring_mask(sq_log2_r);
   assign cq_mask = ring_mask(cq_log2_r);
-  assign current_word = o_words[i_wr_reg];
-  assign merged = apply_strobe(current_word, i_wr_data, i_wr_strb);
+  for (genvar w = 0; w < QUEUE_WORDS; w++) begin : g_merge
+    assign merged[w] = apply_strobe(o_words[w], i_wr_data, i_wr_strb);
+  end
 
   // A rising enable is refused unless the queue is idle and no abort is
   // pending, because the descriptor engine zeroes its pointers on that edge.
-  assign enable_rising = merged[0] && !enable_r;
-  assign ctrl_refused = enable_rising && !(i_idle && !abort_r);
+  assign enable_rising = merged[QREG_CTRL][0] && !enable_r;
+  assign ctrl_refused  = enable_rising && !(i_idle && !abort_r);
 
   always_comb begin
     o_wr_ignored = 1'b0;
@@ -171,23 +171,25 @@ module vb_csr_queue
     // software write
     if (i_wr_valid && !o_wr_ignored) begin
       unique case (i_wr_reg)
-        QREG_SQ_BASE_LO: sq_base_nxt[31-BASE_LOW_BITS:0] = merged[31:BASE_LOW_BITS];
-        QREG_SQ_BASE_HI: sq_base_nxt[BASE_W-1-:32] = merged;
-        QREG_CQ_BASE_LO: cq_base_nxt[31-BASE_LOW_BITS:0] = merged[31:BASE_LOW_BITS];
-        QREG_CQ_BASE_HI: cq_base_nxt[BASE_W-1-:32] = merged;
+        QREG_SQ_BASE_LO:
+        sq_base_nxt[31-BASE_LOW_BITS:0] = merged[QREG_SQ_BASE_LO][31:BASE_LOW_BITS];
+        QREG_SQ_BASE_HI: sq_base_nxt[BASE_W-1-:32] = merged[QREG_SQ_BASE_HI];
+        QREG_CQ_BASE_LO:
+        cq_base_nxt[31-BASE_LOW_BITS:0] = merged[QREG_CQ_BASE_LO][31:BASE_LOW_BITS];
+        QREG_CQ_BASE_HI: cq_base_nxt[BASE_W-1-:32] = merged[QREG_CQ_BASE_HI];
         QREG_RING_SIZE: begin
           // Sizes run from 1 to 15, so a written zero is kept as one. The
           // stored doorbells are cut to the new size.
-          sq_log2_nxt = (merged[3:0] == '0) ? 4'd1 : merged[3:0];
-          cq_log2_nxt = (merged[11:8] == '0) ? 4'd1 : merged[11:8];
+          sq_log2_nxt = (merged[QREG_RING_SIZE][3:0] == '0) ? 4'd1 : merged[QREG_RING_SIZE][3:0];
+          cq_log2_nxt = (merged[QREG_RING_SIZE][11:8] == '0) ? 4'd1 : merged[QREG_RING_SIZE][11:8];
           sq_tail_nxt = sq_tail_r & ring_mask(sq_log2_nxt);
           cq_head_nxt = cq_head_r & ring_mask(cq_log2_nxt);
         end
-        QREG_TENANT: tenant_nxt = merged[TENANT_W-1:0];
-        QREG_WEIGHT: weight_nxt = merged[WEIGHT_W-1:0];
+        QREG_TENANT: tenant_nxt = merged[QREG_TENANT][TENANT_W-1:0];
+        QREG_WEIGHT: weight_nxt = merged[QREG_WEIGHT][WEIGHT_W-1:0];
         QREG_CTRL: begin
-          enable_nxt = merged[0];
-          irq_enable_nxt = merged[1];
+          enable_nxt = merged[QREG_CTRL][0];
+          irq_enable_nxt = merged[QREG_CTRL][1];
           if (i_wr_strb[0] && i_wr_data[2]) begin
             abort_nxt = 1'b1;
           end
@@ -199,11 +201,11 @@ module vb_csr_queue
             timer_nxt = '0;
           end
         end
-        QREG_SQ_TAIL: sq_tail_nxt = merged[RING_IDX_W-1:0] & sq_mask;
-        QREG_CQ_HEAD: cq_head_nxt = merged[RING_IDX_W-1:0] & cq_mask;
+        QREG_SQ_TAIL: sq_tail_nxt = merged[QREG_SQ_TAIL][RING_IDX_W-1:0] & sq_mask;
+        QREG_CQ_HEAD: cq_head_nxt = merged[QREG_CQ_HEAD][RING_IDX_W-1:0] & cq_mask;
         QREG_IRQ_COAL: begin
-          coal_threshold_nxt = merged[7:0];
-          coal_timeout_nxt   = merged[31:16];
+          coal_threshold_nxt = merged[QREG_IRQ_COAL][7:0];
+          coal_timeout_nxt   = merged[QREG_IRQ_COAL][31:16];
         end
         QREG_IRQ_STATUS: begin
           if (i_wr_strb[0] && i_wr_data[0] && !(count_fire || timer_fire)) begin
