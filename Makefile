@@ -38,12 +38,13 @@ ASAP7_CELLS := $(basename $(notdir $(ASAP7_MODELS)))
 comma := ,
 
 FORCE:
-.PHONY: FORCE help all lint elab test coverage coverage-report formal synth pnr mutants mutants-prove clean
+.PHONY: FORCE help all lint elab test coverage coverage-report formal synth pnr pnr-report gls mutants mutants-prove clean
 
 help:
 	@echo "make lint | elab | test [JOBS=n] | test-<unit> | coverage | coverage-report | formal"
 	@echo "make synth UNIT=<module> [FILELIST=<.f files>] [PARAMS='NAME=VALUE ...']"
-	@echo "make pnr [UNIT=<module>] [PNR_STAGE=<flow target>]   make clean"
+	@echo "make pnr [UNIT=<module>] [PNR_STAGE=<flow target>]   make pnr-report   make gls"
+	@echo "make clean"
 	@echo "make mutants [IDS='M001 ...'], rows drawn with scripts/mutants.py draw"
 	@echo "make mutants-prove [IDS='M001 ...'], the equivalence proofs in dv/mutants"
 
@@ -280,11 +281,13 @@ formal.%: FORCE
 # synth: one module to ASAP7 gates at the slow corner, timed with OpenSTA
 FLOW_HOME ?= /opt/orfs/flow
 ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
-SYNTH_DIR = $(BUILD)/synth/$(UNIT)
+SYNTH_NAME ?= $(UNIT)
+SYNTH_DIR = $(BUILD)/synth/$(SYNTH_NAME)
 UNIT_FILE = $(firstword $(wildcard rtl/*/$(UNIT).sv))
 UNIT_DIR = $(notdir $(patsubst %/,%,$(dir $(UNIT_FILE))))
 FILELIST ?= $(if $(filter top,$(UNIT_DIR)),$(TOP_FILELIST),$(call unit_filelists,$(UNIT_DIR)))
 PARAMS ?=
+HIERARCHY ?=
 
 synth:
 	@if [ -z "$(UNIT)" ]; then echo "synth: set UNIT=<module>"; exit 1; fi
@@ -296,7 +299,7 @@ synth:
 	  gunzip -c $$f > $(SYNTH_DIR)/lib/$$(basename $$f .gz); done
 	@cp $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib $(SYNTH_DIR)/lib/
 	@echo "synth: $(UNIT) from $(FILELIST) $(PARAMS)"
-	@UNIT=$(UNIT) FILELISTS="$(FILELIST)" PARAMS="$(PARAMS)" OUT=$(SYNTH_DIR) \
+	@UNIT=$(UNIT) FILELISTS="$(FILELIST)" PARAMS="$(PARAMS)" OUT=$(SYNTH_DIR) HIERARCHY=$(HIERARCHY) \
 	  ABC_SCRIPT=$(FLOW_HOME)/scripts/abc_speed.script \
 	  MACRO_LIBS="$(addprefix $(ASAP7_LIB)/,$(addsuffix .lib,$(filter fake%,$(ASAP7_CELLS))))" \
 	  $(YOSYS) -c syn/synth.tcl > $(SYNTH_DIR)/yosys.log 2>&1 \
@@ -327,6 +330,37 @@ else
 	@mkdir -p $(PNR_DIR)/vb_top_small
 	cd $(PNR_DIR)/vb_top_small && $(ORFS) DESIGN_CONFIG=$(CURDIR)/syn/pnr/top_small/config.mk $(PNR_STAGE)
 endif
+
+pnr-report:
+	@$(PYTHON) scripts/pnr_report.py $(PNR_DIR)
+
+# gls: the small whole build as ASAP7 gates. One top-level program runs on the
+# netlist in Verilator, and Icarus checks that every control output is known
+# after a reset from X. The platform's flip-flop models are UDP tables, which
+# Verilator does not read, so it takes the flow's dff.v and the clock gate
+# model of syn/asap7 instead.
+GLS_PARAMS := $(CONFIG_small) NUM_JOBS=64 CACHE_ENTRIES=4
+GLS_PROGRAM := dv/tests/cases/smoke_regs_small.prog
+GLS_DIR := $(BUILD)/gls
+GLS_NETLIST := $(BUILD)/synth/vb_top_small/netlist.v
+ASAP7_VERILOG := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+ASAP7_COMB_VERILOG := $(foreach g,AO INVBUF OA SIMPLE,$(wildcard $(ASAP7_VERILOG)/asap7sc7p5t_$(g)_RVT_*.v))
+ASAP7_MACRO_MODELS := $(filter-out %/ICGx1_ASAP7_75t_R.sv,$(ASAP7_MODELS))
+
+gls:
+	@$(MAKE) synth UNIT=vb_top SYNTH_NAME=vb_top_small HIERARCHY=1 PARAMS="$(GLS_PARAMS)"
+	@$(call logged,$(GLS_DIR)/verilator.log,$(VERILATOR) $(VERILATOR_TEST_FLAGS) --build-jobs $(JOBS) \
+	  -Wno-SPECIFYIGN --top-module tb_top --Mdir $(GLS_DIR)/obj -o sim rtl/common/vb_pkg.sv \
+	  $(ASAP7_COMB_VERILOG) $(ASAP7_VERILOG)/dff.v $(ASAP7_VERILOG)/empty.v $(ASAP7_MODELS) \
+	  $(GLS_NETLIST) $(TB_SOURCES) $(addprefix -G,$(CONFIG_small)))
+	@$(call logged,$(GLS_DIR)/test.log,timeout $(TEST_TIMEOUT) $(GLS_DIR)/obj/sim +verilator+seed+1 \
+	  +verilator+rand+reset+2 +program=$(GLS_PROGRAM) +test=gls_smoke_regs_small $(TB_PLUSARGS) && \
+	  grep -q "^TEST PASSED" $(GLS_DIR)/test.log)
+	@$(call logged,$(GLS_DIR)/icarus.log,iverilog -g2012 -o $(GLS_DIR)/reset.vvp -s tb_gls_reset \
+	  syn/gls/tb_gls_reset.sv $(GLS_NETLIST) $(wildcard $(ASAP7_VERILOG)/*RVT*.v) \
+	  $(ASAP7_VERILOG)/empty.v $(ASAP7_MACRO_MODELS) && vvp -n $(GLS_DIR)/reset.vvp && \
+	  grep -q "^TEST PASSED" $(GLS_DIR)/icarus.log)
+	@grep -h "TEST PASSED" $(GLS_DIR)/test.log $(GLS_DIR)/icarus.log
 
 # mutants: deliberate faults from dv/mutants.tsv, each run in its own copy. A
 # row that its test leaves alive is then run through its proofs in dv/mutants.

@@ -19,7 +19,16 @@ foreach param $::env(PARAMS) {
 read_slang {*}$slang_args
 hierarchy -top $unit -check
 
-synth -top $unit -flatten
+# A whole build is kept hierarchical, so that each module is mapped once for
+# all its instances and the count of every unit can be read off. Resource
+# sharing is left out there because its SAT pass ran for over ten minutes on
+# the register block alone.
+set hierarchical [expr {[info exists ::env(HIERARCHY)] && $::env(HIERARCHY) ne ""}]
+if {$hierarchical} {
+  synth -top $unit -noshare
+} else {
+  synth -top $unit -flatten
+}
 opt_clean -purge
 
 # the platform keeps fractional drive strengths and scan and clock gate cells
@@ -41,13 +50,13 @@ opt_clean -purge
 
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 setundef -zero
-splitnets -ports
+splitnets
 opt_clean -purge
 
 set stat_args $liberty_args
 foreach lib $::env(MACRO_LIBS) {
   lappend stat_args -liberty $lib
 }
-tee -o $out/stat.txt stat {*}$stat_args
+tee -o $out/stat.txt stat -top $unit {*}$stat_args
 check -assert
 write_verilog -noattr -noexpr -nohex -nodec $out/netlist.v
