@@ -4,8 +4,8 @@ endif
 
 # Units with per-queue buses are pin-limited. Their die is sized so that every
 # pin finds a slot two tracks apart on M4 or M5.
-PNR_DIE_vb_err := 0 0 320 320
-PNR_CORE_vb_err := 4 4 316 316
+PNR_DIE_vb_err := 0 0 60 60
+PNR_CORE_vb_err := 4 4 56 56
 PNR_DIE_vb_csr := 0 0 120 120
 PNR_CORE_vb_csr := 4 4 116 116
 PNR_DIE_vb_sched := 0 0 400 400
