@@ -35,13 +35,17 @@ def report_run(run):
     row["cells"] = cells[-1] if cells else "missing"
 
     corners = {}
+    unrouted = "missing"
     corner_file = reports / "6_corners.rpt"
-    if corner_file.exists():
-        for line in corner_file.read_text().splitlines():
-            corner, check, slack = line.split()
-            corners[f"{corner} {check}"] = float(slack)
+    for line in corner_file.read_text().splitlines() if corner_file.exists() else []:
+        words = line.split()
+        if words[:2] == ["unrouted", "nets"]:
+            unrouted = words[2]
+        else:
+            corners[f"{words[0]} {words[1]}"] = float(words[2])
     for check in CHECKS:
         row[check] = f"{corners[check]:.1f}" if check in corners else "missing"
+    row["unrouted"] = unrouted
 
     route = read_json(logs / "5_2_route.json")
     drc = route.get("detailedroute__route__drc_errors")
@@ -54,7 +58,7 @@ def report_run(run):
         row["state"] = f"at {stages[-1]}" if stages else "not started"
     row["time"] = f"{elapsed_seconds(logs) / 60:.0f} min"
 
-    passed = row["state"] == "done" and row["drc"] == "0" and all(
+    passed = row["state"] == "done" and row["drc"] == "0" and unrouted == "0" and all(
         check in corners and corners[check] >= 0 for check in CHECKS)
     row["result"] = "pass" if passed else "fail"
     return row
@@ -69,7 +73,7 @@ def main():
     runs = [args.pnr_dir / name for name in args.runs] or sorted(
         path for path in args.pnr_dir.iterdir() if path.is_dir())
     rows = [row for row in map(report_run, runs) if row is not None]
-    columns = ["run", "cells"] + CHECKS + ["drc", "state", "time", "result"]
+    columns = ["run", "cells"] + CHECKS + ["drc", "unrouted", "state", "time", "result"]
     print("| " + " | ".join(columns) + " |")
     print("|" + "---|" * len(columns))
     for row in rows:

@@ -16,14 +16,17 @@ foreach filelist $::env(FILELISTS) {
 foreach param $::env(PARAMS) {
   lappend slang_args -G $param
 }
+
+# A whole build is kept hierarchical, so that the cells of every unit can be
+# read off. Resource sharing is left out there because its SAT pass ran for
+# over ten minutes on the register block alone.
+set hierarchical [expr {[info exists ::env(HIERARCHY)] && $::env(HIERARCHY) ne ""}]
+if {$hierarchical} {
+  lappend slang_args --keep-hierarchy
+}
 read_slang {*}$slang_args
 hierarchy -top $unit -check
 
-# A whole build is kept hierarchical, so that each module is mapped once for
-# all its instances and the count of every unit can be read off. Resource
-# sharing is left out there because its SAT pass ran for over ten minutes on
-# the register block alone.
-set hierarchical [expr {[info exists ::env(HIERARCHY)] && $::env(HIERARCHY) ne ""}]
 if {$hierarchical} {
   synth -top $unit -noshare
 } else {
