@@ -35,3 +35,4 @@ set report [open $out/timing.txt w]
 puts $report "worst slack max [sta::format_time [sta::worst_slack_cmd max] 1]"
 close $report
 report_checks -path_delay max -digits 1 -fields {fanout cap slew} >> $out/timing.txt
+report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 -format summary >> $out/timing.txt
