@@ -133,12 +133,37 @@ A queue is enabled by writing its enable bit while it is disabled and idle.
 The rising edge of ``o_queue_cfg[q].enable`` tells vb_desc to zero its SQ head,
 CQ tail and error state and set the phase to one.
 
+Register block size
+~~~~~~~~~~~~~~~~~~~
+
+Nearly all of vb_csr is per queue. Each queue holds 216 bits: both ring bases
+(56 bits each, as their low 8 bits are zero), both ring sizes, the tenant, the
+weight, the control bits, the SQ tail and CQ head doorbells, and the
+coalescing threshold, timeout, count and timer. Kept as separate modules
+(``make synth UNIT=vb_csr HIERARCHY=1``), the unit at 64 queues is 130,549
+cells, 15,404 of them flip-flops. A queue is 1,340 to 1,400 cells, most of them
+the reset and write enable of every bit and the coalescing counter and
+compares. The top of the unit is 34,182 cells, mostly the read mux that selects
+one of 960 queue words. The error log is 2,747 cells and a tenant 412.
+
+Each queue used to select its current word by the write address before
+merging the byte strobes, which put a 15-way mux of every register bit into
+every queue. Each register now merges the strobes into its own value, which
+took the synthesis step of the flow from 143,515 cells to 122,439
+(``make pnr UNIT=vb_csr PNR_STAGE=synth VERILOG_TOP_PARAMS="NUM_QUEUES 64"``).
+
+The rest is state that the interface needs. The ring bases are the largest
+part, 7,168 flip-flops at 64 queues. vb_desc reads one base at a time, by
+queue number, so the bases could move into a register file, but that changes
+the ports of vb_desc and has not been done.
+
 Error and reset controller
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-vb_err takes ``i_abort_req``, ``i_treset_start``, the queue tenants and one
-per-tenant busy vector from each of vb_desc, vb_sched, vb_keycache, vb_dma and
-every vb_mode (``o_tenant_busy``, packed ``[NUM_TENANTS]``). It drives:
+vb_err takes ``i_abort_req``, ``i_treset_start``, the tenant of each queue
+(``i_queue_tenant``) and one per-tenant busy vector from each of vb_desc,
+vb_sched, vb_keycache, vb_dma and every vb_mode (``o_tenant_busy``, packed
+``[NUM_TENANTS]``). It drives:
 
 ========================  ==========================================================================
 Signal (vb_err)           Meaning
