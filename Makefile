@@ -338,26 +338,29 @@ pnr-report:
 # netlist in Verilator, and Icarus checks that every control output is known
 # after a reset from X. The platform's flip-flop models are UDP tables, which
 # Verilator does not read, so it takes the flow's dff.v and the clock gate
-# model of syn/asap7 instead.
+# model of syn/asap7 instead. The netlist has its parameters bound, so the
+# overrides of the testbench find nothing (PINNOTFOUND). GLS_NETLIST names a
+# netlist of the same build to check instead of synthesizing one.
 GLS_PARAMS := $(CONFIG_small) NUM_JOBS=64 CACHE_ENTRIES=4
 GLS_PROGRAM := dv/tests/cases/smoke_regs_small.prog
 GLS_DIR := $(BUILD)/gls
-GLS_NETLIST := $(BUILD)/synth/vb_top_small/netlist.v
+GLS_NETLIST ?=
+GLS_GATES = $(or $(GLS_NETLIST),$(BUILD)/synth/vb_top_small/netlist.v)
 ASAP7_VERILOG := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 ASAP7_COMB_VERILOG := $(foreach g,AO INVBUF OA SIMPLE,$(wildcard $(ASAP7_VERILOG)/asap7sc7p5t_$(g)_RVT_*.v))
 ASAP7_MACRO_MODELS := $(filter-out %/ICGx1_ASAP7_75t_R.sv,$(ASAP7_MODELS))
 
 gls:
-	@$(MAKE) synth UNIT=vb_top SYNTH_NAME=vb_top_small HIERARCHY=1 PARAMS="$(GLS_PARAMS)"
+	$(if $(GLS_NETLIST),,@$(MAKE) synth UNIT=vb_top SYNTH_NAME=vb_top_small HIERARCHY=1 PARAMS="$(GLS_PARAMS)")
 	@$(call logged,$(GLS_DIR)/verilator.log,$(VERILATOR) $(VERILATOR_TEST_FLAGS) --build-jobs $(JOBS) \
-	  -Wno-SPECIFYIGN --top-module tb_top --Mdir $(GLS_DIR)/obj -o sim rtl/common/vb_pkg.sv \
+	  -Wno-SPECIFYIGN -Wno-PINNOTFOUND --top-module tb_top --Mdir $(GLS_DIR)/obj -o sim rtl/common/vb_pkg.sv \
 	  $(ASAP7_COMB_VERILOG) $(ASAP7_VERILOG)/dff.v $(ASAP7_VERILOG)/empty.v $(ASAP7_MODELS) \
-	  $(GLS_NETLIST) $(TB_SOURCES) $(addprefix -G,$(CONFIG_small)))
+	  $(GLS_GATES) $(TB_SOURCES) $(addprefix -G,$(CONFIG_small)))
 	@$(call logged,$(GLS_DIR)/test.log,timeout $(TEST_TIMEOUT) $(GLS_DIR)/obj/sim +verilator+seed+1 \
 	  +verilator+rand+reset+2 +program=$(GLS_PROGRAM) +test=gls_smoke_regs_small $(TB_PLUSARGS) && \
 	  grep -q "^TEST PASSED" $(GLS_DIR)/test.log)
 	@$(call logged,$(GLS_DIR)/icarus.log,iverilog -g2012 -o $(GLS_DIR)/reset.vvp -s tb_gls_reset \
-	  syn/gls/tb_gls_reset.sv $(GLS_NETLIST) $(wildcard $(ASAP7_VERILOG)/*RVT*.v) \
+	  syn/gls/tb_gls_reset.sv $(GLS_GATES) $(wildcard $(ASAP7_VERILOG)/*RVT*.v) \
 	  $(ASAP7_VERILOG)/empty.v $(ASAP7_MACRO_MODELS) && vvp -n $(GLS_DIR)/reset.vvp && \
 	  grep -q "^TEST PASSED" $(GLS_DIR)/icarus.log)
 	@grep -h "TEST PASSED" $(GLS_DIR)/test.log $(GLS_DIR)/icarus.log
