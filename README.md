@@ -110,6 +110,11 @@ Figures at 533 MHz. Each row names the target that measured it.
 | Round-key cache, 16 entries, two pipes | +129 ps slack, 98,381 cells | met, cells over the 60,000 planned | `make synth UNIT=vb_keycache FILELIST="rtl/common/common.f rtl/sm4/sm4.f rtl/keycache/keycache.f"` |
 | Mode unit with the GCM tag stage and GHASH unit, before the XTS tweak unit | +73.5 ps slack, 138,336 cells | met | `make synth UNIT=vb_mode` |
 | GHASH unit | +677 ps slack, 39,395 cells | met | `make synth UNIT=vb_ghash` |
+| Register block, 64 queues, synthesis step of the flow | 122,439 cells, 143,515 before the write strobes were merged per register | none | `make pnr UNIT=vb_csr PNR_STAGE=synth VERILOG_TOP_PARAMS="NUM_QUEUES 64"` |
+| Small whole build, slow corner, 1,875 ps, hierarchy kept | -348.8 ps slack in vb_sched, 536,074 cells | missed | `make synth UNIT=vb_top HIERARCHY=1 SYNTH_NAME=vb_top_small PARAMS="..."` (see Layout) |
+| Default whole build, hierarchy kept | not finished, see Layout | | `make synth UNIT=vb_top HIERARCHY=1` |
+| Small whole build as gates in Icarus, from X through reset | 26 control outputs known in the 64 cycles after reset | every control output known | `make gls` |
+| Round stage layout, both corners | setup +475.2 ps (WC), hold +5.3 ps (WC), DRC 0, no unrouted net | no violation | `make pnr UNIT=vb_sm4_round`, `make pnr-report` |
 | Key store proof, 4 slots: no slot written while a job references it | unbounded (abc pdr), passes | | `make formal` |
 | Ownership proof, round-key cache and pipe, 2, 4 and 8 entries | k-induction at depth 3, passes | | `make formal` |
 | Order proof, mode unit, 2 queues: every block leaves once and in order | undecided, k-induction at depth 1 fails, counts as a failure | | `make formal` |
@@ -130,10 +135,31 @@ libraries. Layout results are given under Layout.
 small whole build. Every unit is built from `syn/pnr/unit/config.mk` and
 `syn/pnr/constraint.sdc`. The clock period is 1,875 ps. Every input with a load,
 other than the clock, has a maximum input delay of 375 ps and a minimum of
-94 ps, and every output has the same two output delays. The flow repairs setup at the slow
-corner (WC) and hold at both the slow and the fast corner (BC). After routing,
-`syn/pnr/corners.tcl` writes the worst setup and hold slack of each corner to
-`reports/asap7/<module>/base/6_corners.rpt`.
+94 ps, and every output has the same two output delays. The flow repairs setup
+at the slow corner (WC) and hold at both the slow and the fast corner (BC).
+After routing, `syn/pnr/corners.tcl` writes the worst setup and hold slack of
+each corner and the number of signal nets without a wire to
+`reports/asap7/<module>/base/6_corners.rpt`. `make pnr-report` reads these
+reports and the router's DRC count (`scripts/pnr_report.py`) and passes a run
+that reached the end of the flow with no DRC violation, no unrouted net and no
+negative slack.
+
+| Run | Cells | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted nets | Flow time | Result |
+|---|---|---|---|---|---|---|---|---|---|
+| vb_sm4_round | 1,784 | +475.2 | +5.3 | +1,045.2 | +46.9 | 0 | 0 | 23 min | pass |
+| vb_sm4_iter | 4,997 | | | | | | | | still in detailed routing |
+
+Slacks are in ps and cells are the count after synthesis. The flow time is
+the sum of the stage times on a machine shared with other jobs (load average
+above 20 on 8 cores), with `NUM_CORES=4`.
+
+Only part of `make pnr` has been run. The units were taken one at a time,
+smallest expected first, in the order vb_sm4_round, vb_sm4_iter, vb_err,
+vb_keystore, vb_dma, vb_csr (8 queues), vb_sched and vb_ghash. vb_sm4_round
+completed and passes. vb_sm4_iter was still in detailed routing when these
+figures were taken, and the units after it had not started. vb_desc,
+vb_keycache, the six parts of vb_mode and the small whole build have not been
+run.
 
 A unit of up to 40,000 cells is laid out whole at its default size. The larger
 units are laid out at a reduced size or by their parts. The default-size counts
@@ -142,40 +168,95 @@ from the synthesis step of `make pnr`.
 
 | Unit | Cells at the default size | Laid out as |
 |---|---|---|
-| vb_csr | 143,515 | NUM_QUEUES 8, 28,929 cells |
+| vb_csr | 122,439 | NUM_QUEUES 8 |
 | vb_keycache | 98,381 | CACHE_ENTRIES 4, 31,362 cells |
 | vb_mode | 138,336 with the GCM stage and before the tweak unit, and 57,301 at 16 queues and 4 cache entries before either was added | its parts vb_mode_pre, vb_mode_dispatch, vb_mode_chunks, vb_mode_post, vb_mode_tweak and vb_mode_gcm |
 | vb_sm4_pipe | 46,916 | its round stage vb_sm4_round, of which the pipe holds 32 |
 | vb_top, small build | not measured | NUM_QUEUES 8, NUM_KEY_SLOTS 64, NUM_PIPES 1, NUM_JOBS 64, CACHE_ENTRIES 4 |
 
 The parts of vb_mode are not measured. vb_mode_gcm holds a GHASH unit
-(39,395 cells) and may itself need a smaller size. vb_sched, vb_desc, vb_dma,
-vb_keystore and vb_sm4_iter are not measured either, so whether they fit in
-40,000 cells at their default sizes is open.
+(39,395 cells) and may itself need a smaller size. vb_sched, vb_desc, vb_dma and
+vb_keystore have no count at their default sizes from the flow, so whether they
+fit in 40,000 cells is open. In the small whole build below, vb_desc and vb_dma
+are well past it.
 
 The per-queue buses give several units far more pins than their logic needs
-room for. vb_err has 12,126 pins, of which 734 are connected to logic. These
-units have a fixed die in which every pin finds a slot two tracks apart on M4
-or M5, and the other units take their die from 40% utilization.
+room for. These units have a fixed die in which every pin finds a slot two
+tracks apart on M4 or M5, and the other units take their die from 40%
+utilization. vb_err now takes only the tenant of each queue, where it took the
+whole queue configuration and had 12,126 pins. The ports of vb_desc and
+vb_sched are unchanged.
 
 | Unit | Pins | Die |
 |---|---|---|
-| vb_err | 12,126 | 320 by 320 µm |
+| vb_err | 734 | 60 by 60 µm |
 | vb_csr at 8 queues | 2,895 | 120 by 120 µm |
 | vb_sched | 14,247 | 400 by 400 µm |
 | vb_desc | 17,745 | 490 by 490 µm |
 
 Unloaded inputs are left without input delays because they have no path, and
 because OpenSTA keeps a separate tag for the delay of every input port and finds
-them all in one hash bucket. On the vb_err netlist from
+them all in one hash bucket. On the earlier vb_err netlist from
 `make pnr UNIT=vb_err PNR_STAGE=synth`, OpenSTA took 349 s for one timing update
 with delays on all 11,919 inputs and 4 s with delays on the 526 loaded ones,
 with the same worst slack.
 
-No unit has been laid out to the end of the flow yet, so no slack, DRC or
-run-time figure is claimed. Layouts of vb_err and of vb_csr at 8 queues have
-been started. The other units have only been synthesized, where a count is
-given above, and the small whole build has not been run.
+### Synthesis of a whole build
+
+`make synth UNIT=vb_top HIERARCHY=1` synthesizes a whole build with Yosys
+through read_slang, keeping the hierarchy so that every unit can be counted,
+and times it with OpenSTA at the ASAP7 slow corner (RVT SS) at 1,875 ps.
+Without flattening, nothing is optimized across a unit boundary and the
+netlist is not buffered between units, so the counts are above those of
+`make synth` on each unit and a net that fans out to many units can look
+slower than it will be after placement.
+
+The default build (64 queues, 1,024 key slots, two pipes) has not finished.
+Under a memory limit of 12 GB it reached the generic technology mapping of
+Yosys after about 80 minutes with a peak of 2.9 GB, and was still running when
+these figures were taken. The small build (8 queues, 64 key slots, one pipe, 64
+jobs, 4 cache entries, as laid out by `make pnr`) completed in 64 minutes with a
+peak of 0.96 GB (`make synth UNIT=vb_top HIERARCHY=1 SYNTH_NAME=vb_top_small
+PARAMS="NUM_QUEUES=8 NUM_KEY_SLOTS=64 NUM_PIPES=1 NUM_JOBS=64 CACHE_ENTRIES=4"`,
+which `make gls` runs).
+
+| Unit in the small build | Cells |
+|---|---|
+| vb_mode | 178,291 |
+| vb_desc | 140,515 |
+| vb_dma | 81,265 |
+| vb_sm4_pipe | 49,176 |
+| vb_csr | 34,594 |
+| vb_keycache | 28,696 |
+| vb_sched | 13,540 |
+| vb_keystore | 6,900 |
+| vb_err | 3,105 |
+| whole build | 536,074, of which 79,448 flip-flops |
+
+The worst setup slack of the small build is -348.8 ps, on a path inside
+vb_sched: from a per-tenant count in vb_sched_count through the cap check,
+the queue eligibility, the queue pick of one tenant and the tenant pick, into
+the candidate register, 2,205 ps in about 50 cells with fanouts of at most 10.
+This is logic depth, not a boundary effect. vb_sched is being changed
+elsewhere, so it has not been edited here. The proposed fix is to register the
+per-tenant room flags that vb_sched_count derives from its counts, computed
+from the next counts so that a grant in the same cycle is still seen, so that
+the picks start from a flip-flop. The twenty worst endpoints all end this
+path.
+
+
+### Gate-level checks
+
+`make gls` (outside CI) synthesizes the small whole build as above and runs two
+checks on the netlist with the ASAP7 cell models of the flow. Icarus starts the
+netlist from X, holds reset for 16 cycles with every input idle and checks
+that all 26 control outputs (every valid and ready of the host, key, memory
+and stream ports, `o_irq` and `o_err_irq`) are known in each of the 64 cycles
+after reset. This check passes. Verilator runs the top-level program
+`smoke_regs_small` (registers, key port and interrupts with no job) on the
+same netlist. Its build had not finished when these figures were taken, so
+this check has not passed yet.
+
 
 ## Known issues
 
@@ -188,7 +269,9 @@ given above, and the small whole build has not been run.
 | `make coverage` has not run to its end | It was run in parts on the tree before GCM was built and stopped with 132 of 179 tests done. The unit tests of csr, err, desc, dma, keystore and sm4 and the small-build test had not run, so the target fails on tests without data. Sixteen bins are missed: the GCM, XTS and invalid-mode crosses, CBC jobs of 1 to 15 bytes, AUTH_FAIL, reads of 9 or more beats (a read never exceeds 8 beats, so the bin should go) and the drop cover property of vb_err. `doc/verification.rst` lists the behaviour behind each missed line. The figures were not retaken after GCM was built. |
 | The order proof is undecided and the service bound is proved to a depth only | `make formal` proves the key store property (abc pdr, unbounded), ownership at 2, 4 and 8 cache entries (k-induction, depth 3) and the scheduler's invariants (k-induction, depth 4), and proves the service bound of 24 cycles for the first 80 cycles after reset. The order proof (vb_mode, 2 queues, k-induction) fails because its induction step still starts from states that no run from reset reaches, so its invariant set is incomplete. The harness offers ECB, CBC and CTR chunks only, besides chunks of a rejected mode, and does not cover GCM and XTS. For the service bound abc pdr did not decide, and k-induction, which needs a depth above the bound, had not finished after 25 minutes. `make formal` is not part of CI yet. |
 | `make mutants` is not part of CI | The 30 rows of `dv/mutants.tsv` (M001 to M031 without M019, whose line was rewritten by the GCM change) are drawn. 28 are killed by their tests and 2 are proved equivalent: M015 by eqy on vb_dma_free_list at the five parameter sets the data mover builds, and M006 by an sby miter of vb_keystore from reset (4 key slots, k-induction at depth 3). `make mutants-prove` runs both proofs. Each row rebuilds its target's testbenches in its own copy of the tree, 4 to 15 minutes a row on a shared machine, so the whole table takes about two hours on two cores and has not been run in one go. The rows were run in groups as they were drawn or moved (`make mutants IDS=...`). |
-| No layout has completed | `make pnr` of vb_err with input delays on all its inputs was still in global placement after two hours, held up by the timing updates described under Layout, and was stopped. It was restarted with delays on the loaded inputs only. vb_csr at 8 queues was started with the earlier SDC, which differs from the current one in 10 unloaded inputs. The other units have not been run through the flow. |
+| `make pnr` has run only in part | Of the sixteen unit runs and the small whole build, vb_sm4_round is laid out and passes, vb_sm4_iter was still in detailed routing when the figures were taken, and the rest have not been run (see Layout). Each run takes far longer than the flow's usual rate on the shared machine, about 23 minutes for 1,784 cells. |
+| The small whole build misses 1,875 ps before placement | A path in vb_sched from a per-tenant count through the cap check and both picks into the candidate register takes 2,205 ps (-348.8 ps). The proposed fix, registering the room flags of vb_sched_count, is described under Layout. |
+| `make synth` of the default build has not finished | The run with the hierarchy kept reached the generic technology mapping of Yosys after about 80 minutes (peak 2.9 GB) and was still running. The cells per unit and worst paths of the default build are therefore not known. |
 | A tweak-key read can outlive its job | A tweak request already in flight when its job is dropped by an error or a tenant reset reads the key store a few cycles later. The tweak engines are not part of the free interlock, so if the slot were freed and loaded again inside that window the engine would encrypt with the new owner's tweak key. The result is discarded and never written. |
 | Zero-length chunks land twice | The data mover reports a zero-length chunk as landed two cycles after the mode unit has already counted it. The landing slot cannot be reused inside that window today, but the margin is only a few cycles. |
 | Destination mapping serves one request at a time | A request that waits for a destination SGL read holds up the write engine for every queue. The next element is prefetched, so the wait is rare. |
