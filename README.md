@@ -57,7 +57,7 @@ completion.
 | `dv/formal/` | SymbiYosys proofs |
 | `dv/tests/cases/` | test cases written for the project |
 | `doc/` | specification, microarchitecture, design review, verification |
-| `syn/` | synthesis and layout scripts for ASAP7 |
+| `syn/` | synthesis, layout and gate-level scripts for ASAP7 |
 
 ## Build and test
 
@@ -81,7 +81,8 @@ bugs of `dv/mutants.tsv` (`make mutants-prove` only the proofs in `dv/mutants`
 for the rows no test can catch), `make synth UNIT=<module>` synthesizes one module at
 the ASAP7 slow corner, and `make pnr` runs the OpenROAD flow unit by unit and
 on the small whole build (8 queues, 64 key slots, one pipe), as described
-under Layout.
+under Layout. `make pnr-report` tabulates the layout runs and `make gls` runs
+the gate-level checks of the small whole build.
 
 ## Measured results
 
@@ -172,7 +173,7 @@ from the synthesis step of `make pnr`.
 | vb_keycache | 98,381 | CACHE_ENTRIES 4, 31,362 cells |
 | vb_mode | 138,336 with the GCM stage and before the tweak unit, and 57,301 at 16 queues and 4 cache entries before either was added | its parts vb_mode_pre, vb_mode_dispatch, vb_mode_chunks, vb_mode_post, vb_mode_tweak and vb_mode_gcm |
 | vb_sm4_pipe | 46,916 | its round stage vb_sm4_round, of which the pipe holds 32 |
-| vb_top, small build | not measured | NUM_QUEUES 8, NUM_KEY_SLOTS 64, NUM_PIPES 1, NUM_JOBS 64, CACHE_ENTRIES 4 |
+| vb_top, small build | 536,074 with the hierarchy kept (below) | NUM_QUEUES 8, NUM_KEY_SLOTS 64, NUM_PIPES 1, NUM_JOBS 64, CACHE_ENTRIES 4 |
 
 The parts of vb_mode are not measured. vb_mode_gcm holds a GHASH unit
 (39,395 cells) and may itself need a smaller size. vb_sched, vb_desc, vb_dma and
@@ -237,13 +238,11 @@ The worst setup slack of the small build is -348.8 ps, on a path inside
 vb_sched: from a per-tenant count in vb_sched_count through the cap check,
 the queue eligibility, the queue pick of one tenant and the tenant pick, into
 the candidate register, 2,205 ps in about 50 cells with fanouts of at most 10.
-This is logic depth, not a boundary effect. vb_sched is being changed
-elsewhere, so it has not been edited here. The proposed fix is to register the
-per-tenant room flags that vb_sched_count derives from its counts, computed
-from the next counts so that a grant in the same cycle is still seen, so that
-the picks start from a flip-flop. The twenty worst endpoints all end this
-path.
-
+This is logic depth, not a boundary effect, and the twenty worst endpoints
+all end this path. The fix is proposed here and has not been made in vb_sched:
+vb_sched_count registers the per-tenant room flags it derives from its counts,
+computing them from the next counts so that a grant in the same cycle is still
+seen, and the picks then start from a flip-flop.
 
 ### Gate-level checks
 
@@ -256,7 +255,6 @@ after reset. This check passes. Verilator runs the top-level program
 `smoke_regs_small` (registers, key port and interrupts with no job) on the
 same netlist. Its build had not finished when these figures were taken, so
 this check has not passed yet.
-
 
 ## Known issues
 
