@@ -70,6 +70,9 @@ def main():
     parser.add_argument("runs", nargs="*")
     args = parser.parse_args()
 
+    if not args.pnr_dir.is_dir():
+        print(f"pnr: {args.pnr_dir} does not exist, no layout has been run")
+        return 1
     runs = [args.pnr_dir / name for name in args.runs] or sorted(
         path for path in args.pnr_dir.iterdir() if path.is_dir())
     rows = [row for row in map(report_run, runs) if row is not None]
