@@ -337,8 +337,8 @@ pnr-report:
 # gls: the small whole build as ASAP7 gates. One top-level program runs on the
 # netlist in Verilator, and Icarus checks that every control output is known
 # after a reset from X. The platform's flip-flop models are UDP tables, which
-# Verilator does not read, so it takes the flow's dff.v and the clock gate
-# model of syn/asap7 instead. The netlist has its parameters bound, so the
+# Verilator does not read, so it takes the flow's dff.v, a model of the one
+# flip-flop that make synth maps to, and the clock gate model of syn/asap7. The netlist has its parameters bound, so the
 # overrides of the testbench find nothing (PINNOTFOUND). GLS_NETLIST names a
 # netlist of the same build to check instead of synthesizing one.
 GLS_PARAMS := $(CONFIG_small) NUM_JOBS=64 CACHE_ENTRIES=4
@@ -354,7 +354,8 @@ gls:
 	$(if $(GLS_NETLIST),,@$(MAKE) synth UNIT=vb_top SYNTH_NAME=vb_top_small HIERARCHY=1 PARAMS="$(GLS_PARAMS)")
 	@$(call logged,$(GLS_DIR)/verilator.log,$(VERILATOR) $(VERILATOR_TEST_FLAGS) --build-jobs $(JOBS) \
 	  -Wno-SPECIFYIGN -Wno-PINNOTFOUND --top-module tb_top --Mdir $(GLS_DIR)/obj -o sim rtl/common/vb_pkg.sv \
-	  $(ASAP7_COMB_VERILOG) $(ASAP7_VERILOG)/dff.v $(ASAP7_VERILOG)/empty.v $(ASAP7_MODELS) \
+	  $(ASAP7_COMB_VERILOG) $(ASAP7_VERILOG)/dff.v syn/gls/DFFHQx4_ASAP7_75t_R.sv \
+	  $(ASAP7_VERILOG)/empty.v $(ASAP7_MODELS) \
 	  $(GLS_GATES) $(TB_SOURCES) $(addprefix -G,$(CONFIG_small)))
 	@$(call logged,$(GLS_DIR)/test.log,timeout $(TEST_TIMEOUT) $(GLS_DIR)/obj/sim +verilator+seed+1 \
 	  +verilator+rand+reset+2 +program=$(GLS_PROGRAM) +test=gls_smoke_regs_small $(TB_PLUSARGS) && \
