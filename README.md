@@ -224,28 +224,39 @@ peak of 0.96 GB (`make synth UNIT=vb_top HIERARCHY=1 SYNTH_NAME=vb_top_small
 PARAMS="NUM_QUEUES=8 NUM_KEY_SLOTS=64 NUM_PIPES=1 NUM_JOBS=64 CACHE_ENTRIES=4"`,
 which `make gls` runs).
 
-| Unit in the small build | Cells |
-|---|---|
-| vb_mode | 178,291 |
-| vb_desc | 140,515 |
-| vb_dma | 81,265 |
-| vb_sm4_pipe | 49,176 |
-| vb_csr | 34,594 |
-| vb_keycache | 28,696 |
-| vb_sched | 13,540 |
-| vb_keystore | 6,900 |
-| vb_err | 3,105 |
-| whole build | 536,074, of which 79,448 flip-flops |
+| Unit in the small build | Cells | Worst setup slack, ps |
+|---|---|---|
+| vb_mode | 178,291 | -74.6 (dispatcher), +226.5 (chunks), +748.1 (tweak), +882.2 (GCM) |
+| vb_desc | 140,515 | +162.8 |
+| vb_dma | 81,265 | +354.4 |
+| vb_sm4_pipe | 49,176 | +813.0 |
+| vb_csr | 34,594 | above +1,025 |
+| vb_keycache | 28,696 | +264.9 |
+| vb_sched | 13,540 | -348.8 |
+| vb_keystore | 6,900 | above +1,025 |
+| vb_err | 3,105 | +1,001.4 |
+| whole build | 536,074, of which 79,448 flip-flops | -348.8 |
+
+The slack of each unit is that of its worst endpoint among the 20,000 worst of
+the build, so a unit with none among them is above +1,025 ps. 128 endpoints
+fail, 63 in vb_sched and 65 in the dispatcher of vb_mode.
 
 The worst setup slack of the small build is -348.8 ps, on a path inside
 vb_sched: from a per-tenant count in vb_sched_count through the cap check,
 the queue eligibility, the queue pick of one tenant and the tenant pick, into
 the candidate register, 2,205 ps in about 50 cells with fanouts of at most 10.
-This is logic depth, not a boundary effect, and the twenty worst endpoints
-all end this path. The fix is proposed here and has not been made in vb_sched:
+This is logic depth, not a boundary effect. The fix is proposed here and has not been made in vb_sched:
 vb_sched_count registers the per-tenant room flags it derives from its counts,
 computing them from the next counts so that a grant in the same cycle is still
 seen, and the picks then start from a flip-flop.
+
+The second failing path, -74.6 ps, starts at a register of vb_mode_chunks,
+selects a chunk entry through a mux whose select fans out through four levels
+of buffers (1,172 ps inside vb_mode_chunks), and continues through the
+compares and count update of vb_mode_dispatch into a dispatcher register. The
+proposed fix is for vb_mode_chunks to present the entry that the dispatcher
+takes next from a register, so that the lookup and the dispatch decision fall
+in different cycles. It has not been made here either.
 
 ### Gate-level checks
 
