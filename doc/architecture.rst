@@ -141,7 +141,7 @@ Nearly all of vb_csr is per queue. Each queue holds 216 bits: both ring bases
 weight, the control bits, the SQ tail and CQ head doorbells, and the
 coalescing threshold, timeout, count and timer. Kept as separate modules
 (``make synth UNIT=vb_csr HIERARCHY=1``), the unit at 64 queues is 130,549
-cells, 15,404 of them flip-flops. A queue is 1,340 to 1,400 cells, most of them
+cells, 15,404 of them flip-flops. A queue is 1,337 to 1,400 cells, most of them
 the reset and write enable of every bit and the coalescing counter and
 compares. The top of the unit is 34,182 cells, mostly the read mux that selects
 one of 960 queue words. The error log is 2,747 cells and a tenant 412.
