@@ -53,6 +53,7 @@ opt_clean -purge
 
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 setundef -zero
+# ports stay buses, so that a testbench connects to the netlist by name
 splitnets
 opt_clean -purge
 
