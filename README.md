@@ -285,6 +285,7 @@ this check has not passed yet.
 | `make pnr` has run only in part | Of the sixteen unit runs and the small whole build, vb_sm4_round and vb_sm4_iter are laid out and pass, vb_err was in the flow when the figures were taken, and the rest have not been run (see Layout). vb_dma, vb_sched, vb_desc and the parts of vb_mode need their reduced sizes or parts chosen first. Each run takes far longer than the flow's usual rate on the shared machine, about 23 minutes for 1,784 cells. |
 | The small whole build misses 1,875 ps before placement | A path in vb_sched from a per-tenant count through the cap check and both picks into the candidate register takes 2,205 ps (-348.8 ps), and a path from the chunk lookup of vb_mode_chunks into a register of vb_mode_dispatch misses by 74.6 ps. The proposed fixes, registering the room flags of vb_sched_count and the next chunk entry of vb_mode_chunks, are described under Layout and have not been made. |
 | `make synth` of the default build has not finished | The run with the hierarchy kept reached the generic technology mapping of Yosys after 100 minutes (3.0 GB resident) and was still running. The small build, which completed, is reported under Layout instead. The cells per unit and worst paths of the default build are therefore not known. |
+| The gate-level top-level test has not passed yet | `make gls` builds `smoke_regs_small` on the 536,074-cell netlist in Verilator. The Verilator front end was still running after 20 minutes (5 GB resident) when the figures were taken, so the test had not run. The Icarus check of the same netlist from X through reset passes. |
 | A tweak-key read can outlive its job | A tweak request already in flight when its job is dropped by an error or a tenant reset reads the key store a few cycles later. The tweak engines are not part of the free interlock, so if the slot were freed and loaded again inside that window the engine would encrypt with the new owner's tweak key. The result is discarded and never written. |
 | Zero-length chunks land twice | The data mover reports a zero-length chunk as landed two cycles after the mode unit has already counted it. The landing slot cannot be reused inside that window today, but the margin is only a few cycles. |
 | Destination mapping serves one request at a time | A request that waits for a destination SGL read holds up the write engine for every queue. The next element is prefetched, so the wait is rare. |
