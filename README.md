@@ -149,7 +149,7 @@ negative slack.
 |---|---|---|---|---|---|---|---|---|---|
 | vb_sm4_round | 1,784 | +475.2 | +5.3 | +1,045.2 | +46.9 | 0 | 0 | 23 min | pass |
 | vb_sm4_iter | 4,997 | +584.9 | +8.6 | +1,242.8 | +47.9 | 0 | 0 | 97 min | pass |
-| vb_err | 6,956 | | | | | | | | in the flow when the figures were taken |
+| vb_err | 6,956 | | | | | | | | in detailed routing when the figures were taken |
 
 Slacks are in ps and cells are the count after synthesis. The flow time is
 the sum of the stage times on a machine shared with other jobs (load average
@@ -157,7 +157,7 @@ above 20 on 8 cores), with `NUM_CORES=4`.
 
 Only part of `make pnr` has been run. The units are taken one at a time,
 smallest expected first. vb_sm4_round and vb_sm4_iter completed and pass, and
-vb_err was in the flow when these figures were taken. vb_csr (8 queues),
+vb_err was in detailed routing when these figures were taken. vb_csr (8 queues),
 vb_keycache (4 cache entries), vb_ghash and vb_keystore are queued behind it
 and had not started. vb_dma, vb_sched, vb_desc and the six parts of vb_mode
 have not been run, because their counts at the default sizes are not known
@@ -218,8 +218,8 @@ slower than it will be after placement.
 
 The default build (64 queues, 1,024 key slots, two pipes) has not finished.
 Under a memory limit of 12 GB it reached the generic technology mapping of
-Yosys after 100 minutes with 3.0 GB resident, and was still running when
-these figures were taken. The small build (8 queues, 64 key slots, one pipe, 64
+Yosys after 100 minutes and its mapping to ASAP7 cells after 125 minutes,
+with 3.1 GB resident, and was still running when these figures were taken. The small build (8 queues, 64 key slots, one pipe, 64
 jobs, 4 cache entries, as laid out by `make pnr`) completed in 64 minutes with a
 peak of 0.96 GB (`make synth UNIT=vb_top HIERARCHY=1 SYNTH_NAME=vb_top_small
 PARAMS="NUM_QUEUES=8 NUM_KEY_SLOTS=64 NUM_PIPES=1 NUM_JOBS=64 CACHE_ENTRIES=4"`,
@@ -282,9 +282,9 @@ this check has not passed yet.
 | `make coverage` has not run to its end | It was run in parts on the tree before GCM was built and stopped with 132 of 179 tests done. The unit tests of csr, err, desc, dma, keystore and sm4 and the small-build test had not run, so the target fails on tests without data. Sixteen bins are missed: the GCM, XTS and invalid-mode crosses, CBC jobs of 1 to 15 bytes, AUTH_FAIL, reads of 9 or more beats (a read never exceeds 8 beats, so the bin should go) and the drop cover property of vb_err. `doc/verification.rst` lists the behaviour behind each missed line. The figures were not retaken after GCM was built. |
 | The order proof is undecided and the service bound is proved to a depth only | `make formal` proves the key store property (abc pdr, unbounded), ownership at 2, 4 and 8 cache entries (k-induction, depth 3) and the scheduler's invariants (k-induction, depth 4), and proves the service bound of 24 cycles for the first 80 cycles after reset. The order proof (vb_mode, 2 queues, k-induction) fails because its induction step still starts from states that no run from reset reaches, so its invariant set is incomplete. The harness offers ECB, CBC and CTR chunks only, besides chunks of a rejected mode, and does not cover GCM and XTS. For the service bound abc pdr did not decide, and k-induction, which needs a depth above the bound, had not finished after 25 minutes. `make formal` is not part of CI yet. |
 | `make mutants` is not part of CI | The 30 rows of `dv/mutants.tsv` (M001 to M031 without M019, whose line was rewritten by the GCM change) are drawn. 28 are killed by their tests and 2 are proved equivalent: M015 by eqy on vb_dma_free_list at the five parameter sets the data mover builds, and M006 by an sby miter of vb_keystore from reset (4 key slots, k-induction at depth 3). `make mutants-prove` runs both proofs. Each row rebuilds its target's testbenches in its own copy of the tree, 4 to 15 minutes a row on a shared machine, so the whole table takes about two hours on two cores and has not been run in one go. The rows were run in groups as they were drawn or moved (`make mutants IDS=...`). |
-| `make pnr` has run only in part | Of the sixteen unit runs and the small whole build, vb_sm4_round and vb_sm4_iter are laid out and pass, vb_err was in the flow when the figures were taken, and the rest have not been run (see Layout). vb_dma, vb_sched, vb_desc and the parts of vb_mode need their reduced sizes or parts chosen first. Each run takes far longer than the flow's usual rate on the shared machine, about 23 minutes for 1,784 cells. |
+| `make pnr` has run only in part | Of the sixteen unit runs and the small whole build, vb_sm4_round and vb_sm4_iter are laid out and pass, vb_err was in detailed routing when the figures were taken, and the rest have not been run (see Layout). vb_dma, vb_sched, vb_desc and the parts of vb_mode need their reduced sizes or parts chosen first. Each run takes far longer than the flow's usual rate on the shared machine, about 23 minutes for 1,784 cells. |
 | The small whole build misses 1,875 ps before placement | A path in vb_sched from a per-tenant count through the cap check and both picks into the candidate register takes 2,205 ps (-348.8 ps), and a path from the chunk lookup of vb_mode_chunks into a register of vb_mode_dispatch misses by 74.6 ps. The proposed fixes, registering the room flags of vb_sched_count and the next chunk entry of vb_mode_chunks, are described under Layout and have not been made. |
-| `make synth` of the default build has not finished | The run with the hierarchy kept reached the generic technology mapping of Yosys after 100 minutes (3.0 GB resident) and was still running. The small build, which completed, is reported under Layout instead. The cells per unit and worst paths of the default build are therefore not known. |
+| `make synth` of the default build has not finished | The run with the hierarchy kept reached the mapping to ASAP7 cells after 125 minutes (3.1 GB resident) and was still running. The small build, which completed, is reported under Layout instead. The cells per unit and worst paths of the default build are therefore not known. |
 | The gate-level top-level test has not passed yet | `make gls` builds `smoke_regs_small` on the 536,074-cell netlist in Verilator. The Verilator front end was still running after 20 minutes (5 GB resident) when the figures were taken, so the test had not run. The Icarus check of the same netlist from X through reset passes. |
 | A tweak-key read can outlive its job | A tweak request already in flight when its job is dropped by an error or a tenant reset reads the key store a few cycles later. The tweak engines are not part of the free interlock, so if the slot were freed and loaded again inside that window the engine would encrypt with the new owner's tweak key. The result is discarded and never written. |
 | Zero-length chunks land twice | The data mover reports a zero-length chunk as landed two cycles after the mode unit has already counted it. The landing slot cannot be reused inside that window today, but the margin is only a few cycles. |
