@@ -219,8 +219,9 @@ slower than it will be after placement.
 The default build (64 queues, 1,024 key slots, two pipes) has not finished.
 Under a memory limit of 12 GB it reached the generic technology mapping of
 Yosys after 100 minutes and its mapping to ASAP7 cells after 125 minutes,
-with 3.1 GB resident, and was still running when these figures were taken. The small build (8 queues, 64 key slots, one pipe, 64
-jobs, 4 cache entries, as laid out by `make pnr`) completed in 64 minutes with a
+with 3.1 GB resident, and was still running when these figures were taken.
+The small build (8 queues, 64 key slots, one pipe, 64 jobs, 4 cache entries,
+as laid out by `make pnr`) completed in 64 minutes with a
 peak of 0.96 GB (`make synth UNIT=vb_top HIERARCHY=1 SYNTH_NAME=vb_top_small
 PARAMS="NUM_QUEUES=8 NUM_KEY_SLOTS=64 NUM_PIPES=1 NUM_JOBS=64 CACHE_ENTRIES=4"`,
 which `make gls` runs).
