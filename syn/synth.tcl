@@ -16,10 +16,22 @@ foreach filelist $::env(FILELISTS) {
 foreach param $::env(PARAMS) {
   lappend slang_args -G $param
 }
+
+# A whole build is kept hierarchical, so that the cells of every unit can be
+# read off. Resource sharing is left out there because its SAT pass ran for
+# over ten minutes on the register block alone.
+set hierarchical [expr {[info exists ::env(HIERARCHY)] && $::env(HIERARCHY) ne ""}]
+if {$hierarchical} {
+  lappend slang_args --keep-hierarchy
+}
 read_slang {*}$slang_args
 hierarchy -top $unit -check
 
-synth -top $unit -flatten
+if {$hierarchical} {
+  synth -top $unit -noshare
+} else {
+  synth -top $unit -flatten
+}
 opt_clean -purge
 
 # the platform keeps fractional drive strengths and scan and clock gate cells
@@ -41,13 +53,14 @@ opt_clean -purge
 
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 setundef -zero
-splitnets -ports
+# ports stay buses, so that a testbench connects to the netlist by name
+splitnets
 opt_clean -purge
 
 set stat_args $liberty_args
 foreach lib $::env(MACRO_LIBS) {
   lappend stat_args -liberty $lib
 }
-tee -o $out/stat.txt stat {*}$stat_args
+tee -o $out/stat.txt stat -top $unit {*}$stat_args
 check -assert
 write_verilog -noattr -noexpr -nohex -nodec $out/netlist.v

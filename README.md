@@ -57,7 +57,7 @@ completion.
 | `dv/formal/` | SymbiYosys proofs |
 | `dv/tests/cases/` | test cases written for the project |
 | `doc/` | specification, microarchitecture, design review, verification |
-| `syn/` | synthesis and layout scripts for ASAP7 |
+| `syn/` | synthesis, layout and gate-level scripts for ASAP7 |
 
 ## Build and test
 
@@ -93,7 +93,8 @@ against the one test named in its row, several rows at once (`make
 mutants-prove` runs only the proofs in `dv/mutants` for the rows no test can
 catch). `make synth UNIT=<module>` synthesizes one module at the ASAP7 slow
 corner, and `make pnr` runs the OpenROAD flow unit by unit and on the small
-whole build (8 queues, 64 key slots, one pipe), as described under Layout.
+whole build (8 queues, 64 key slots, one pipe), as described under Layout. `make pnr-report` tabulates the layout runs and `make gls` runs
+the gate-level checks of the small whole build.
 
 ## Measured results
 
@@ -128,6 +129,11 @@ Figures at 533 MHz. Each row names the target that measured it.
 | Round-key cache, 16 entries, two pipes | +129 ps slack, 98,381 cells | met, cells over the 60,000 planned | `make synth UNIT=vb_keycache FILELIST="rtl/common/common.f rtl/sm4/sm4.f rtl/keycache/keycache.f"` |
 | Mode unit with the GCM tag stage and GHASH unit, before the XTS tweak unit | +73.5 ps slack, 138,336 cells | met | `make synth UNIT=vb_mode` |
 | GHASH unit | +677 ps slack, 39,395 cells | met | `make synth UNIT=vb_ghash` |
+| Register block, 64 queues, synthesis step of the flow | 122,439 cells, 143,515 before the write strobes were merged per register | none | `make pnr UNIT=vb_csr PNR_STAGE=synth VERILOG_TOP_PARAMS="NUM_QUEUES 64"` |
+| Small whole build, slow corner, 1,875 ps, hierarchy kept | -348.8 ps slack in vb_sched, 536,074 cells | missed | `make synth UNIT=vb_top HIERARCHY=1 SYNTH_NAME=vb_top_small PARAMS="..."` (see Layout) |
+| Default whole build, hierarchy kept | not finished, see Layout | | `make synth UNIT=vb_top HIERARCHY=1` |
+| Small whole build as gates in Icarus, from X through reset | 26 control outputs known in the 64 cycles after reset | every control output known | `make gls` |
+| Round stage and iterative SM4 layouts, both corners | worst setup +475.2 ps and hold +5.3 ps (WC), DRC 0, no unrouted net | no violation | `make pnr UNIT=vb_sm4_round`, `make pnr UNIT=vb_sm4_iter`, `make pnr-report` |
 | Key store proof, 4 slots: no slot written while a job or a tweak request references it, key material only for the slot's owner | unbounded (abc pdr), passes | | `make formal` |
 | Ownership proof, round-key cache and pipe, 2, 4 and 8 entries, with cache fills and tweak key reads for the slot's owner | k-induction at depth 3, passes | | `make formal` |
 | Order proof, mode unit, 2 queues, ECB, CBC and CTR: every block leaves once and in order | undecided, k-induction at depth 1 (and 3 by hand) fails its induction step, listed as a known issue | | `make formal` |
@@ -152,10 +158,35 @@ libraries. Layout results are given under Layout.
 small whole build. Every unit is built from `syn/pnr/unit/config.mk` and
 `syn/pnr/constraint.sdc`. The clock period is 1,875 ps. Every input with a load,
 other than the clock, has a maximum input delay of 375 ps and a minimum of
-94 ps, and every output has the same two output delays. The flow repairs setup at the slow
-corner (WC) and hold at both the slow and the fast corner (BC). After routing,
-`syn/pnr/corners.tcl` writes the worst setup and hold slack of each corner to
-`reports/asap7/<module>/base/6_corners.rpt`.
+94 ps, and every output has the same two output delays. The flow repairs setup
+at the slow corner (WC) and hold at both the slow and the fast corner (BC).
+After routing, `syn/pnr/corners.tcl` writes the worst setup and hold slack of
+each corner and the number of signal nets without a wire to
+`reports/asap7/<module>/base/6_corners.rpt`. `make pnr-report` reads these
+reports and the router's DRC count (`scripts/pnr_report.py`) and passes a run
+that reached the end of the flow with no DRC violation, no unrouted net and no
+negative slack.
+
+| Run | Cells | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted nets | Flow time | Result |
+|---|---|---|---|---|---|---|---|---|---|
+| vb_sm4_round | 1,784 | +475.2 | +5.3 | +1,045.2 | +46.9 | 0 | 0 | 23 min | pass |
+| vb_sm4_iter | 4,997 | +584.9 | +8.6 | +1,242.8 | +47.9 | 0 | 0 | 97 min | pass |
+| vb_err | 6,956 | | | | | | | | in detailed routing when the figures were taken |
+
+Slacks are in ps and cells are the count after synthesis. The flow time is
+the sum of the stage times on a machine shared with other jobs (load average
+above 20 on 8 cores), with `NUM_CORES=4`.
+
+Only part of `make pnr` has been run. The units are taken one at a time,
+smallest expected first. vb_sm4_round and vb_sm4_iter completed and pass, and
+vb_err was in detailed routing when these figures were taken. vb_csr (8 queues),
+vb_keycache (4 cache entries), vb_ghash and vb_keystore are queued behind it
+and had not started. vb_dma, vb_sched, vb_desc and the six parts of vb_mode
+have not been run, because their counts at the default sizes are not known
+from the flow and in the small whole build below vb_dma, vb_desc and vb_mode
+are far past 40,000 cells, so their reduced sizes or parts must be chosen
+first. The small whole build (536,074 cells with the hierarchy kept) has not
+been run.
 
 A unit of up to 40,000 cells is laid out whole at its default size. The larger
 units are laid out at a reduced size or by their parts. The default-size counts
@@ -164,40 +195,104 @@ from the synthesis step of `make pnr`.
 
 | Unit | Cells at the default size | Laid out as |
 |---|---|---|
-| vb_csr | 143,515 | NUM_QUEUES 8, 28,929 cells |
+| vb_csr | 122,439 | NUM_QUEUES 8 |
 | vb_keycache | 98,381 | CACHE_ENTRIES 4, 31,362 cells |
 | vb_mode | 138,336 with the GCM stage and before the tweak unit, and 57,301 at 16 queues and 4 cache entries before either was added | its parts vb_mode_pre, vb_mode_dispatch, vb_mode_chunks, vb_mode_post, vb_mode_tweak and vb_mode_gcm |
 | vb_sm4_pipe | 46,916 | its round stage vb_sm4_round, of which the pipe holds 32 |
-| vb_top, small build | not measured | NUM_QUEUES 8, NUM_KEY_SLOTS 64, NUM_PIPES 1, NUM_JOBS 64, CACHE_ENTRIES 4 |
+| vb_top, small build | 536,074 with the hierarchy kept (below) | NUM_QUEUES 8, NUM_KEY_SLOTS 64, NUM_PIPES 1, NUM_JOBS 64, CACHE_ENTRIES 4 |
 
 The parts of vb_mode are not measured. vb_mode_gcm holds a GHASH unit
-(39,395 cells) and may itself need a smaller size. vb_sched, vb_desc, vb_dma,
-vb_keystore and vb_sm4_iter are not measured either, so whether they fit in
-40,000 cells at their default sizes is open.
+(39,395 cells) and may itself need a smaller size. vb_sched, vb_desc, vb_dma and
+vb_keystore have no count at their default sizes from the flow, so whether they
+fit in 40,000 cells is open. In the small whole build below, vb_desc and vb_dma
+are well past it.
 
 The per-queue buses give several units far more pins than their logic needs
-room for. vb_err has 12,126 pins, of which 734 are connected to logic. These
-units have a fixed die in which every pin finds a slot two tracks apart on M4
-or M5, and the other units take their die from 40% utilization.
+room for. These units have a fixed die in which every pin finds a slot two
+tracks apart on M4 or M5, and the other units take their die from 40%
+utilization. vb_err now takes only the tenant of each queue, where it took the
+whole queue configuration and had 12,126 pins. The ports of vb_desc and
+vb_sched are unchanged.
 
 | Unit | Pins | Die |
 |---|---|---|
-| vb_err | 12,126 | 320 by 320 µm |
+| vb_err | 734 | 60 by 60 µm |
 | vb_csr at 8 queues | 2,895 | 120 by 120 µm |
 | vb_sched | 14,247 | 400 by 400 µm |
 | vb_desc | 17,745 | 490 by 490 µm |
 
 Unloaded inputs are left without input delays because they have no path, and
 because OpenSTA keeps a separate tag for the delay of every input port and finds
-them all in one hash bucket. On the vb_err netlist from
+them all in one hash bucket. On the earlier vb_err netlist from
 `make pnr UNIT=vb_err PNR_STAGE=synth`, OpenSTA took 349 s for one timing update
 with delays on all 11,919 inputs and 4 s with delays on the 526 loaded ones,
 with the same worst slack.
 
-No unit has been laid out to the end of the flow yet, so no slack, DRC or
-run-time figure is claimed. Layouts of vb_err and of vb_csr at 8 queues have
-been started. The other units have only been synthesized, where a count is
-given above, and the small whole build has not been run.
+### Synthesis of a whole build
+
+`make synth UNIT=vb_top HIERARCHY=1` synthesizes a whole build with Yosys
+through read_slang, keeping the hierarchy so that every unit can be counted,
+and times it with OpenSTA at the ASAP7 slow corner (RVT SS) at 1,875 ps.
+Without flattening, nothing is optimized across a unit boundary and the
+netlist is not buffered between units, so the counts are above those of
+`make synth` on each unit and a net that fans out to many units can look
+slower than it will be after placement.
+
+The default build (64 queues, 1,024 key slots, two pipes) has not finished.
+Under a memory limit of 12 GB it reached the generic technology mapping of
+Yosys after 100 minutes and its mapping to ASAP7 cells after 125 minutes,
+with 3.1 GB resident, and was still running when these figures were taken.
+The small build (8 queues, 64 key slots, one pipe, 64 jobs, 4 cache entries,
+as laid out by `make pnr`) completed in 64 minutes with a
+peak of 0.96 GB (`make synth UNIT=vb_top HIERARCHY=1 SYNTH_NAME=vb_top_small
+PARAMS="NUM_QUEUES=8 NUM_KEY_SLOTS=64 NUM_PIPES=1 NUM_JOBS=64 CACHE_ENTRIES=4"`,
+which `make gls` runs).
+
+| Unit in the small build | Cells | Worst setup slack, ps |
+|---|---|---|
+| vb_mode | 178,291 | -74.6 (dispatcher), +226.5 (chunks), +748.1 (tweak), +882.2 (GCM) |
+| vb_desc | 140,515 | +162.8 |
+| vb_dma | 81,265 | +354.4 |
+| vb_sm4_pipe | 49,176 | +813.0 |
+| vb_csr | 34,594 | above +1,025 |
+| vb_keycache | 28,696 | +264.9 |
+| vb_sched | 13,540 | -348.8 |
+| vb_keystore | 6,900 | above +1,025 |
+| vb_err | 3,105 | +1,001.4 |
+| whole build | 536,074, of which 79,448 flip-flops | -348.8 |
+
+The slack of each unit is that of its worst endpoint among the 20,000 worst of
+the build, so a unit with none among them is above +1,025 ps. 128 endpoints
+fail, 63 in vb_sched and 65 in the dispatcher of vb_mode.
+
+The worst setup slack of the small build is -348.8 ps, on a path inside
+vb_sched: from a per-tenant count in vb_sched_count through the cap check,
+the queue eligibility, the queue pick of one tenant and the tenant pick, into
+the candidate register, 2,205 ps in about 50 cells with fanouts of at most 10.
+This is logic depth, not a boundary effect. The fix is proposed here and has not been made in vb_sched:
+vb_sched_count registers the per-tenant room flags it derives from its counts,
+computing them from the next counts so that a grant in the same cycle is still
+seen, and the picks then start from a flip-flop.
+
+The second failing path, -74.6 ps, starts at a register of vb_mode_chunks,
+selects a chunk entry through a mux whose select fans out through four levels
+of buffers (1,172 ps inside vb_mode_chunks), and continues through the
+compares and count update of vb_mode_dispatch into a dispatcher register. The
+proposed fix is for vb_mode_chunks to present the entry that the dispatcher
+takes next from a register, so that the lookup and the dispatch decision fall
+in different cycles. It has not been made here either.
+
+### Gate-level checks
+
+`make gls` (outside CI) synthesizes the small whole build as above and runs two
+checks on the netlist with the ASAP7 cell models of the flow. Icarus starts the
+netlist from X, holds reset for 16 cycles with every input idle and checks
+that all 26 control outputs (every valid and ready of the host, key, memory
+and stream ports, `o_irq` and `o_err_irq`) are known in each of the 64 cycles
+after reset. This check passes. Verilator runs the top-level program
+`smoke_regs_small` (registers, key port and interrupts with no job) on the
+same netlist. Its build had not finished when these figures were taken, so
+this check has not passed yet.
 
 ## Known issues
 
