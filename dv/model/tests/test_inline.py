@@ -1,0 +1,139 @@
+import random
+
+import pytest
+
+from independent import libcrypto_sm4_xts, sm4_ecb
+from vbmodel import interface as regs
+from vbmodel.engine import Engine
+from vbmodel.inline import InlinePort, Sector, encode_user, sector_transform
+from vbmodel.interface import Status, key_words
+
+LBAS = [0, 1, 0xFFFF_FFFF, 1 << 32, (1 << 63) - 1, 1 << 63, (1 << 64) - 2, (1 << 64) - 1]
+
+
+def lba_tweak(lba):
+    return lba.to_bytes(16, "little")
+
+
+def keys(rng):
+    while True:
+        data_key, tweak_key = rng.randbytes(16), rng.randbytes(16)
+        if data_key != tweak_key:
+            return data_key, tweak_key
+
+
+def times_alpha(tweak):
+    # byte loop of IEEE Std 1619-2018
+    out = bytearray(16)
+    carry = 0
+    for j in range(16):
+        out[j] = ((tweak[j] << 1) + carry) & 0xFF
+        carry = tweak[j] >> 7
+    if carry:
+        out[0] ^= 0x87
+    return bytes(out)
+
+
+def whitened_ecb(data_key, tweak_key, lba, data, decrypt):
+    """XTS of whole blocks from SM4-ECB of cryptography and the IEEE byte loop."""
+    tweak = sm4_ecb(tweak_key, lba_tweak(lba))
+    out = []
+    for offset in range(0, len(data), 16):
+        block = bytes(a ^ b for a, b in zip(data[offset : offset + 16], tweak))
+        block = sm4_ecb(data_key, block, encrypt=not decrypt)
+        out.append(bytes(a ^ b for a, b in zip(block, tweak)))
+        tweak = times_alpha(tweak)
+    return b"".join(out)
+
+
+@pytest.mark.parametrize("size", [512, 4096])
+@pytest.mark.parametrize("lba", LBAS)
+def test_sector_against_openssl_library(size, lba):
+    rng = random.Random(f"inline-{size}-{lba}")
+    data_key, tweak_key = keys(rng)
+    data = rng.randbytes(size)
+    ciphertext = sector_transform(data_key, tweak_key, lba, False, data)
+    assert ciphertext == libcrypto_sm4_xts(data_key + tweak_key, lba_tweak(lba), data)
+    plaintext = libcrypto_sm4_xts(data_key + tweak_key, lba_tweak(lba), data, encrypt=False)
+    assert sector_transform(data_key, tweak_key, lba, True, data) == plaintext
+    assert sector_transform(data_key, tweak_key, lba, True, ciphertext) == data
+
+
+@pytest.mark.parametrize("decrypt", [False, True])
+def test_sector_against_whitened_ecb(decrypt):
+    rng = random.Random(f"inline-ecb-{decrypt}")
+    for _ in range(8):
+        data_key, tweak_key = keys(rng)
+        lba = rng.choice(LBAS + [rng.getrandbits(64)])
+        size = rng.choice((512, 4096))
+        data = rng.randbytes(size)
+        expected = whitened_ecb(data_key, tweak_key, lba, data, decrypt)
+        assert sector_transform(data_key, tweak_key, lba, decrypt, data) == expected
+
+
+def test_lba_is_64_bits():
+    rng = random.Random(3)
+    data_key, tweak_key = keys(rng)
+    data = rng.randbytes(512)
+    assert sector_transform(data_key, tweak_key, 1 << 64, False, data) == sector_transform(
+        data_key, tweak_key, 0, False, data
+    )
+
+
+def test_user_layout():
+    assert encode_user(0, 0, False, False) == 0
+    assert encode_user(0, (1 << 64) - 1, False, False) == (1 << 64) - 1
+    assert encode_user(0x3FF, 0, False, False) == 0x3FF << 64
+    assert encode_user(0, 0, True, False) == 1 << 74
+    assert encode_user(0, 0, False, True) == 1 << 75
+    assert encode_user(5, 0x1234, True, True) == 0xC05_0000_0000_0000_1234
+
+
+def load(engine, slot, owner, data_key, tweak_key):
+    for index, word in enumerate(key_words(data_key, tweak_key)):
+        engine.write_key(regs.KEY_DATA + 4 * index, word)
+    engine.write_key(regs.KEY_SLOT, slot)
+    engine.write_key(regs.KEY_OWNER, owner)
+    engine.write_key(regs.KEY_CMD, regs.KeyCommand.LOAD)
+
+
+def test_port_key_checks():
+    rng = random.Random(9)
+    engine = Engine(num_queues=4, num_key_slots=16, num_pipes=1)
+    port = InlinePort(engine)
+    engine.write_host(regs.REG_INLINE_CFG, 3 << 16 | 6)
+    assert (port.tenant, port.weight) == (3, 6)
+    own = keys(rng)
+    load(engine, 2, 3, *own)
+    load(engine, 4, 5, *keys(rng))
+    data = rng.randbytes(4096)
+
+    result = port.run(Sector(2, 77, False, True, data))
+    assert result.status == Status.OK
+    assert result.data == libcrypto_sm4_xts(own[0] + own[1], lba_tweak(77), data)
+
+    for slot in (4, 7, 15):
+        result = port.run(Sector(slot, 77, False, False, data[:512]))
+        assert (result.status, result.data) == (Status.KEY_ERROR, bytes(512))
+    result = port.run(Sector(16, 77, True, True, data))
+    assert (result.status, result.data) == (Status.KEY_ERROR, bytes(4096))
+
+    # the port's tenant decides, so a new tenant loses the old one's slots
+    engine.write_host(regs.REG_INLINE_CFG, 5 << 16)
+    assert port.weight == 1
+    assert port.run(Sector(2, 77, False, False, data[:512])).status == Status.KEY_ERROR
+    assert port.run(Sector(4, 77, False, False, data[:512])).status == Status.OK
+
+
+def test_port_freeing_slot():
+    rng = random.Random(10)
+    engine = Engine(num_queues=4, num_key_slots=16, num_pipes=1)
+    port = InlinePort(engine)
+    engine.write_host(regs.REG_INLINE_CFG, 1 << 16)
+    load(engine, 9, 1, *keys(rng))
+    engine.write_key(regs.KEY_SLOT, 9)
+    engine.write_key(regs.KEY_CMD, regs.KeyCommand.FREE)
+    engine.hold_free(9)
+    assert port.run(Sector(9, 0, False, False, bytes(512))).status == Status.KEY_ERROR
+    engine.settle_key()
+    assert port.run(Sector(9, 0, False, False, bytes(512))).status == Status.KEY_ERROR
