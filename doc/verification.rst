@@ -89,7 +89,22 @@ Command                             Action
 ``key_w_resp ADDR DATA STRB RESP``  as csr_w_resp on the key port
 ``key_r_resp ADDR DATA MASK RESP``  as csr_r_resp on the key port
 ``inline_in SLOT LBA FLAGS BYTES``  queues one sector on the inline input (FLAGS bit 0
-                                    decrypt, bit 1 4 KiB sector)
+                                    decrypt, bit 1 4 KiB sector), TLAST on the last
+                                    beat of BYTES
+``inline_out STATUS BYTES``         the next sector out must be BYTES with STATUS on
+                                    its last beat
+``inline_out_or STATUS BYTES ALT``  as ``inline_out``, or status ALT with every byte
+                                    zero
+``inline_bp GAP STALL``             percentage of input beats held back and of cycles
+                                    with TREADY low on the output (decimal)
+``inline_stall N``                  TREADY low on the output for N cycles (decimal)
+``inline_pause N``                  no new input beat for N cycles (decimal)
+``inline_drain CYCLES``             waits until every queued sector has been taken and
+                                    every expected sector has left, fails after CYCLES
+                                    (decimal)
+``inline_rate NAME start|stop``     port throughput, see Inline port
+``inline_share WEIGHT``             the port takes part in the fairness measurement as
+                                    tenant 16 with WEIGHT (decimal)
 ``wait N``                          N idle cycles (decimal)
 ``reset N``                         holds i_rst_n low for N cycles (decimal)
 ``irq Q LEVEL``                     o_irq[Q] must be LEVEL now (Q decimal, 64 is
@@ -168,7 +183,8 @@ taken, and a response that changes before it is taken. Every command starts
 its transfer in the first cycle after the previous one ends, so the first
 access after a ``reset`` command falls in the first cycle with ``i_rst_n``
 high. The inline source offers queued sectors beat by beat, and the inline
-sink takes beats with TREADY low in 30 % of the cycles.
+sink takes beats with TREADY low in 30 % of the cycles until the program sets
+other rates.
 
 Memory
 ~~~~~~
@@ -204,8 +220,6 @@ In every cycle in which ``i_rst_n`` is low and was sampled low at the previous
 rising edge, every valid and ready output of ``vb_top`` and every interrupt
 must be low. In every cycle in which ``i_rst_n`` is high and was sampled high
 at the previous rising edge, ``o_m_rready`` and ``o_m_bready`` must be high.
-``o_in_tready`` and ``o_out_tvalid`` must stay low while the inline port is
-not built.
 
 Output
 ~~~~~~
@@ -319,6 +333,88 @@ tb_measure_isolation_gcm_s1    1,554 cycles                                     
 tb_measure_treset_s1           448 cycles, other tenants' output unchanged                   yes
 tb_measure_xts16_s1            120.8 Gb/s (148,033 cycles for 4 MiB)                          yes
 =============================  ============================================================  ======
+
+Inline port
+~~~~~~~~~~~
+
+The source drives ``i_in_*`` half a time unit after the falling edge, so a
+sector queued in the cycle that ends a ``reset`` is offered at the first
+rising edge with ``i_rst_n`` high. Each beat is held until it is taken, and
+after it the source holds TVALID low in the ``inline_bp`` percentage of the
+cycles. ``inline_pause`` stops the source between two beats, which leaves a
+sector waiting for the rest of its input. The sink compares every sector that
+leaves with the oldest ``inline_out`` not yet met: its beat count, its data,
+its status on the TLAST beat and a zero TUSER on the other beats. A sector
+that leaves with none expected fails the test. A ``reset`` discards the
+expected sectors and the beats of a sector in progress, since an engine reset
+drops every sector inside the port. At ``end`` every queued sector must have
+been taken and every expected sector must have left.
+
+The generator computes each sector with ``vbmodel.inline``: framing first
+(a TLAST on a beat other than the last of the sector's size gives
+FRAME_ERROR), then the key check against the slot's state and the tenant in
+INLINE_CFG, then SM4-XTS of the sector as one data unit with the LBA as its
+tweak value. A failed sector is expected with the full beat count of its size
+and zero data. ``dv/model/tests/test_inline.py`` checks the transform against
+SM4-XTS of the OpenSSL library and against SM4-ECB of cryptography with the
+tweak multiplied byte by byte, and replays every inline case with its own
+reading of the key port to recompute each expected sector.
+
+Where timing decides the outcome, the case takes only what the specification
+allows. A sector cut by ``inline_pause`` is surely inside the port, since its
+output cannot start before its last input beat. A reset of the port's tenant
+therefore aborts it, and a FREE of its slot reads BUSY and the slot freeing
+until the pause ends. Sectors that wait behind it are taken after the reset or
+the FREE. Finished sectors held by an output stall may be presented before the
+RESET write, so each of them may leave with its data or as ABORTED.
+
+=========================  ===================================================================
+Test                       Content
+=========================  ===================================================================
+tb_inline_basic            60 sectors of 512 bytes and 4 KiB in both directions, random LBAs
+                           with values next to the 32-bit and 64-bit limits, 12 consecutive
+                           LBAs across the wrap of 64 bits, random slots of the port's
+                           tenant, input gaps, 30 % output stalls and stalls of up to 3,000
+                           cycles, then the port moved to another tenant while idle
+tb_inline_errors           64 sectors back to back, KEY_ERROR (empty slot, another tenant's
+                           slot) and FRAME_ERROR (TLAST early, on any beat from the first,
+                           or one to four beats late) among good sectors
+tb_inline_treset           reset of the port's tenant while its first sector waits for input
+                           (ABORTED), then while finished sectors wait for the output port
+                           (ABORTED or processed), each followed by new sectors
+tb_inline_free             FREE of a slot while a sector on it waits for input: SLOT_STATE
+                           freeing, BUSY until the sector has passed, later sectors on the
+                           slot KEY_ERROR, then a new key in the slot seen by new sectors
+tb_inline_reset            engine reset in the middle of a 4 KiB sector, a sector offered in
+                           the first cycle after it and taken once CTRL.ENABLE is set again,
+                           then the same sectors again
+tb_inline_host             80 sectors with 5 % key errors while four queues run XTS, GCM and
+                           CBC jobs of 1 to 4 KiB, one queue of the port's tenant on the
+                           port's slots, memory stalls and interleaving
+tb_inline_min              the ``min`` build, slots at and above NUM_KEY_SLOTS, framing
+                           errors, an XTS and CBC queue beside the port
+tb_measure_inline          64 sectors of 4 KiB, no input gaps, no output backpressure
+tb_measure_inline_fair     port weight 4 and four tenants weighted 1, 2, 4 and 8 with 4 KiB
+                           ECB and CTR jobs, reads of 500 ns
+=========================  ===================================================================
+
+Throughput. ``inline_rate`` counts the cycles from the rising edge that takes
+the first input beat after ``start`` to the one that takes the last output
+beat before ``stop``, both included, and the output bytes in between. It
+prints one line::
+
+   MEASURE NAME cycles=N bytes=B bytes_per_cycle=X of_pipe=P% gbps=G
+
+where ``P`` compares ``X`` with the 16 bytes per cycle of pipe 0, the only
+pipe the port uses. The requirements set no throughput target for the port,
+so the figure is reported and not judged.
+
+Share. The port takes part in the fairness measurement as tenant 16 with its
+INLINE_CFG weight. Its output beats, each 32 bytes, are stamped with the
+rising edge that takes them and merged with the memory's payload beats in
+cycle order, and its backlog ends when the source takes the last beat it was
+given. Windows, span and deviation follow the rule above, so the port and
+every tenant must stay within 5% of their shares in every 256 KiB window.
 
 Coverage
 ~~~~~~~~

@@ -83,6 +83,10 @@ package tb_pkg;
   // a tenant is backlogged until the first read of the last source byte of one of its queues
   backlog_mark_t backlog_marks[$];
   longint unsigned backlog_ends[int unsigned];
+  // the inline port takes part in a fairness measurement as one more tenant
+  localparam int unsigned INLINE_SHARE_TENANT = 16;
+  bit inline_tracked = 1'b0;
+  share_beat_t inline_beats[$];
   // cycles at which each completion entry was taken by the memory
   longint unsigned completion_cycles[address_t][$];
 

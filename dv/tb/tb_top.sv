@@ -364,8 +364,6 @@ module tb_top
         if (m_rready !== 1'b1 || m_bready !== 1'b1)
           fail("o_m_rready or o_m_bready low outside reset");
       end
-      if (in_tready !== 1'b0) fail("o_in_tready high, the inline port is not built");
-      if (out_tvalid !== 1'b0) fail("o_out_tvalid high, the inline port is not built");
     end
   end
 
@@ -572,10 +570,13 @@ module tb_top
   function automatic bit arity_ok(input string name, input int arguments);
     case (name)
       "end": return arguments == 0;
-      "interleave", "wait", "reset": return arguments == 1;
-      "mem", "allow", "csr_w", "key_w", "irq", "expect", "check", "share", "backlog":
+      "interleave", "wait", "reset", "inline_stall", "inline_pause", "inline_drain", "inline_share":
+      return arguments == 1;
+      "mem", "allow", "csr_w", "key_w", "irq", "expect", "check", "share", "backlog", "inline_out",
+          "inline_bp", "inline_rate":
       return arguments == 2;
-      "config", "err", "csr_r", "key_r", "track", "fairness", "latency": return arguments == 3;
+      "config", "err", "csr_r", "key_r", "track", "fairness", "latency", "inline_out_or":
+      return arguments == 3;
       "measure": return arguments == 3 || arguments == 4;
       "lat", "inline_in", "csr_w_resp", "key_w_resp", "csr_r_resp", "key_r_resp", "csr_poll", "key_poll":
       return arguments == 4;
@@ -697,6 +698,7 @@ module tb_top
       "reset": begin
         if (!operands(words, "d", values)) return;
         rst_n = 1'b0;
+        u_inline_out.flush();
         repeat (values[0] == 0 ? 1 : int'(values[0])) @(negedge clk);
         rst_n = 1'b1;
         tb_coverage_pkg::collector.reset();
@@ -811,6 +813,49 @@ module tb_top
         user.sector_4k = values[2][1];
         u_inline_in.send(user, data);
       end
+      "inline_out", "inline_out_or": begin
+        if (!operands(words, name == "inline_out" ? "h" : "h-h", values) || !bytes(words[2], data))
+          return;
+        if (data.size() == 0 || data.size() % BEAT_BYTES != 0) begin
+          fail($sformatf("line %0d: an inline sector is whole beats", command_line));
+          return;
+        end
+        u_inline_out.expect_sector(status_e'(values[0][3:0]), data, name == "inline_out_or",
+                                   status_e'(values[2][3:0]), command_line);
+      end
+      "inline_bp": begin
+        if (!operands(words, "dd", values)) return;
+        u_inline_in.valid_gap    = int'(values[0]);
+        u_inline_out.ready_stall = int'(values[1]);
+      end
+      "inline_stall": begin
+        if (!operands(words, "d", values)) return;
+        u_inline_out.hold(values[0]);
+      end
+      "inline_pause": begin
+        if (!operands(words, "d", values)) return;
+        u_inline_in.pause(values[0]);
+      end
+      "inline_drain": begin
+        if (!operands(words, "d", values)) return;
+        wait_inline(values[0]);
+      end
+      "inline_rate": begin
+        if (words[2] == "start") begin
+          u_inline_in.restart_rate();
+          u_inline_out.rate_bytes = 0;
+        end else if (words[2] == "stop") begin
+          inline_rate(words[1]);
+        end else begin
+          fail($sformatf("line %0d: inline_rate %s is neither start nor stop", command_line,
+                         words[2]));
+        end
+      end
+      "inline_share": begin
+        if (!operands(words, "d", values)) return;
+        share_weights[INLINE_SHARE_TENANT] = int'(values[0]);
+        inline_tracked = 1'b1;
+      end
       "end":   done = 1'b1;
       default: ;
     endcase
@@ -836,6 +881,7 @@ module tb_top
     longint unsigned span_totals[int unsigned];
     bit missed = 1'b0;
 
+    if (inline_beats.size() != 0) merge_inline_beats();
     if (share_weights.size() == 0) begin
       fail($sformatf("line %0d: fairness %s without a share command", command_line, name));
       return;
@@ -911,6 +957,57 @@ module tb_top
     end
   endfunction
 
+  // sectors queued on the inline port, taken and expected out
+  task automatic wait_inline(input longint unsigned limit);
+    longint unsigned start = cycle;
+    while (!(u_inline_in.idle() && u_inline_out.drained())) begin
+      if (cycle - start > limit) begin
+        fail($sformatf(
+             "line %0d: inline port not drained after %0d cycles, %0d sectors still expected",
+             command_line,
+             limit,
+             u_inline_out.expected.size()
+             ));
+        return;
+      end
+      @(negedge clk);
+    end
+  endtask
+
+  // from the first input beat taken after the start to the last output beat taken
+  function automatic void inline_rate(input string name);
+    longint unsigned cycles;
+    real per_cycle;
+    if (!u_inline_in.first_taken_seen || u_inline_out.rate_bytes == 0) begin
+      fail($sformatf("line %0d: inline_rate %s saw no traffic", command_line, name));
+      return;
+    end
+    cycles = u_inline_out.last_beat_cycle - u_inline_in.first_taken_cycle + 1;
+    per_cycle = real'(u_inline_out.rate_bytes) / real'(cycles);
+    $display("MEASURE %s cycles=%0d bytes=%0d bytes_per_cycle=%0.2f of_pipe=%0.1f%% gbps=%s", name,
+             cycles, u_inline_out.rate_bytes, per_cycle, 100.0 * per_cycle / real'(BLOCK_BYTES),
+             gbps_text(u_inline_out.rate_bytes, cycles));
+  endfunction
+
+  // inline beats join the memory's beats in the order of their cycles
+  function automatic void merge_inline_beats();
+    share_beat_t merged[$];
+    int next = 0;
+    foreach (share_beats[i]) begin
+      while (next < inline_beats.size() && inline_beats[next].cycle <= share_beats[i].cycle) begin
+        merged.push_back(inline_beats[next]);
+        next++;
+      end
+      merged.push_back(share_beats[i]);
+    end
+    while (next < inline_beats.size()) begin
+      merged.push_back(inline_beats[next]);
+      next++;
+    end
+    share_beats = merged;
+    inline_beats.delete();
+  endfunction
+
   // from the doorbell, the last host write, to the completion entry at address
   task automatic wait_latency(input string name, input address_t address,
                               input longint unsigned limit);
@@ -951,6 +1048,10 @@ module tb_top
                      expectations[i].address, expectations[i].alternatives);
     end
     check_writes();
+    if (!u_inline_in.idle()) fail($sformatf("%0d inline sectors were never taken", u_inline_in.sectors.size()));
+    if (!u_inline_out.drained()) begin
+      fail($sformatf("%0d expected inline sectors never left", u_inline_out.expected.size()));
+    end
     foreach (target_misses[i]) fail(target_misses[i]);
     tb_coverage_pkg::collector.finish();
     $display("INFO %0d cycles, %0d expectations, %0d written ranges", cycle, expectations.size(),

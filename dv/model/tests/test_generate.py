@@ -10,6 +10,8 @@ from independent import libcrypto_sm4_xts, sm4_ecb
 from vbmodel.generate import CaseError, generate
 
 CASES = sorted((pathlib.Path(__file__).resolve().parents[2] / "tests" / "cases").glob("*.toml"))
+# cases of the inline port alone have no completion to check here, test_inline.py checks their sectors
+JOB_CASES = [case for case in CASES if "jobs" in tomllib.loads(case.read_text())]
 ARITY = {
     "config": 3,
     "mem": 2,
@@ -35,6 +37,15 @@ ARITY = {
     "fairness": 3,
     "latency": 3,
     "end": 0,
+    "inline_in": 4,
+    "inline_out": 2,
+    "inline_out_or": 3,
+    "inline_bp": 2,
+    "inline_stall": 1,
+    "inline_pause": 1,
+    "inline_drain": 1,
+    "inline_rate": 2,
+    "inline_share": 1,
 }
 
 
@@ -350,6 +361,9 @@ def test_case_generates_a_wellformed_program(case):
             assert all(low < high for low, high in zip(bounds[::2], bounds[1::2]))
             continue
         assert name in ARITY, name
+        if name == "inline_rate":
+            assert len(args) == 2 and args[1] in ("start", "stop")
+            continue
         if name == "measure" and args[1] == "stop" and len(args) == 4:
             int(args[3])
             args = args[:3]
@@ -379,7 +393,7 @@ def final_completions(checker):
     return {job["entry"]: (job, job["phase"]) for job in checker.jobs}
 
 
-@pytest.mark.parametrize("case", CASES, ids=[case.stem for case in CASES])
+@pytest.mark.parametrize("case", JOB_CASES, ids=[case.stem for case in JOB_CASES])
 def test_case_expectations_against_cryptography(case):
     text = generated(case)
     checker = Checker()

@@ -1,10 +1,13 @@
+import pathlib
 import random
+import tomllib
 
 import pytest
 
 from independent import libcrypto_sm4_xts, sm4_ecb
 from vbmodel import interface as regs
 from vbmodel.engine import Engine
+from vbmodel.generate import generate
 from vbmodel.inline import InlinePort, Sector, encode_user, sector_transform
 from vbmodel.interface import Status, key_words
 
@@ -137,3 +140,120 @@ def test_port_freeing_slot():
     assert port.run(Sector(9, 0, False, False, bytes(512))).status == Status.KEY_ERROR
     engine.settle_key()
     assert port.run(Sector(9, 0, False, False, bytes(512))).status == Status.KEY_ERROR
+
+
+CASES = sorted((pathlib.Path(__file__).resolve().parents[2] / "tests" / "cases").glob("*.toml"))
+INLINE_CASES = [case for case in CASES if "sectors" in tomllib.loads(case.read_text())]
+FRAME_ERROR = 9
+
+
+class InlineReplay:
+    """Reads a program's inline commands with its own reading of the key port and INLINE_CFG."""
+
+    def __init__(self, num_key_slots):
+        self.num_key_slots = num_key_slots
+        self.staging = [0] * 8
+        self.slot = 0
+        self.owner = 0
+        self.keys = {}
+        self.freeing = set()
+        self.inline_cfg = 0
+        self.waiting = []
+        self.pairs = []
+        self.events = []
+
+    def run(self, text):
+        for number, line in enumerate(text.splitlines()):
+            words = line.split()
+            if not words or words[0].startswith("#"):
+                continue
+            name, args = words[0], words[1:]
+            if name == "key_w":
+                self.key_write(int(args[0], 16), int(args[1], 16), number)
+            elif name == "key_poll" and int(args[0], 16) == 0x2C and not int(args[1], 16) & 1:
+                for slot in self.freeing:
+                    self.keys.pop(slot, None)
+                self.freeing.clear()
+            elif name == "csr_w" and int(args[0], 16) == 0x2C:
+                self.inline_cfg = int(args[1], 16)
+            elif name == "csr_w" and int(args[0], 16) >= 0x3000 and int(args[0], 16) % 0x20 == 0x18:
+                self.events.append(("treset", (int(args[0], 16) - 0x3000) // 0x20, number))
+            elif name == "reset":
+                self.keys, self.freeing, self.inline_cfg, self.waiting = {}, set(), 0, []
+            elif name == "inline_in":
+                flags = int(args[2], 16)
+                self.waiting.append((int(args[0], 16), int(args[1], 16), flags, bytes.fromhex(args[3]), number))
+            elif name in ("inline_out", "inline_out_or"):
+                sector = self.waiting.pop(0)
+                alternative = int(args[2], 16) if name == "inline_out_or" else None
+                reference = self.reference(*sector[:4])
+                self.pairs.append((sector, int(args[0], 16), bytes.fromhex(args[1]), alternative, reference))
+
+    def key_write(self, address, value, number):
+        if address < 0x20:
+            self.staging[address // 4] = value
+        elif address == 0x20:
+            self.slot = value
+        elif address == 0x24:
+            self.owner = value
+        elif address == 0x28 and value == 1 and self.slot not in self.keys:
+            key = b"".join(word.to_bytes(4, "big") for word in self.staging)
+            self.keys[self.slot] = (self.owner, key)
+            self.staging = [0] * 8
+        elif address == 0x28 and value == 2:
+            self.freeing.add(self.slot)
+            self.events.append(("free", self.slot, number))
+            self.staging = [0] * 8
+
+    def reference(self, slot, lba, flags, data):
+        size = 4096 if flags & 2 else 512
+        if len(data) != size:
+            return FRAME_ERROR, bytes(size)
+        tenant = self.inline_cfg >> 16 & 0xF
+        if slot >= self.num_key_slots or slot not in self.keys or slot in self.freeing or self.keys[slot][0] != tenant:
+            return Status.KEY_ERROR, bytes(size)
+        key = self.keys[slot][1]
+        return Status.OK, libcrypto_sm4_xts(key, lba_tweak(lba), data, encrypt=not flags & 1)
+
+    def later(self, kind, target, number):
+        return any(event == kind and value == target and at > number for event, value, at in self.events)
+
+
+@pytest.mark.parametrize("case", INLINE_CASES, ids=[case.stem for case in INLINE_CASES])
+def test_inline_expectations_against_openssl_library(case):
+    table = tomllib.loads(case.read_text())
+    replay = InlineReplay(table.get("build", {}).get("key_slots", 1024))
+    replay.run(generate(table))
+    assert replay.pairs
+    assert not replay.waiting
+    tenant = table.get("inline", {}).get("tenant", 0)
+    statuses = set()
+    for (slot, _, _, _, number), status, data, alternative, reference in replay.pairs:
+        statuses.add(status)
+        if (status, data) != reference:
+            # only a reset of the port's tenant after the sector was offered aborts it
+            assert (status, data) == (Status.ABORTED, bytes(len(data)))
+            assert replay.later("treset", tenant, number)
+        if alternative == Status.ABORTED:
+            assert replay.later("treset", tenant, number)
+        elif alternative is not None:
+            assert alternative == Status.KEY_ERROR and replay.later("free", slot, number)
+    assert Status.OK in statuses
+
+
+def test_inline_errors_case_reaches_every_status():
+    case = next(path for path in INLINE_CASES if path.stem == "inline_errors")
+    replay = InlineReplay(1024)
+    replay.run(generate(tomllib.loads(case.read_text())))
+    assert {status for _, status, _, _, _ in replay.pairs} == {Status.OK, Status.KEY_ERROR, FRAME_ERROR}
+    lengths = {len(sector[3]) - (4096 if sector[2] & 2 else 512) for sector, *_ in replay.pairs}
+    assert min(lengths) < 0 < max(lengths)
+
+
+def test_inline_basic_case_wraps_the_lba():
+    case = next(path for path in INLINE_CASES if path.stem == "inline_basic")
+    replay = InlineReplay(1024)
+    replay.run(generate(tomllib.loads(case.read_text())))
+    lbas = [sector[1] for sector, *_ in replay.pairs]
+    assert (1 << 64) - 1 in lbas and 0 in lbas
+    assert {sector[2] for sector, *_ in replay.pairs} == {0, 1, 2, 3}

@@ -6,6 +6,7 @@ import tomllib
 from . import interface as regs
 from . import modes
 from .engine import Engine
+from .generate_inline import InlineStimulus
 from .interface import Descriptor, Mode, encode_sgl, key_words, queue_register, tenant_register
 from .memory import BEAT_BYTES, PAGE_BYTES, RESP_DECERR, RESP_SLVERR
 from .sm4 import Sm4
@@ -249,6 +250,7 @@ class Generator:
         self.turns = {}
         self.cq_ranges = []
         self.cycles_per_byte = case.get("cycles_per_byte", 8)
+        self.inline = InlineStimulus(self)
 
     # setup
 
@@ -267,6 +269,8 @@ class Generator:
         steps = {}
         for group in self.case.get("jobs", []):
             steps.setdefault(group.get("step", 0), []).append(group)
+        for step in self.inline.steps():
+            steps.setdefault(step, [])
         options = {entry["step"]: entry for entry in self.case.get("step", [])}
         for step in sorted(steps):
             self.run_step(step, steps[step], options.get(step, {}))
@@ -281,6 +285,7 @@ class Generator:
             self.load_key(key)
         for queue in expand(self.case.get("queue", []), "id", "ids", "tenant", "tenants"):
             self.setup_queue(queue)
+        self.inline.setup()
         p.csr_w(regs.REG_IRQ_ENABLE, self.case.get("irq_enable", 0x1F))
         p.csr_w(regs.REG_CTRL, 1)
 
@@ -366,6 +371,7 @@ class Generator:
                 pending.setdefault(queue, []).extend(jobs)
         measure = options.get("measure")
         measure_bytes = sum(job.length for jobs in pending.values() for job in jobs)
+        sectors = self.inline.start(step, options)
         batch_number = 0
         while any(pending.values()):
             p.comment(f"step {step} batch {batch_number}")
@@ -425,6 +431,7 @@ class Generator:
                     tail = p.csr_poll(queue_register(queue, regs.Q_CQ_TAIL), 0xFFFF, cycles)
                     p.csr_w(queue_register(queue, regs.Q_CQ_HEAD), tail)
             self.engine.quiesce()
+        self.inline.finish(step, options, sectors)
         if measure:
             minimum = [options["measure_minimum"]] if "measure_minimum" in options else []
             p.emit("measure", measure, "stop", measure_bytes, *minimum)

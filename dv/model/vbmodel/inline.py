@@ -2,6 +2,8 @@ from dataclasses import dataclass
 
 from . import modes
 from .interface import NUM_TENANTS, SlotState, Status
+
+FRAME_ERROR = 9
 from .sm4 import Sm4
 
 BEAT_BYTES = 32
@@ -84,6 +86,8 @@ class InlinePort:
         return Status.OK
 
     def run(self, sector):
+        if not sector.framed():
+            return SectorResult(FRAME_ERROR, bytes(sector.size))
         status = self.key_status(sector.slot)
         if status != Status.OK:
             return SectorResult(status, bytes(sector.size))
