@@ -85,14 +85,16 @@ module tb_axis_sink
     sector = expected.pop_front();
     length_ok = received.size() == sector.data.size();
     if (length_ok && status == sector.status && mismatches(sector.data, 1'b0, 1'b0) == 0) return;
-    if (length_ok && sector.has_alternative && status == sector.alternative &&
-        mismatches(sector.data, 1'b1, 1'b0) == 0) begin
+    if (length_ok && sector.has_alternative && status == sector.alternative && mismatches(
+            sector.data, 1'b1, 1'b0
+        ) == 0) begin
       return;
     end
-    $display("inline out, sector %0d of line %0d: expected status %0d%s and %0d bytes, seen status %0d and %0d bytes",
-             sectors_seen, sector.line, sector.status,
-             sector.has_alternative ? $sformatf(" (or %0d with zero data)", sector.alternative) : "",
-             sector.data.size(), status, received.size());
+    $display(
+        "inline out, sector %0d of line %0d: expected status %0d%s and %0d bytes, seen status %0d and %0d bytes",
+        sectors_seen, sector.line, sector.status, sector.has_alternative ? $sformatf
+        (" (or %0d with zero data)", sector.alternative) : "", sector.data.size(), status,
+        received.size());
     void'(mismatches(sector.data, sector.has_alternative && status == sector.alternative, 1'b1));
     fail($sformatf("inline out: sector %0d of line %0d differs", sectors_seen, sector.line));
   endfunction

@@ -94,7 +94,9 @@ module tb_axis_source
           void'(sectors.pop_front());
           beats_sent = 0;
           // the port stops being backlogged when it takes the last beat it was offered
-          if (sectors.size() == 0 && inline_tracked && !backlog_ends.exists(INLINE_SHARE_TENANT)) begin
+          if (sectors.size() == 0 && inline_tracked && !backlog_ends.exists(
+                  INLINE_SHARE_TENANT
+              )) begin
             backlog_ends[INLINE_SHARE_TENANT] = cycle + 1;
           end
         end

@@ -847,8 +847,8 @@ module tb_top
         end else if (words[2] == "stop") begin
           inline_rate(words[1]);
         end else begin
-          fail($sformatf("line %0d: inline_rate %s is neither start nor stop", command_line,
-                         words[2]));
+          fail($sformatf(
+               "line %0d: inline_rate %s is neither start nor stop", command_line, words[2]));
         end
       end
       "inline_share": begin
@@ -1048,7 +1048,8 @@ module tb_top
                      expectations[i].address, expectations[i].alternatives);
     end
     check_writes();
-    if (!u_inline_in.idle()) fail($sformatf("%0d inline sectors were never taken", u_inline_in.sectors.size()));
+    if (!u_inline_in.idle())
+      fail($sformatf("%0d inline sectors were never taken", u_inline_in.sectors.size()));
     if (!u_inline_out.drained()) begin
       fail($sformatf("%0d expected inline sectors never left", u_inline_out.expected.size()));
     end
