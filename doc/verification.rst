@@ -93,6 +93,7 @@ Command                             Action
                                     beat of BYTES
 ``inline_out STATUS BYTES``         the next sector out must be BYTES with STATUS on
                                     its last beat
+``inline_out STATUS CYCLES BYTES``  as above, then as ``inline_drain CYCLES``
 ``inline_out_or STATUS BYTES ALT``  as ``inline_out``, or status ALT with every byte
                                     zero
 ``inline_bp GAP STALL``             percentage of input beats held back and of cycles

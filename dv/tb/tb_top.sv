@@ -572,11 +572,13 @@ module tb_top
       "end": return arguments == 0;
       "interleave", "wait", "reset", "inline_stall", "inline_pause", "inline_drain", "inline_share":
       return arguments == 1;
-      "mem", "allow", "csr_w", "key_w", "irq", "expect", "check", "share", "backlog", "inline_out",
-          "inline_bp", "inline_rate":
+      "mem", "allow", "csr_w", "key_w", "irq", "expect", "check", "share", "backlog", "inline_bp",
+          "inline_rate":
       return arguments == 2;
       "config", "err", "csr_r", "key_r", "track", "fairness", "latency", "inline_out_or":
       return arguments == 3;
+      // inline_out STATUS CYCLES BYTES waits for the sector
+      "inline_out": return arguments == 2 || arguments == 3;
       "measure": return arguments == 3 || arguments == 4;
       "lat", "inline_in", "csr_w_resp", "key_w_resp", "csr_r_resp", "key_r_resp", "csr_poll", "key_poll":
       return arguments == 4;
@@ -814,14 +816,17 @@ module tb_top
         u_inline_in.send(user, data);
       end
       "inline_out", "inline_out_or": begin
-        if (!operands(words, name == "inline_out" ? "h" : "h-h", values) || !bytes(words[2], data))
-          return;
+        bit waits = name == "inline_out" && arguments == 3;
+        string kinds = waits ? "hd" : name == "inline_out" ? "h" : "h-h";
+        int data_word = waits ? 3 : 2;
+        if (!operands(words, kinds, values) || !bytes(words[data_word], data)) return;
         if (data.size() == 0 || data.size() % BEAT_BYTES != 0) begin
           fail($sformatf("line %0d: an inline sector is whole beats", command_line));
           return;
         end
         u_inline_out.expect_sector(status_e'(values[0][3:0]), data, name == "inline_out_or",
                                    status_e'(values[2][3:0]), command_line);
+        if (waits) wait_inline(values[1]);
       end
       "inline_bp": begin
         if (!operands(words, "dd", values)) return;
