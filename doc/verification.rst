@@ -417,6 +417,26 @@ cycle order, and its backlog ends when the source takes the last beat it was
 given. Windows, span and deviation follow the rule above, so the port and
 every tenant must stay within 5% of their shares in every 256 KiB window.
 
+The tree of this document holds the port idle, so every inline test fails
+here at its first ``inline_drain`` or INLINE_STATUS read and is listed in
+``dv/known_issues.txt``. The results below were taken at seed 1 by running
+the programs of these tests on a tree that also holds the port's RTL.
+
+=========================  ===================================================================
+Test                       Result
+=========================  ===================================================================
+tb_inline_basic            passes
+tb_inline_errors           passes
+tb_inline_treset           passes
+tb_inline_free             passes
+tb_inline_reset            passes
+tb_inline_host             passes
+tb_measure_inline          passes, 10.69 bytes per cycle (24,513 cycles for 256 KiB), 66.8 %
+                           of pipe 0
+=========================  ===================================================================
+
+tb_inline_min and tb_measure_inline_fair had not been run there.
+
 Coverage
 ~~~~~~~~
 
