@@ -433,9 +433,14 @@ tb_inline_reset            passes
 tb_inline_host             passes
 tb_measure_inline          passes, 10.69 bytes per cycle (24,513 cycles for 256 KiB), 66.8 %
                            of pipe 0
+tb_measure_inline_fair     every sector and job matches the model, the share target is
+                           missed: 17,164 windows, lowest and highest deviation of the port
+                           (weight 4) -85.2% and -62.9%, weight 1 +18.8% and +65.1%, weight 2
+                           +18.8% and +48.4%, weight 4 +21.1% and +41.0%, weight 8 -5.4% and
+                           +23.6%
 =========================  ===================================================================
 
-tb_inline_min and tb_measure_inline_fair had not been run there.
+tb_inline_min had not been run there.
 
 Coverage
 ~~~~~~~~
