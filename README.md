@@ -182,6 +182,7 @@ given above, and the small whole build has not been run.
 | Issue | Reason |
 |---|---|
 | The inline storage port is not built | `o_in_tready` and `o_out_tvalid` are held low, so the inline tests (tb_inline_* and tb_measure_inline*) fail and are listed in `dv/known_issues.txt`. |
+| The inline port's share is missed (tb_measure_inline_fair) | Run on a tree with the port's RTL, the port at weight 4 beside four backlogged tenants weighted 1, 2, 4 and 8 gets 78.4% less than its share over the measured span and at least 62.9% less in every 256 KiB window, against a limit of 5%. Every sector and job matched the model. The test is listed in `dv/known_issues.txt`. |
 | The fairness target is missed (tb_measure_fair) | The tenant of 16-byte jobs gets 2.4% of the bytes against a share of 6.7%, and between 88.2% and 45.7% below its share in every 256 KiB window. The three tenants of 4 KiB jobs take the rest and reach 19.4%, 15.5% and 7.8% above their shares. A trace shows that the rings of 4 KiB jobs hold 90 to 180 job entries, so no shared entry is free and the two queues of 16-byte jobs fetch one descriptor at a time as entries are released; their scheduler credit stays at its ceiling. Longer descriptor reads with a per-queue limit on fetched jobs were tried and raised the small-job tenant only to 2.8% while the other shares moved further, so that change was not taken. The test stays in the suite and is listed in `dv/known_issues.txt`. |
 | The isolation latency of GCM is missed under ECB and CTR load (tb_measure_isolation_gcm) | A 64-byte GCM encryption takes 1,554 cycles from doorbell to completion while 63 queues run 4 KiB ECB and CTR jobs, against 1,500. A trace of the GCM job before the control read tags were raised to sixteen showed, besides the fetch wait that the change removed, about 200 cycles from offer to grant in the DWRR round, about 400 cycles from the payload read to the output slot handover, and about 230 cycles behind other queues' output slots in the write engine, against 913 cycles for the whole job on an idle engine. The test stays in the suite and is listed in `dv/known_issues.txt`. |
 | tb_queues64_one_pipe fails its progress check | Sixty-four backlogged queues with equal work: when the watched queue has all six completions, queue 18 reads interrupt PENDING as 0, so it has fewer than five. The case passed before XTS and the top-level measurement changes were merged and fails with and without the sixteen control read tags. The cause is not found yet. The test stops at that check, so the data of the jobs still running is not compared. The specification gives no bound on how far one queue may fall behind another, so the check's threshold of five is the case's own. The test stays in the suite and is listed in `dv/known_issues.txt`. |
