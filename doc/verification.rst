@@ -440,7 +440,11 @@ tb_measure_inline_fair     every sector and job matches the model, the share tar
                            +23.6%
 =========================  ===================================================================
 
-tb_inline_min had not been run there.
+tb_inline_min had not been run there. At seed 2 on that tree every program,
+tb_smoke's included, stops while ``i_rst_n`` is low at the assertion
+``a_write_range`` of ``g_pipe[0].u_mode.u_tweak.u_next_ram``, so the second
+seeds of tb_inline_basic, tb_inline_errors and tb_inline_reset have no result
+there. tb_smoke_s2 passes on the tree of this document.
 
 Coverage
 ~~~~~~~~
