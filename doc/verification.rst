@@ -431,6 +431,7 @@ tb_inline_treset           passes
 tb_inline_free             passes
 tb_inline_reset            passes
 tb_inline_host             passes
+tb_inline_min              passes
 tb_measure_inline          passes, 10.69 bytes per cycle (24,513 cycles for 256 KiB), 66.8 %
                            of pipe 0
 tb_measure_inline_fair     every sector and job matches the model, the share target is
@@ -440,7 +441,7 @@ tb_measure_inline_fair     every sector and job matches the model, the share tar
                            +23.6%
 =========================  ===================================================================
 
-tb_inline_min had not been run there. At seed 2 on that tree every program,
+At seed 2 on that tree every program,
 tb_smoke's included, stops while ``i_rst_n`` is low at the assertion
 ``a_write_range`` of ``g_pipe[0].u_mode.u_tweak.u_next_ram``, so the second
 seeds of tb_inline_basic, tb_inline_errors and tb_inline_reset have no result
