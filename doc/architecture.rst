@@ -74,7 +74,8 @@ Job entry                       NUM_JOBS (256)                descriptor fetch, 
 Data read tag                   64, split evenly over pipes   grant, last R beat
 Landing slot                    64 x 256 bytes per pipe       grant, last byte used by the dispatcher
 Output slot                     48 x 288 bytes per pipe       claim at dispatch start, last W beat
-Data write tag                  32                            AW, B
+Data write tag                  64                            AW, B
+Write record                    96                            take by the write engine, retirement
 Control read tag                16                            AR, last R beat
 Control write tag               8                             AW, B
 Cache entry pin                 one per granted chunk         grant, the chunk's last slot leaves the pipe
@@ -83,7 +84,8 @@ Pipeline slot                   one per block in a pipe       dispatch, pipe exi
 
 Landing slots are separate from read tags, so 64 reads can be outstanding
 while landed chunks wait for dispatch. A zero-length chunk takes a landing
-slot but no read tag and counts as landed at grant. An output slot holds 18
+slot but no read tag and counts as landed at grant, so the data mover never
+reports it. An output slot holds 18
 blocks because a chunk completes at most 17 blocks (15 carried bytes and 256
 new bytes) and GCM encryption adds the tag block.
 
@@ -189,8 +191,9 @@ Read tag IDs are global (0 to 63); pipe ``p`` owns tags
 ``[p*64/NUM_PIPES, (p+1)*64/NUM_PIPES)``. The data mover reports
 ``o_tag_free_valid`` with the tenant when a read tag is released (pulse, one
 per cycle) and ``o_retire_valid`` with ``o_retire`` (retire_t) when every write
-of a chunk is acknowledged, or at once for a chunk without writes (pulse, one
-per cycle).
+of a chunk is acknowledged, or at once for a chunk without writes, and every
+earlier chunk of its queue has retired (pulse, one per cycle). Chunks of one
+queue retire in output order. Chunks of different queues retire independently.
 
 Scheduler and round-key cache
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -209,7 +212,9 @@ Mode unit, pipeline and cache
 
 vb_mode of pipe ``p`` accepts the chunks with ``chunk.pipe == p``. It sees
 landed chunks on ``i_land_valid``, ``i_land_slot`` and ``i_land_status``
-(pulse). It reads the landing buffer with ``o_land_rd_valid``,
+(pulse). A chunk with a read tag lands exactly once, when its last beat is in
+the landing buffer. A zero-length chunk is landed when vb_mode accepts it and
+never appears on ``i_land_valid``. It reads the landing buffer with ``o_land_rd_valid``,
 ``o_land_rd_slot`` and ``o_land_rd_offset`` (byte offset 0 to 255 in the slot)
 and gets the 16 bytes at that offset as a big-endian block on
 ``i_land_rd_data`` two cycles later. It releases a landing slot with
@@ -223,8 +228,8 @@ for a key. Results are written with ``o_out_wr_valid``, ``o_out_wr_slot``,
 ``o_out_wr_block`` and ``o_out_wr_data`` (a big-endian block, pulse). When the
 last result of a chunk is written, ``o_out_done_valid`` with ``o_out_done``
 (out_done_t: slot, job, queue, tenant, byte count, status, discard, first and
-last of job) hands the slot to the write engine (pulse, the write engine queue
-holds every output slot).
+last of job) hands the slot to the write engine (pulse, the write engine keeps
+a record for every output slot).
 
 The pipe takes ``slot_t``, a block and a 128-bit side word every cycle and
 returns them ``SM4_PIPE_LATENCY`` (34) cycles later, with the block encrypted
@@ -288,6 +293,95 @@ key is bits [127:0] (MK0 in bits [127:96]) and the XTS tweak key is bits
 the 128-bit tweak key on ``o_tk_rd_data_valid[p]`` and ``o_tk_rd_data[p]``,
 two cycles after the handshake. It reads only the slot of a job it holds. The
 cache fill and the two pipes share the key SRAM port round robin.
+
+Write engine
+------------
+
+The write engine of vb_dma turns finished output slots into payload writes and
+retires each chunk once its writes are acknowledged. A handover from a pipe is
+stored as a record at the index of its output slot, so the record store holds
+every output slot of the pipe without a FIFO. Records are linked into one list
+per tenant and pipe in handover order. A queue keeps its pipe until all its
+chunks have retired, so the records of one queue are always in one list and in
+output order.
+
+Take
+~~~~
+
+The take moves at most one record per cycle from the lists to the destination
+request, chosen among tenants by deficit weighted round robin in bytes. Every tenant has
+a signed deficit and a quantum of 256 bytes times its WEIGHT register (0 counts
+as 1), the same weight its scheduler level uses.
+
+===============================  ===============================================
+Event                            Rule
+===============================  ===============================================
+a tenant's lists were empty      its deficit is raised by its quantum
+and a record arrives
+a list starts with a record      that record is taken first, round robin over
+that writes nothing              the tenants, and charges nothing
+take                             round robin over the tenants with a record and
+                                 a deficit above zero, one record per turn, from
+                                 the tenant's two pipe lists in turn. The
+                                 record's byte count is subtracted at once
+no tenant with a record has a    every tenant with a record gets its quantum
+deficit above zero               added, and nothing is taken in that cycle
+a take empties a tenant's lists  a positive deficit drops to zero, a negative
+                                 one is kept
+===============================  ===============================================
+
+A record writes nothing when it is discarded, carries an error status or has
+no bytes. Such records are taken ahead of records that write, one per cycle,
+so a tenant reset or an abort drains its records at the take rate even when
+the writes are saturated. The deficit stays between -287 and the quantum, so
+18 bits hold it.
+
+A tenant that becomes active is served after at most one record of each other
+tenant, plus the five records already past the take (the held record and the
+four-entry segment wait queue, which also covers the destination requests).
+When payload writes are the bottleneck, backlogged tenants are taken in
+proportion to their weights, as the scheduler grants them, and a light tenant
+never waits behind the backlog of a heavy one.
+
+Destination and write tags
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A taken record with bytes to write asks vb_desc for its destination segments.
+Every segment with bytes takes a data write tag and becomes one burst with the
+tag as its AXI ID, so tags are taken in take order. A tag is held from the
+address phase to the write response, about 280 cycles when the memory answers
+in 500 ns (267 cycles of latency, up to nine beats and the registered
+response). Sixty-four tags of 256-byte bursts then carry about 58 bytes per
+cycle, above the 32 bytes per cycle of the W channel, so the tags do not limit
+the write bandwidth at that latency.
+
+Retirement
+~~~~~~~~~~
+
+Every taken record gets an entry of the record table from a free list of 96
+and keeps it until it retires. The entries of one queue form a chain in take
+order, and only the oldest entry of each queue can retire. A write response
+finds its entry through its ID, so responses may return in any order.
+
+=====================  =========================================================
+Event                  Rule
+=====================  =========================================================
+take                   the entry is appended to its queue's chain, and becomes
+                       the queue's oldest entry when the chain is empty
+segment with bytes     the entry's burst count goes up, and the tag points to
+                       the entry
+write response         the burst count of the tag's entry goes down, and the
+                       first error is kept
+retirement             round robin over the entries that are the oldest of
+                       their queue, have seen their last segment and have no
+                       burst outstanding, one per cycle. The next entry of the
+                       chain becomes the oldest one cycle later
+=====================  =========================================================
+
+A slow write response therefore holds back only the later chunks of its own
+queue. Of the 96 entries, 64 cover a record for every burst in flight, five the
+records between the take and the tags, and the rest finished chunks that wait
+for an older chunk of their queue.
 
 Mode unit
 ---------

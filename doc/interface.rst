@@ -48,7 +48,7 @@ AXI ID            Use
 ================  =====================================================
 0 to 63 (read)    payload reads, one ID per outstanding read
 64 to 79 (read)   descriptor and SGL reads
-0 to 31 (write)   payload writes
+0 to 63 (write)   payload writes
 64 to 71 (write)  completion writes
 ================  =====================================================
 
@@ -160,7 +160,8 @@ Tenant registers
 
 Tenant ``t`` occupies 32 bytes at ``0x3000 + 0x20 * t``. A cap of zero means
 no cap. Lowering a cap below current use blocks new work until use falls under
-it.
+it. WEIGHT sets the tenant's share of the scheduler and of the payload writes,
+which are issued in proportion to the weights of the tenants waiting for them.
 
 ======  ==============  ======  ====================================================
 Offset  Name            Access  Fields
@@ -340,7 +341,8 @@ CQ_TAIL first wraps to zero and toggles at every wrap. Several completions may
 be written in one burst. CQ_TAIL can run ahead of the entries in memory, so
 software finds new entries by their phase bit. A job's completion is written only after every one
 of its payload writes has been acknowledged, and after its tag check.
-Completions of different queues are not ordered.
+Completions of different queues are not ordered, and a write response that
+one queue still waits for never holds back the completions of another.
 
 Errors, abort and tenant reset
 ------------------------------
