@@ -82,12 +82,11 @@ Cache entry pin                 one per granted chunk         grant, the chunk's
 Pipeline slot                   one per block in a pipe       dispatch, pipe exit
 ==============================  ============================  =====================================
 
-Landing slots are separate from read tags, so 64 reads can be outstanding
-while landed chunks wait for dispatch. A zero-length chunk takes a landing
-slot but no read tag and counts as landed at grant, so the data mover never
-reports it. An output slot holds 18
-blocks because a chunk completes at most 17 blocks (15 carried bytes and 256
-new bytes) and GCM encryption adds the tag block.
+Landing slots are separate from read tags, so 64 reads can be outstanding while
+landed chunks wait for dispatch. A zero-length chunk takes a landing slot but
+no read tag and counts as landed at grant, so the data mover never reports it.
+An output slot holds 18 blocks because a chunk completes at most 17 blocks (15
+carried bytes and 256 new bytes) and GCM encryption adds the tag block.
 
 Every queue owns one reserved job entry. The other entries are shared under
 the per-tenant job cap. Control read tags 1 to 7 are shared by descriptor and
@@ -214,12 +213,12 @@ vb_mode of pipe ``p`` accepts the chunks with ``chunk.pipe == p``. It sees
 landed chunks on ``i_land_valid``, ``i_land_slot`` and ``i_land_status``
 (pulse). A chunk with a read tag lands exactly once, when its last beat is in
 the landing buffer. A zero-length chunk is landed when vb_mode accepts it and
-never appears on ``i_land_valid``. It reads the landing buffer with ``o_land_rd_valid``,
-``o_land_rd_slot`` and ``o_land_rd_offset`` (byte offset 0 to 255 in the slot)
-and gets the 16 bytes at that offset as a big-endian block on
-``i_land_rd_data`` two cycles later. It releases a landing slot with
-``o_land_free_valid``, ``o_land_free_slot`` and ``o_land_free_tenant``
-(pulse, to vb_dma and vb_sched).
+never appears on ``i_land_valid``. It reads the landing buffer with
+``o_land_rd_valid``, ``o_land_rd_slot`` and ``o_land_rd_offset`` (byte offset 0
+to 255 in the slot) and gets the 16 bytes at that offset as a big-endian block
+on ``i_land_rd_data`` two cycles later. It releases a landing slot with
+``o_land_free_valid``, ``o_land_free_slot`` and ``o_land_free_tenant`` (pulse,
+to vb_dma and vb_sched).
 
 A chunk claims an output slot (``i_out_avail``, ``i_out_slot``,
 ``o_out_claim``) only once its data has landed and its cache entry is ready
@@ -309,9 +308,10 @@ Take
 ~~~~
 
 The take moves at most one record per cycle from the lists to the destination
-request, chosen among tenants by deficit weighted round robin in bytes. Every tenant has
-a signed deficit and a quantum of 256 bytes times its WEIGHT register (0 counts
-as 1), the same weight its scheduler level uses.
+request, chosen among tenants by deficit weighted round robin in bytes. Every
+tenant has a signed deficit and a quantum of 256 bytes times its WEIGHT
+register (0 counts as 1), the same weight its scheduler level uses
+(``o_tenant_cfg`` of vb_csr).
 
 ===============================  ===============================================
 Event                            Rule
