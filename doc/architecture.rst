@@ -336,8 +336,8 @@ so a tenant reset or an abort drains its records at the take rate even when
 the writes are saturated. The deficit stays between -287 and the quantum, so
 18 bits hold it.
 
-A tenant that becomes active is served after at most one record of each other
-tenant, plus the five records already past the take (the held record and the
+A tenant that becomes active is served after at most one writing record of
+each other tenant, plus the five records already past the take (the held record and the
 four-entry segment wait queue, which also covers the destination requests).
 When payload writes are the bottleneck, backlogged tenants are taken in
 proportion to their weights, as the scheduler grants them, and a light tenant
