@@ -316,8 +316,8 @@ register (0 counts as 1), the same weight its scheduler level uses
 ===============================  ===============================================
 Event                            Rule
 ===============================  ===============================================
-a tenant's lists were empty      its deficit is raised by its quantum
-and a record arrives
+a tenant's lists were empty      its deficit is set to its quantum, so debt
+and a record arrives             from its last turn is dropped
 a list starts with a record      that record is taken first, round robin over
 that writes nothing              the tenants, and charges nothing
 take                             round robin over the tenants with a record and
@@ -326,8 +326,6 @@ take                             round robin over the tenants with a record and
                                  record's byte count is subtracted at once
 no tenant with a record has a    every tenant with a record gets its quantum
 deficit above zero               added, and nothing is taken in that cycle
-a take empties a tenant's lists  a positive deficit drops to zero, a negative
-                                 one is kept
 ===============================  ===============================================
 
 A record writes nothing when it is discarded, carries an error status or has
