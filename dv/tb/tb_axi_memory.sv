@@ -42,7 +42,7 @@ module tb_axi_memory
   import tb_coverage_pkg::collector;
 
   localparam int unsigned PAYLOAD_READ_IDS = 64;
-  localparam int unsigned PAYLOAD_WRITE_IDS = 32;
+  localparam int unsigned PAYLOAD_WRITE_IDS = 64;
   localparam int unsigned CONTROL_ID_LOW = 64;
   localparam int unsigned CONTROL_READ_ID_HIGH = 80;
   localparam int unsigned CONTROL_WRITE_ID_HIGH = 72;

@@ -52,7 +52,7 @@ package vb_pkg;
 
   // axi ids
   localparam int unsigned DATA_READ_TAGS = 64;
-  localparam int unsigned DATA_WRITE_TAGS = 32;
+  localparam int unsigned DATA_WRITE_TAGS = 64;
   localparam int unsigned CTRL_READ_TAGS = 16;
   localparam int unsigned CTRL_WRITE_TAGS = 8;
   localparam int unsigned READ_TAG_W = 6;

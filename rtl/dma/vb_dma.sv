@@ -524,6 +524,42 @@ module vb_dma
     end
   end
 
+  // landing slot uses, each reported landed exactly once
+  logic [LAND_SLOTS-1:0] land_used_r  [NUM_PIPES];
+  logic [LAND_SLOTS-1:0] land_landed_r[NUM_PIPES];
+
+  for (genvar p = 0; p < NUM_PIPES; p++) begin : g_land_check
+    logic [LAND_SLOTS-1:0] alloc_bit;
+    logic [LAND_SLOTS-1:0] land_bit;
+    logic [LAND_SLOTS-1:0] free_bit;
+
+    assign alloc_bit = i_alloc[p] ? LAND_SLOTS'(1) << o_land_id[p] : '0;
+    assign land_bit  = o_land_valid[p] ? LAND_SLOTS'(1) << o_land_slot[p] : '0;
+    assign free_bit  = i_land_free_valid[p] ? LAND_SLOTS'(1) << i_land_free_slot[p] : '0;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        land_used_r[p]   <= '0;
+        land_landed_r[p] <= '0;
+      end else begin
+        land_used_r[p] <= (land_used_r[p] | alloc_bit) & ~free_bit;
+        land_landed_r[p] <= (land_landed_r[p] | land_bit |
+            (i_alloc_has_tag[p] ? '0 : alloc_bit)) & ~free_bit;
+      end
+    end
+
+    a_land_alloc_unused :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_alloc[p] |-> !land_used_r[p][o_land_id[p]]);
+    a_land_once :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_land_valid[p] |-> land_used_r[p][o_land_slot[p]] && !land_landed_r[p][o_land_slot[p]]);
+    a_land_free_landed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_land_free_valid[p] |-> land_used_r[p][i_land_free_slot[p]] &&
+        (land_landed_r[p][i_land_free_slot[p]] || land_bit[i_land_free_slot[p]]));
+  end
+
   // handshakes hold
   a_ar_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

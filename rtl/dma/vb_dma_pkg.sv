@@ -16,7 +16,7 @@ package vb_dma_pkg;
   localparam int unsigned WRITE_LEN_W = $clog2(WRITE_BEATS_MAX);
 
   // write engine sizes
-  localparam int unsigned ROB_DEPTH = 64;
+  localparam int unsigned ROB_DEPTH = 128;
   localparam int unsigned ROB_W = $clog2(ROB_DEPTH);
   localparam int unsigned ROB_BURSTS_W = $clog2(DATA_WRITE_TAGS + 1);
   localparam int unsigned RECORDS_W = 8;
@@ -83,22 +83,5 @@ package vb_dma_pkg;
     logic                   is_ctrl;
     logic [WRITE_LEN_W-1:0] len;
   } write_order_t;
-
-  // index of the lowest set bit of a landing slot vector
-  function automatic land_t land_first(input logic [LAND_SLOTS-1:0] value);
-    logic [LAND_SLOTS-1:0] fill;
-    logic [LAND_SLOTS-1:0] onehot;
-    land_t index;
-    fill = value;
-    for (int shift = 1; shift < LAND_SLOTS; shift = shift * 2) begin
-      fill = fill | (fill << shift);
-    end
-    onehot = fill & ~(fill << 1);
-    index  = '0;
-    for (int i = 0; i < LAND_SLOTS; i++) begin
-      index = index | (onehot[i] ? land_t'(i) : land_t'(0));
-    end
-    return index;
-  endfunction
 
 endpackage

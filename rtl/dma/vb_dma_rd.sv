@@ -116,7 +116,6 @@ module vb_dma_rd
   logic                                 burst_done;
 
   // landing events
-  logic        [        LAND_SLOTS-1:0] zero_pending_r     [     NUM_PIPES];
   logic        [         NUM_PIPES-1:0] land_valid_r;
   land_t                                land_slot_r        [     NUM_PIPES];
   status_e                              land_status_r      [     NUM_PIPES];
@@ -325,36 +324,17 @@ module vb_dma_rd
     end
   end
 
-  // landing events, a finished burst first and zero-length chunks in free cycles
+  // landing events
   for (genvar p = 0; p < NUM_PIPES; p++) begin : g_land
-    logic                   burst_lands;
-    logic                   zero_lands;
-    land_t                  zero_slot;
-    logic  [LAND_SLOTS-1:0] zero_set;
-    logic  [LAND_SLOTS-1:0] zero_clear;
+    logic burst_lands;
 
     assign burst_lands = burst_done && (beat_pipe == pipe_t'(p));
-    assign zero_lands  = !burst_lands && (zero_pending_r[p] != '0);
-    assign zero_slot   = land_first(zero_pending_r[p]);
-
-    always_comb begin
-      zero_set   = '0;
-      zero_clear = '0;
-      if (chunk_valid_r && !chunk_r.has_tag && (chunk_r.pipe == pipe_t'(p))) begin
-        zero_set[chunk_r.land] = 1'b1;
-      end
-      if (zero_lands) begin
-        zero_clear[zero_slot] = 1'b1;
-      end
-    end
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        zero_pending_r[p] <= '0;
-        land_valid_r[p]   <= 1'b0;
+        land_valid_r[p] <= 1'b0;
       end else begin
-        zero_pending_r[p] <= (zero_pending_r[p] & ~zero_clear) | zero_set;
-        land_valid_r[p]   <= burst_lands || zero_lands;
+        land_valid_r[p] <= burst_lands;
       end
     end
 
@@ -362,9 +342,6 @@ module vb_dma_rd
       if (burst_lands) begin
         land_slot_r[p]   <= beat_slot;
         land_status_r[p] <= burst_status;
-      end else if (zero_lands) begin
-        land_slot_r[p]   <= zero_slot;
-        land_status_r[p] <= ST_OK;
       end
     end
 
@@ -413,7 +390,8 @@ module vb_dma_rd
   // chunk fields the read engine does not use
   logic unused_chunk;
   assign unused_chunk = ^{chunk_r.job, chunk_r.queue, chunk_r.entry, chunk_r.key_slot,
-                          chunk_r.section, chunk_r.section_last, chunk_r.first, chunk_r.last};
+                          chunk_r.section, chunk_r.section_last, chunk_r.first, chunk_r.last,
+                          chunk_r.pipe};
 
 `ifndef SYNTHESIS
   logic [READ_LEN_W-1:0] tag_len_r[DATA_READ_TAGS];
@@ -468,9 +446,6 @@ module vb_dma_rd
   a_read_last_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       data_hit && beat_last_r |-> beat_word == tag_len_r[beat_tag]);
-  a_zero_landing_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      chunk_valid_r && !chunk_r.has_tag |-> !zero_pending_r[chunk_r.pipe][chunk_r.land]);
 `endif
 
 endmodule

@@ -207,6 +207,13 @@ module vb_dma_tb_read
       o_chunk.section = SEC_PAYLOAD;
       o_chunk.first = chance(20);
       o_chunk.last = chance(20);
+      // a zero-length chunk is landed at grant and is never reported
+      if (!c.has_tag) begin
+        c.landed = 1'b1;
+        chunks_landed++;
+        chunks_in_flight[c.pipe]--;
+        free_queue[c.pipe].push_back(c);
+      end
     end
     if (chunks_made >= chunk_target || !(first_cycle_after_reset || chance(grant_pct))) begin
       return;
@@ -281,6 +288,10 @@ module vb_dma_tb_read
         continue;
       end
       c = land_owner[p][i_land_slot[p]];
+      if (c != null && !c.has_tag) begin
+        check(1'b0, $sformatf("zero-length chunk %0d reported landed on pipe %0d", c.serial, p));
+        continue;
+      end
       check(c != null && !c.landed, $sformatf("pipe %0d landed idle slot %0d", p, i_land_slot[p]));
       if (c == null || c.landed) begin
         continue;

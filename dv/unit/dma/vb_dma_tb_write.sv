@@ -48,6 +48,7 @@ module vb_dma_tb_write
 );
 
   localparam int unsigned OUT_BYTES = OUT_SLOT_BLOCKS * BLOCK_BYTES;
+  localparam int unsigned WRITE_TAG_W = $clog2(DATA_WRITE_TAGS);
 
   typedef class record_item;
 
@@ -475,13 +476,13 @@ module vb_dma_tb_write
   endfunction
 
   function automatic void monitor_bus();
-    segment_item       s;
-    record_item        r;
-    u64_t              line;
-    logic        [4:0] tag;
-    if (i_awvalid && i_awready && i_awid[AXI_ID_W-1:5] == '0) begin
+    segment_item                   s;
+    record_item                    r;
+    u64_t                          line;
+    logic        [WRITE_TAG_W-1:0] tag;
+    if (i_awvalid && i_awready && i_awid[AXI_ID_W-1:WRITE_TAG_W] == '0) begin
       line = u64_t'(i_awaddr);
-      tag  = 5'(i_awid);
+      tag  = WRITE_TAG_W'(i_awid);
       check(segment_by_line.exists(line), $sformatf("write to %h matches no segment", line));
       if (segment_by_line.exists(line)) begin
         s = segment_by_line[line];
@@ -516,8 +517,8 @@ module vb_dma_tb_write
       void'(aw_ids.pop_front());
       void'(w_burst_dirty.pop_front());
     end
-    tag = 5'(i_bid);
-    if (i_bvalid && i_bready && i_bid[AXI_ID_W-1:5] == '0 && write_inflight[tag] != null) begin
+    tag = WRITE_TAG_W'(i_bid);
+    if (i_bvalid && i_bready && i_bid[AXI_ID_W-1:WRITE_TAG_W] == '0 && write_inflight[tag] != null) begin
       s = write_inflight[tag];
       write_inflight[tag] = null;
       r = s.record;
