@@ -75,7 +75,7 @@ Data read tag                   64, split evenly over pipes   grant, last R beat
 Landing slot                    64 x 256 bytes per pipe       grant, last byte used by the dispatcher
 Output slot                     48 x 288 bytes per pipe       claim at dispatch start, last W beat
 Data write tag                  64                            AW, B
-Write record                    96                            take by the write engine, retirement
+Write record                    160                           take by the write engine, retirement
 Control read tag                16                            AR, last R beat
 Control write tag               8                             AW, B
 Cache entry pin                 one per granted chunk         grant, the chunk's last slot leaves the pipe
@@ -251,12 +251,21 @@ Write engine and descriptor engine
 
 For an output slot with a nonzero byte count and no discard, the write engine
 asks vb_desc for destination segments (``o_dst_req_valid``, ``o_dst_req`` with
-queue, job and byte count). vb_desc answers with ``o_dst_seg_valid`` and
-``o_dst_seg`` (dst_seg_t: address, length, last, error and status), one
-segment per beat, in order, the lengths adding up to the byte count. Requests
-of one queue arrive in output order. Segments never cross a 4 KiB page or a
-destination SGL element. A segment with ``error`` set ends the request and
-carries the SGL read status, and the write engine writes nothing for it.
+queue, job, byte count and output slot). vb_desc answers with
+``o_dst_seg_valid`` and ``o_dst_seg`` (dst_seg_t: output slot, address,
+length, last, error and status), one segment per beat. The lengths of a
+request's segments add up to its byte count. Segments never cross a 4 KiB page
+or a destination SGL element. A segment with ``error`` set ends the request
+and carries the SGL read status, and the write engine writes nothing for it.
+
+vb_desc drives ``o_dst_queue_ready`` (packed, one bit per queue), high while it
+holds no request of the queue. The write engine sends a request only for a
+queue whose bit is high and picks among its output slots of such queues, so a
+queue that waits for a destination SGL read holds up only itself. Requests of
+one queue are sent in output order, and their segments come back in that
+order. Segments of requests of different queues may interleave, so the write
+engine keeps the byte offset of every output slot. vb_desc accepts one request
+and sends one segment per cycle.
 
 Control transfers
 ~~~~~~~~~~~~~~~~~
@@ -299,64 +308,71 @@ Write engine
 The write engine of vb_dma turns finished output slots into payload writes and
 retires each chunk once its writes are acknowledged. A handover from a pipe is
 stored as a record at the index of its output slot, so the record store holds
-every output slot of the pipe without a FIFO. Records are linked into one list
-per tenant and pipe in handover order. A queue keeps its pipe until all its
-chunks have retired, so the records of one queue are always in one list and in
-output order.
+every output slot without a FIFO. Records are linked into one list per queue in
+handover order, which is the queue's output order because a queue keeps its
+pipe until all its chunks have retired.
 
 Take
 ~~~~
 
-The take moves at most one record per cycle from the lists to the destination
-request, chosen among tenants by deficit weighted round robin in bytes. Every
-tenant has a signed deficit and a quantum of 256 bytes times its WEIGHT
-register (0 counts as 1), the same weight its scheduler level uses
+The take moves at most one record per cycle from the heads of the queue lists
+to the held register, which sends the destination request. Tenants are chosen
+by deficit weighted round robin in bytes, and queues inside a tenant round
+robin. Every tenant has a signed deficit and a quantum of 256 bytes times its
+WEIGHT register (0 counts as 1), the same weight its scheduler level uses
 (``o_tenant_cfg`` of vb_csr).
+
+A record at a list head is ready when it writes nothing, or when vb_desc shows
+its queue ready on ``o_dst_queue_ready`` and the held register holds no request
+of the queue. A record writes nothing when it is discarded, carries an error
+status, has no bytes or belongs to a tenant whose reset is in progress.
 
 ===============================  ===============================================
 Event                            Rule
 ===============================  ===============================================
 a tenant's lists were empty      its deficit is set to its quantum, so debt
 and a record arrives             from its last turn is dropped
-a list starts with a record      that record is taken first, round robin over
-that writes nothing              the tenants, and charges nothing
-take                             round robin over the tenants with a record and
-                                 a deficit above zero, one record per turn, from
-                                 the tenant's two pipe lists in turn. The
+a head record writes nothing     it is taken first, round robin over the queues,
+                                 and charges nothing
+take                             round robin over the tenants with a ready head
+                                 record and a deficit above zero, then over the
+                                 tenant's queues with a ready head record. The
                                  record's byte count is subtracted at once
-no tenant with a record has a    every tenant with a record gets its quantum
-deficit above zero               added, and nothing is taken in that cycle
+no tenant with a ready head      every tenant with a ready head record gets its
+record has a deficit above zero  quantum added, and nothing is taken that cycle
 ===============================  ===============================================
 
-A record writes nothing when it is discarded, carries an error status or has
-no bytes. Such records are taken ahead of records that write, one per cycle,
-so a tenant reset or an abort drains its records at the take rate even when
-the writes are saturated. The deficit stays between -287 and the quantum, so
-18 bits hold it.
+Records that write nothing are taken ahead of records that write, one per
+cycle, so an abort or a tenant reset drains its records at the take rate even
+when the writes are saturated. A record of a resetting tenant is discarded in
+the held register, and its output slot is released without a write. The
+deficit stays between -287 and the quantum, so 18 bits hold it.
 
-A tenant that becomes active is served after at most one writing record of
-each other tenant, plus the five records already past the take (the held record and the
-four-entry segment wait queue, which also covers the destination requests).
-When payload writes are the bottleneck, backlogged tenants are taken in
-proportion to their weights, as the scheduler grants them, and a light tenant
-never waits behind the backlog of a heavy one.
+A queue whose destination SGL element is still being read holds up only its own
+list. A tenant that becomes active is served after at most one writing record
+of each other tenant. When payload writes are the bottleneck, backlogged
+tenants are taken in proportion to their weights, as the scheduler grants them,
+and a light tenant never waits behind the backlog of a heavy one.
 
 Destination and write tags
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A taken record with bytes to write asks vb_desc for its destination segments.
+The request carries the record's output slot, and every segment returns it.
+Segments of different requests may interleave, so the byte offset, the record
+entry and the bytes left are kept per output slot. Up to NUM_QUEUES requests
+can be outstanding, one per queue.
+
 Every segment with bytes takes a data write tag and becomes one burst with the
-tag as its AXI ID, so tags are taken in take order. A tag is held from the
-address phase to the write response, about 280 cycles when the memory answers
-in 500 ns (267 cycles of latency, up to nine beats and the registered
-response). Sixty-four tags of 256-byte bursts then carry about 58 bytes per
-cycle, above the 32 bytes per cycle of the W channel, so the tags do not limit
-the write bandwidth at that latency.
+tag as its AXI ID. A tag is held from the address phase to the write response,
+about 280 cycles when the memory answers in 500 ns (267 cycles of latency, up
+to nine beats and the registered response). Sixty-four tags of 256-byte bursts
+then carry about 58 bytes per cycle, above the 32 bytes per cycle of the W
+channel, so the tags do not limit the write bandwidth at that latency.
 
 Retirement
 ~~~~~~~~~~
 
-Every taken record gets an entry of the record table from a free list of 96
+Every taken record gets an entry of the record table from a free list of 160
 and keeps it until it retires. The entries of one queue form a chain in take
 order, and only the oldest entry of each queue can retire. A write response
 finds its entry through its ID, so responses may return in any order.
@@ -377,9 +393,9 @@ retirement             round robin over the entries that are the oldest of
 =====================  =========================================================
 
 A slow write response therefore holds back only the later chunks of its own
-queue. Of the 96 entries, 64 cover a record for every burst in flight, five the
-records between the take and the tags, and the rest finished chunks that wait
-for an older chunk of their queue.
+queue. Of the 160 entries, 64 cover a record for every burst in flight, 65 the
+held record and one request in the mapper per queue, and the rest finished
+chunks that wait for an older chunk of their queue.
 
 Mode unit
 ---------

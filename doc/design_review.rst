@@ -108,6 +108,42 @@ Findings
        tb_measure_fair fell to 72% below its share. Control writes keep eight
        tags.
      - tb_measure_isolation_gcm (1,554 cycles, missed) and tb_measure_isolation_ecb (ECB 1,498 and CTR 1,059 cycles, met) and tb_measure_isolation_cbc (ECB 1,183 and CTR 1,071 cycles, met), with ``make test``. tb_measure_fair keeps its figures within half a point.
+   * - R13
+     - A data write tag is held about 280 cycles from address to response at
+       500 ns, so 32 tags carry about 29 bytes per cycle against the 32 bytes
+       per cycle of two pipes. Handed-over output slots back up, and the
+       64-byte GCM job waits about 230 cycles behind other queues' records.
+     - missed target
+     - 64 data write tags (write IDs 0 to 63). Every chunk with a read tag is
+       reported landed once, at its last beat, and a zero-length chunk is
+       never reported.
+     - dma_p2_bw_write_s1, tb_measure_isolation_gcm, landing assertions of
+       vb_dma in every dma unit test.
+   * - R14
+     - The mapper parks a request whose destination SGL element is still
+       being read and serves another queue, so segments of two requests
+       interleave. A write engine that matches segments to requests in
+       request order writes one tenant's ciphertext to another tenant's
+       buffer and retires the wrong chunk. A held record of a parked queue, or
+       four parked requests in a four-entry wait queue, would also stop every
+       write.
+     - isolation breach
+     - Requests and segments carry the output slot, and the offset, entry and
+       bytes left are kept per slot. Records are listed per queue, and the
+       take picks only queues that vb_desc shows ready, so up to NUM_QUEUES
+       requests are outstanding. The record table has 160 entries.
+     - none yet
+   * - R15
+     - Records handed over before a tenant reset still write, and they leave
+       the take at the tenant's weight share. A weight-1 tenant with 40 records
+       queued behind saturated writes and three backlogged weight-8 tenants
+       waits about 8,500 cycles for its output slots, against 3,000 cycles for
+       the reset.
+     - missed target
+     - While a tenant's reset is in progress, every record of the tenant counts
+       as writing nothing, is taken ahead of writing records and is discarded
+       in the held register.
+     - none yet
    * - S1
      - A queue counts as idle between two chunks of one long job, is rebound
        to the other pipe and continues there with stale stream state.
