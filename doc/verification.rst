@@ -241,7 +241,7 @@ doorbell               the later of the AW and W handshakes of the SQ_TAIL write
 completion             the W handshake of the beat that carries the job's 16-byte
                        completion entry (a write on IDs 64 to 71 with all 16 strobes
                        set), or the AW handshake of that write if it is later
-payload beat           the same rule for a W beat of a payload write (IDs 0 to 31)
+payload beat           the same rule for a W beat of a payload write (IDs 0 to 63)
 backlog end            the AR handshake of the first payload read that covers the last
                        source byte of the last job of any queue of the tenant
 =====================  ==================================================================
@@ -376,10 +376,10 @@ M009   vb_csr_log.sv:44              reset condition inverted        killed, tes
 M010   vb_csr_queue.sv:152           timer stop to start             killed, test-csr
 M011   vb_err.sv:196                 log valid OR to AND             killed, test-csr
 M012   vb_dma_free_list.sv:102       push count plus to minus        killed, test-dma
-M013   vb_dma_rd.sv:343              untagged chunk test inverted    killed, test-dma
+M013   vb_dma_records.sv:89          oldest term dropped             killed, test-dma
 M014   vb_dma_ram_fifo.sv:68         in-flight test inverted         killed, test-dma
 M015   vb_dma_free_list.sv:77        base offset plus to minus       equivalent, ``M015.eqy``
-M016   vb_dma_wr_ctrl.sv:382         response hit AND to OR          killed, test-dma
+M016   vb_dma_wr_ctrl.sv:354         response hit AND to OR          killed, test-dma
 M017   vb_mode_post.sv:117           write valid cleared to set      killed, test-mode
 M018   vb_mode.sv:337                tenant compare == to !=         killed, test-mode
 M020   vb_mode.sv:344                busy OR to AND                  killed, test-mode

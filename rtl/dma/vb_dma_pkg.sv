@@ -16,10 +16,10 @@ package vb_dma_pkg;
   localparam int unsigned WRITE_LEN_W = $clog2(WRITE_BEATS_MAX);
 
   // write engine sizes
-  localparam int unsigned ROB_DEPTH = 128;
-  localparam int unsigned ROB_W = $clog2(ROB_DEPTH);
-  localparam int unsigned ROB_BURSTS_W = $clog2(DATA_WRITE_TAGS + 1);
-  localparam int unsigned RECORDS_W = 8;
+  localparam int unsigned RECORD_COUNT = 160;
+  localparam int unsigned RECORD_W = $clog2(RECORD_COUNT);
+  localparam int unsigned RECORD_BURSTS_W = $clog2(DATA_WRITE_TAGS + 1);
+  localparam int unsigned RECORDS_W = 9;
 
   // signed first block of a beat window, -2 to 17
   localparam int unsigned WINDOW_BLOCK_W = OUT_BLOCK_W + 2;
@@ -29,7 +29,7 @@ package vb_dma_pkg;
   typedef logic [LINE_W-1:0] line_t;
   typedef logic [LANE_W-1:0] lane_t;
   typedef logic [DATA_WRITE_TAG_W-1:0] write_tag_t;
-  typedef logic [ROB_W-1:0] rob_t;
+  typedef logic [RECORD_W-1:0] record_t;
   typedef logic [OUT_LEN_W-1:0] out_len_t;
 
   // data read waiting for the read address channel
@@ -73,7 +73,7 @@ package vb_dma_pkg;
 
   // record waiting for its destination segments
   typedef struct packed {
-    rob_t     entry;
+    record_t  entry;
     pipe_t    pipe;
     out_t     slot;
     out_len_t bytes;

@@ -8,7 +8,10 @@ module vb_dma_wr_ctrl
     input  logic                           i_rst_n,
     // finished output slots
     input  logic         [  NUM_PIPES-1:0] i_out_done_valid,
-    input  out_done_t                      i_out_done       [NUM_PIPES],
+    input  out_done_t                      i_out_done       [  NUM_PIPES],
+    // tenant weights and resets in progress
+    input  tenant_cfg_t                    i_tenant_cfg     [NUM_TENANTS],
+    input  logic         [NUM_TENANTS-1:0] i_treset_active,
     // destination mapping
     output logic                           o_dst_req_valid,
     input  logic                           i_dst_req_ready,
@@ -51,7 +54,6 @@ module vb_dma_wr_ctrl
 
   localparam int unsigned SEG_WAIT_DEPTH = 4;
   localparam int unsigned BURST_DEPTH = 4;
-  localparam int unsigned PIPE_INDEX_W = (NUM_PIPES > 1) ? $clog2(NUM_PIPES) : 1;
   localparam logic [AXI_ID_W-CTRL_WRITE_TAG_W-1:0] CTRL_ID_HIGH =
       CTRL_ID_BASE[AXI_ID_W-1:CTRL_WRITE_TAG_W];
 
@@ -61,16 +63,12 @@ module vb_dma_wr_ctrl
     out_len_t bytes;
   } dst_req_t;
 
-  // record queues and take stage
-  logic         [                NUM_PIPES-1:0] record_valid;
-  logic         [                NUM_PIPES-1:0] record_ready;
-  out_done_t                                    record             [      NUM_PIPES];
-  logic         [                NUM_PIPES-1:0] take_grant;
-  logic         [             PIPE_INDEX_W-1:0] take_index;
-  logic                                         take_any;
+  // take stage
+  logic                                         take_valid;
+  pipe_t                                        take_pipe;
   logic                                         take_load;
   logic                                         held_valid_r;
-  out_done_t                                    held_r;
+  out_done_t                                    held;
   pipe_t                                        held_pipe_r;
   status_e                                      job_status;
   logic                                         held_writes;
@@ -106,11 +104,11 @@ module vb_dma_wr_ctrl
   logic                                         tag_avail;
   write_tag_t                                   tag_id;
   write_tag_t                                   tag_release        [              1];
-  rob_t                                         tag_entry_r        [DATA_WRITE_TAGS];
+  record_t                                      tag_entry_r        [DATA_WRITE_TAGS];
 
-  // rob
-  logic                                         rob_space;
-  rob_t                                         rob_tail;
+  // record table
+  logic                                         record_space;
+  record_t                                      record_entry;
   job_t                                         seg_job;
   job_t                                         resp_job;
 
@@ -139,46 +137,20 @@ module vb_dma_wr_ctrl
   logic         [    $clog2(BURST_DEPTH+1)-1:0] unused_burst_count;
   logic         [    $clog2(BURST_DEPTH+1)-1:0] unused_desc_count;
 
-  // record queues, one per pipe, deep enough for every output slot
-  for (genvar p = 0; p < NUM_PIPES; p++) begin : g_records
-    logic record_push_ready;
-    logic [$clog2(OUT_SLOTS+1)-1:0] unused_record_count;
-
-    vb_fifo #(
-        .DEPTH(OUT_SLOTS),
-        .WIDTH($bits(out_done_t))
-    ) u_fifo (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(i_out_done_valid[p]),
-        .o_ready(record_push_ready),
-        .i_data (i_out_done[p]),
-        .o_valid(record_valid[p]),
-        .i_ready(record_ready[p]),
-        .o_data (record[p]),
-        .o_count(unused_record_count)
-    );
-
-    assign record_ready[p] = take_grant[p] && take_load;
-
-`ifndef SYNTHESIS
-    a_record_room :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_out_done_valid[p] |-> record_push_ready);
-`endif
-  end
-
-  // round robin over the pipes
-  vb_rr_arb #(
-      .N(NUM_PIPES)
-  ) u_take_arb (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_req        (record_valid),
-      .i_advance    (take_load),
-      .o_grant      (take_grant),
-      .o_grant_index(take_index),
-      .o_valid      (take_any)
+  // tenant-weighted take from the queue lists
+  vb_dma_wr_take #(
+      .NUM_PIPES(NUM_PIPES)
+  ) u_take (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_out_done_valid(i_out_done_valid),
+      .i_out_done      (i_out_done),
+      .i_tenant_cfg    (i_tenant_cfg),
+      .i_treset_active (i_treset_active),
+      .i_load          (take_load),
+      .o_take_valid    (take_valid),
+      .o_take_pipe     (take_pipe),
+      .o_held          (held)
   );
 
   assign take_load = !held_valid_r || held_go;
@@ -187,39 +159,38 @@ module vb_dma_wr_ctrl
     if (!i_rst_n) begin
       held_valid_r <= 1'b0;
     end else if (take_load) begin
-      held_valid_r <= take_any;
+      held_valid_r <= take_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (take_load && take_any) begin
-      held_r <= record[take_index];
-      held_pipe_r <= pipe_t'(take_index);
+    if (take_valid) begin
+      held_pipe_r <= take_pipe;
     end
   end
 
-  // A record writes only when it has bytes, is not discarded, and neither it
-  // nor an earlier chunk of its job has failed.
-  assign job_status = held_r.first ? ST_OK : job_error_r[held_r.job];
-  assign held_writes = (held_r.bytes != '0) && !held_r.discard && (held_r.status == ST_OK) &&
-      (job_status == ST_OK);
-  assign held_status = (held_r.status != ST_OK) ? held_r.status : job_status;
-  assign held_go = held_valid_r && rob_space && (!held_writes || (dst_req_ready && wait_ready));
+  // A record writes only when it has bytes, is not discarded, its tenant is
+  // not resetting, and neither it nor an earlier chunk of its job has failed.
+  assign job_status = held.first ? ST_OK : job_error_r[held.job];
+  assign held_writes = (held.bytes != '0) && !held.discard && (held.status == ST_OK) &&
+      (job_status == ST_OK) && !i_treset_active[held.tenant];
+  assign held_status = (held.status != ST_OK) ? held.status : job_status;
+  assign held_go = held_valid_r && record_space && (!held_writes || (dst_req_ready && wait_ready));
 
-  assign alloc_info.job = held_r.job;
-  assign alloc_info.queue = held_r.queue;
-  assign alloc_info.tenant = held_r.tenant;
+  assign alloc_info.job = held.job;
+  assign alloc_info.queue = held.queue;
+  assign alloc_info.tenant = held.tenant;
   assign alloc_info.status = held_writes ? ST_OK : held_status;
-  assign alloc_info.last = held_r.last;
+  assign alloc_info.last = held.last;
 
   assign o_slot_free_valid = held_go && !held_writes;
   assign o_slot_free_pipe = held_pipe_r;
-  assign o_slot_free_slot = held_r.slot;
+  assign o_slot_free_slot = held.slot;
 
   // destination request and the record waiting for its segments
-  assign dst_req_in.queue_id = held_r.queue;
-  assign dst_req_in.job = held_r.job;
-  assign dst_req_in.bytes = held_r.bytes;
+  assign dst_req_in.queue_id = held.queue;
+  assign dst_req_in.job = held.job;
+  assign dst_req_in.bytes = held.bytes;
 
   vb_skid #(
       .WIDTH($bits(dst_req_t))
@@ -238,10 +209,10 @@ module vb_dma_wr_ctrl
   assign o_dst_req_job = dst_req_out.job;
   assign o_dst_req_bytes = dst_req_out.bytes;
 
-  assign wait_in.entry = rob_tail;
+  assign wait_in.entry = record_entry;
   assign wait_in.pipe = held_pipe_r;
-  assign wait_in.slot = held_r.slot;
-  assign wait_in.bytes = held_r.bytes;
+  assign wait_in.slot = held.slot;
+  assign wait_in.bytes = held.bytes;
 
   vb_fifo #(
       .DEPTH(SEG_WAIT_DEPTH),
@@ -425,12 +396,12 @@ module vb_dma_wr_ctrl
   assign o_cw_rsp_tag = resp_ctrl_tag;
   assign o_cw_rsp_resp = axi_resp_e'(resp_code_r);
 
-  // record order and completion
-  vb_dma_rob u_rob (
+  // record table and per-queue retirement
+  vb_dma_records u_records (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .o_space       (rob_space),
-      .o_tail        (rob_tail),
+      .o_space       (record_space),
+      .o_entry       (record_entry),
       .i_alloc       (held_go),
       .i_alloc_info  (alloc_info),
       .i_alloc_done  (!held_writes),
@@ -459,7 +430,7 @@ module vb_dma_wr_ctrl
       end
     end else begin
       for (int j = 0; j < MAX_JOBS; j++) begin
-        if (held_go && held_r.first && (held_r.job == job_t'(j))) begin
+        if (held_go && held.first && (held.job == job_t'(j))) begin
           job_error_r[j] <= ST_OK;
         end
         if (job_error_r[j] == ST_OK) begin
@@ -510,7 +481,7 @@ module vb_dma_wr_ctrl
   ));
   a_record_bytes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      held_valid_r |-> 32'(held_r.bytes) <= OUT_BYTES && 32'(held_r.slot) < OUT_SLOTS);
+      held_valid_r |-> 32'(held.bytes) <= OUT_BYTES && 32'(held.slot) < OUT_SLOTS);
   a_segment_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) seg_valid |-> wait_valid);
   a_segment_in_record :
@@ -543,7 +514,7 @@ module vb_dma_wr_ctrl
         o_retire_valid && (o_retire.tenant == tenant_t'(t)) |-> tenant_records_r[t] != '0);
     a_records_no_overflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        tenant_records_r[t] <= RECORDS_W'(NUM_PIPES * OUT_SLOTS + ROB_DEPTH + 1));
+        tenant_records_r[t] <= RECORDS_W'(NUM_PIPES * OUT_SLOTS + RECORD_COUNT));
   end
 `endif
 

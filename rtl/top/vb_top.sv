@@ -668,6 +668,8 @@ module vb_top
       .i_out_wr_data    (out_wr_data),
       .i_out_done_valid (out_done_valid),
       .i_out_done       (out_done),
+      .i_tenant_cfg     (tenant_cfg),
+      .i_treset_active  (treset_active),
       .o_dst_req_valid  (dst_req_valid),
       .i_dst_req_ready  (dst_req_ready),
       .o_dst_req_queue  (dst_req_queue),

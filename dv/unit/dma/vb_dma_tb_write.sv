@@ -189,8 +189,9 @@ module vb_dma_tb_write
     job_item j;
     j = new();
     j.id = free_jobs.pop_front();
-    j.queue = pick(64);
-    j.tenant = pick(NUM_TENANTS);
+    // a queue stays on one pipe and with one tenant, as the scheduler binds it
+    j.queue = pick(64 / NUM_PIPES) * NUM_PIPES + pipe;
+    j.tenant = (j.queue / NUM_PIPES) % NUM_TENANTS;
     j.records_total = 1 + pick(6);
     j.records_made = 0;
     jobs_by_id[j.id] = j;
