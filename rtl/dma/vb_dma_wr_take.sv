@@ -107,7 +107,7 @@ module vb_dma_wr_take
         .WIDTH($bits(out_done_t))
     ) u_record_ram (
         .i_clk  (i_clk),
-        .i_we   (i_out_done_valid[p]),
+        .i_we   (i_out_done_valid[p] && i_rst_n),
         .i_waddr(i_out_done[p].slot),
         .i_wdata(i_out_done[p]),
         .i_re   (pick && (pick_head.pipe == pipe_t'(p))),
@@ -127,9 +127,9 @@ module vb_dma_wr_take
       if (i_out_done_valid[p]) begin
         record_bytes_r[p][i_out_done[p].slot] <= i_out_done[p].bytes;
       end
+      // the tail of a listed queue is on the appending pipe
       if (i_out_done_valid[p] && list_keep[i_out_done[p].queue]) begin
-        record_next_r[tail_r[i_out_done[p].queue].pipe][tail_r[i_out_done[p].queue].slot] <=
-            append_index[p];
+        record_next_r[p][tail_r[i_out_done[p].queue].slot] <= append_index[p];
       end
     end
   end
