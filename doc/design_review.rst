@@ -117,8 +117,8 @@ Findings
      - 64 data write tags (write IDs 0 to 63). Every chunk with a read tag is
        reported landed once, at its last beat, and a zero-length chunk is
        never reported.
-     - dma_p2_bw_write_s1, tb_measure_isolation_gcm, landing assertions of
-       vb_dma in every dma unit test.
+     - dma_p2_bw_write_s1 (0.968 beats per cycle at 500 ns), the landing
+       assertions of vb_dma in every dma unit test, tb_measure_isolation_gcm.
    * - R14
      - The mapper parks a request whose destination SGL element is still
        being read and serves another queue, so segments of two requests
@@ -132,7 +132,8 @@ Findings
        bytes left are kept per slot. Records are listed per queue, and the
        take picks only queues that vb_desc shows ready, so up to NUM_QUEUES
        requests are outstanding. The record table has 160 entries.
-     - none yet
+     - none yet. The write engine still matches segments in request order
+       (README known issues).
    * - R15
      - Records handed over before a tenant reset still write, and they leave
        the take at the tenant's weight share. A weight-1 tenant with 40 records
@@ -143,7 +144,8 @@ Findings
      - While a tenant's reset is in progress, every record of the tenant counts
        as writing nothing, is taken ahead of writing records and is discarded
        in the held register.
-     - none yet
+     - none yet. tb_treset runs with the fix, but no test queues many
+       records of a resetting tenant behind saturated writes.
    * - S1
      - A queue counts as idle between two chunks of one long job, is rebound
        to the other pipe and continues there with stale stream state.

@@ -376,7 +376,7 @@ M009   vb_csr_log.sv:44              reset condition inverted        killed, tes
 M010   vb_csr_queue.sv:152           timer stop to start             killed, test-csr
 M011   vb_err.sv:196                 log valid OR to AND             killed, test-csr
 M012   vb_dma_free_list.sv:102       push count plus to minus        killed, test-dma
-M013   vb_dma_records.sv:89          oldest term dropped             killed, test-dma
+M013   vb_dma_records.sv:89          oldest term dropped             not run yet, test-dma
 M014   vb_dma_ram_fifo.sv:68         in-flight test inverted         killed, test-dma
 M015   vb_dma_free_list.sv:77        base offset plus to minus       equivalent, ``M015.eqy``
 M016   vb_dma_wr_ctrl.sv:354         response hit AND to OR          killed, test-dma
@@ -411,7 +411,8 @@ neither passed. A bounded run of the miter found a difference 8 cycles after
 reset, and eqy reported the ID partitions as not equivalent.
 
 Rows M001 to M021 were run before M022 to M030 were drawn, and M022 to M030
-were then run on their own. M006 and M015 were run again through ``make
+were then run on their own. M013 was drawn again on the record table when the
+reorder buffer was replaced, and it has not been run since. M006 and M015 were run again through ``make
 mutants``, which ran test-keystore and test-dma and then the proofs. ``make
 mutants`` has not been run over the whole table in one go. Each row rebuilds
 its target's testbenches in a fresh copy. With ``JOBS=2`` on a machine shared

@@ -5,15 +5,15 @@ module fv_free_list_sets (
     input  logic [5:0] i_push,
     input  logic [5:0] i_push_id   [6],
     output logic [4:0] o_avail,
-    output logic [5:0] o_id        [5],
-    output logic [6:0] o_free_count[5]
+    output logic [7:0] o_id        [5],
+    output logic [7:0] o_free_count[5]
 );
 
   // every parameter set the data mover builds: read tags of one and two
-  // pipes, landing slots, output slots and data write tags
+  // pipes, landing slots and data write tags, output slots and record entries
   localparam int unsigned SETS = 5;
-  localparam int unsigned COUNTS[SETS] = '{64, 32, 32, 48, 32};
-  localparam int unsigned ID_WIDTHS[SETS] = '{6, 6, 6, 6, 5};
+  localparam int unsigned COUNTS[SETS] = '{64, 32, 32, 48, 160};
+  localparam int unsigned ID_WIDTHS[SETS] = '{6, 6, 6, 6, 8};
   localparam int unsigned BASES[SETS] = '{0, 0, 32, 0, 0};
   localparam int unsigned PUSH_PORTS[SETS] = '{1, 1, 1, 2, 1};
   localparam int unsigned FIRST_PUSH[SETS] = '{0, 1, 2, 3, 5};
@@ -47,8 +47,8 @@ module fv_free_list_sets (
         .o_free_count(free_count)
     );
 
-    assign o_id[s] = 6'(id);
-    assign o_free_count[s] = 7'(free_count);
+    assign o_id[s] = 8'(id);
+    assign o_free_count[s] = 8'(free_count);
   end
 
 endmodule
