@@ -195,6 +195,6 @@ given above, and the small whole build has not been run.
 | The top-level figures predate the write engine change | The top-level testbench has not completed a run since the write engine moved to 64 write tags, the tenant-weighted take and the per-queue record table. The figures above for tb_measure_isolation_gcm, tb_measure_xts16, tb_measure_fair and the other top-level cases were taken before it. The dma unit tests (`make test-dma`) pass on the change. |
 | The write engine matches destination segments to requests in request order | The write engine sends one destination request per record and pairs every segment with the oldest open request, which is correct for the descriptor engine on this tree because it answers requests in order. The mapper specified in `doc/architecture.rst` parks a queue that waits for an SGL read and lets segments of other queues pass, so it needs the output slot in every request and segment, per-slot offsets and a take that follows `o_dst_queue_ready`. These are not built, so that mapper must not be merged without them. |
 | No test resets a tenant while its records wait in the write engine's take | Records of a tenant whose reset is in progress are taken ahead of writing records and discarded in the held register. tb_treset and tb_measure_treset run with this, but neither queues many records of the tenant behind saturated writes, and the dma unit testbench does not drive a tenant reset. |
-| The write engine's take and retirement picks have not been synthesized | The take chooses a tenant among 16 and then a queue among 64 in one cycle, and retirement picks among 160 record entries in one cycle. Neither path has been through `make synth` at 1,875 ps. |
+| The write engine's take misses its clock | `make synth UNIT=vb_dma_wr_take FILELIST='rtl/common/common.f rtl/dma/dma.f'` gives 64,831 cells and -10,380 ps of setup slack at 1,875 ps (ASAP7 RVT SS). The take picks a queue that writes nothing, or else a tenant among 16 and then a queue among 64, and updates the lists in the same cycle, and the first-queue search is written as a priority chain. The pick has to be registered and split over two or three stages, with the picked queue masked for the cycles in flight. The retirement pick over 160 record entries (vb_dma_records) has not been synthesized on its own. |
 | The shares of the tenant-weighted take are not measured | The dma unit tests run with tenant weights of 0 to 8 and check data, order and retirement, but no test stalls the writes and compares the bytes taken per tenant with the weights. |
 | The `measure` throughput figures vary between runs | Both are from seed 1, taken with different revisions of the scheduler. |
