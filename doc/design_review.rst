@@ -118,7 +118,8 @@ Findings
        reported landed once, at its last beat, and a zero-length chunk is
        never reported.
      - dma_p2_bw_write_s1 (0.968 beats per cycle at 500 ns), the landing
-       assertions of vb_dma in every dma unit test, tb_measure_isolation_gcm.
+       assertions of vb_dma in every dma unit test, tb_measure_isolation_gcm
+       (1,266 cycles, met).
    * - R14
      - The mapper parks a request whose destination SGL element is still
        being read and serves another queue, so segments of two requests

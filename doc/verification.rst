@@ -315,7 +315,7 @@ tb_measure_fair_s1             19,601 windows, lowest and highest deviation: wei
 tb_measure_latency_idle_s1     ECB 913 cycles, CTR 915 cycles                                (none)
 tb_measure_isolation_ecb_s1    ECB 1,498 cycles, CTR 1,059 cycles                            yes
 tb_measure_isolation_cbc_s1    ECB 1,183 cycles, CTR 1,071 cycles                            yes
-tb_measure_isolation_gcm_s1    1,554 cycles                                                  no
+tb_measure_isolation_gcm_s1    1,266 cycles                                                  yes
 tb_measure_treset_s1           448 cycles, other tenants' output unchanged                   yes
 tb_measure_xts16_s1            120.8 Gb/s (148,033 cycles for 4 MiB)                          yes
 =============================  ============================================================  ======
