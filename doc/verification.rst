@@ -313,11 +313,11 @@ tb_measure_fair_s1             19,601 windows, lowest and highest deviation: wei
                                -88.2% and -45.7%, weight 2 -3.3% and +19.4%, weight 4
                                -3.0% and +15.5%, weight 8 -1.7% and +7.8%
 tb_measure_latency_idle_s1     ECB 913 cycles, CTR 915 cycles                                (none)
-tb_measure_isolation_ecb_s1    ECB 1,498 cycles, CTR 1,059 cycles                            yes
-tb_measure_isolation_cbc_s1    ECB 1,183 cycles, CTR 1,071 cycles                            yes
+tb_measure_isolation_ecb_s1    ECB 1,202 cycles, CTR 1,228 cycles                            yes
+tb_measure_isolation_cbc_s1    ECB 942 cycles, CTR 1,021 cycles                              yes
 tb_measure_isolation_gcm_s1    1,266 cycles                                                  yes
 tb_measure_treset_s1           448 cycles, other tenants' output unchanged                   yes
-tb_measure_xts16_s1            120.8 Gb/s (148,033 cycles for 4 MiB)                          yes
+tb_measure_xts16_s1            128.7 Gb/s (138,930 cycles for 4 MiB)                         yes
 =============================  ============================================================  ======
 
 Coverage

@@ -89,18 +89,18 @@ Figures at 533 MHz. Each row names the target that measured it.
 
 | Result | Figure | Requirement | Measured by |
 |---|---|---|---|
-| ECB, 16 queues of 4 KiB jobs, 500 ns reads, 1 MiB | 109.8 to 119.1 Gb/s | none | `make test` (tb_measure_ecb16) |
+| ECB, 16 queues of 4 KiB jobs, 500 ns reads, 1 MiB | 123.8 Gb/s | none | `make build/results/tb_measure_ecb16_s1.result` |
 | CBC encryption, 32 queues of 4 KiB jobs, 500 ns reads, 1 MiB | 47.5 to 48.8 Gb/s | none | `make test` (tb_measure_cbc32) |
 | CBC encryption pipe occupancy, 32 and 48 streams on one pipe | 91.3% and 99.0% | none | `make test` (mode_cbc_load_32, mode_cbc_load_48) |
 | Payload read bandwidth, 500 ns reads, 16 reads per pipe | 27.8 bytes per cycle | 23.5 for 100 Gb/s | `make test` (dma_p2_bw_read_s1) |
 | Payload write bandwidth, 500 ns writes, 64 write tags | 0.968 beats per cycle (31.0 bytes per cycle) | 23.5 for 100 Gb/s | `make test-dma` (dma_p2_bw_write_s1) |
 | Tenant reset duration, min build | 437 cycles | 3,000 cycles | `make test` (tb_treset_min) |
 | Tenant reset duration, default build, 32 queues of all 16 tenants busy, 500 ns reads and writes | 448 cycles, other tenants' output unchanged | 3,000 cycles | `make test` (tb_measure_treset) |
-| SM4-XTS, 16 queues, 4 KiB sectors, 500 ns reads, 4 MiB | 120.8 Gb/s | 100 Gb/s | `make test` (tb_measure_xts16) |
+| SM4-XTS, 16 queues, 4 KiB sectors, 500 ns reads, 4 MiB | 128.7 Gb/s | 100 Gb/s | `make build/results/tb_measure_xts16_s1.result` |
 | Bytes per tenant over every 256 KiB window, weights 1:2:4:8, 16-byte jobs at weight 1, 500 ns reads and writes | worst windows: weight 1 -88.2% (2.4% of the bytes against 6.7%), weight 2 +19.4%, weight 4 +15.5%, weight 8 +7.8%, missed | within 5% of the share | `make test` (tb_measure_fair) |
 | 64-byte GCM encryption from an idle queue, 63 queues of ECB and CTR, 500 ns reads and writes | 1,266 cycles | 1,500 cycles | `make build/results/tb_measure_isolation_gcm_s1.result` |
-| 64-byte ECB job, then 64-byte CTR job, from an idle queue, 63 queues of ECB and CTR, 500 ns reads and writes | 1,498 and 1,059 cycles | 1,500 cycles (for GCM) | `make test` (tb_measure_isolation_ecb) |
-| 64-byte ECB job, then 64-byte CTR job, from an idle queue, 63 queues of CBC encryption, 500 ns reads and writes | 1,183 and 1,071 cycles | 1,500 cycles (for GCM) | `make test` (tb_measure_isolation_cbc) |
+| 64-byte ECB job, then 64-byte CTR job, from an idle queue, 63 queues of ECB and CTR, 500 ns reads and writes | 1,202 and 1,228 cycles | 1,500 cycles (for GCM) | `make build/results/tb_measure_isolation_ecb_s1.result` |
+| 64-byte ECB job, then 64-byte CTR job, from an idle queue, 63 queues of CBC encryption, 500 ns reads and writes | 942 and 1,021 cycles | 1,500 cycles (for GCM) | `make build/results/tb_measure_isolation_cbc_s1.result` |
 | 64-byte ECB job, then 64-byte CTR job, on an idle engine, 500 ns reads and writes | 913 and 915 cycles | none | `make test` (tb_measure_latency_idle) |
 | XTS pipe occupancy, 16 streams of 4 KiB sectors on one pipe | 100.0% | none | `make test` (mode_xts_load_16) |
 | RTL lines and branch arms hit, tree before GCM, 132 of 179 tests | 99.5% of lines, 98.9% of branch arms | 90% each | `make coverage`, stopped early |
@@ -191,7 +191,7 @@ given above, and the small whole build has not been run.
 | No layout has completed | `make pnr` of vb_err with input delays on all its inputs was still in global placement after two hours, held up by the timing updates described under Layout, and was stopped. It was restarted with delays on the loaded inputs only. vb_csr at 8 queues was started with the earlier SDC, which differs from the current one in 10 unloaded inputs. The other units have not been run through the flow. |
 | A tweak-key read can outlive its job | A tweak request already in flight when its job is dropped by an error or a tenant reset reads the key store a few cycles later. The tweak engines are not part of the free interlock, so if the slot were freed and loaded again inside that window the engine would encrypt with the new owner's tweak key. The result is discarded and never written. |
 | Destination mapping serves one request at a time | A request that waits for a destination SGL read holds up the write engine for every queue. The next element is prefetched, so the wait is rare. |
-| Most top-level figures predate the write engine change | Since the write engine moved to 64 write tags, the tenant-weighted take and the per-queue record table, tb_measure_isolation_gcm, tb_zero_len, tb_treset_s1, tb_gcm_s1, tb_multi_queue and tb_sgl_small have passed. The figures above for tb_measure_xts16, tb_measure_fair, tb_measure_ecb16 and the ECB and CBC isolation cases were taken before it, and the rest of the top-level suite has not been rerun. |
+| Some top-level figures predate the write engine change | Since the write engine moved to 64 write tags, the tenant-weighted take and the per-queue record table, tb_measure_isolation_gcm, tb_measure_isolation_ecb, tb_measure_isolation_cbc, tb_measure_xts16, tb_measure_ecb16, tb_zero_len, tb_treset_s1, tb_gcm_s1, tb_multi_queue, tb_sgl, tb_sgl_small, tb_abort_s1, tb_errors and tb_queue_errors have passed. The figures above for tb_measure_fair and tb_measure_treset were taken before it, and the rest of the top-level suite has not been rerun. |
 | The write engine matches destination segments to requests in request order | The write engine sends one destination request per record and pairs every segment with the oldest open request, which is correct for the descriptor engine on this tree because it answers requests in order. The mapper specified in `doc/architecture.rst` parks a queue that waits for an SGL read and lets segments of other queues pass, so it needs the output slot in every request and segment, per-slot offsets and a take that follows `o_dst_queue_ready`. These are not built, so that mapper must not be merged without them. |
 | No test resets a tenant while its records wait in the write engine's take | Records of a tenant whose reset is in progress are taken ahead of writing records and discarded in the held register. tb_treset and tb_measure_treset run with this, but neither queues many records of the tenant behind saturated writes, and the dma unit testbench does not drive a tenant reset. |
 | The write engine's take misses its clock | `make synth UNIT=vb_dma_wr_take FILELIST='rtl/common/common.f rtl/dma/dma.f'` gives 64,831 cells and -10,380 ps of setup slack at 1,875 ps (ASAP7 RVT SS). The take picks a queue that writes nothing, or else a tenant among 16 and then a queue among 64, and updates the lists in the same cycle, and the first-queue search is written as a priority chain. The pick has to be registered and split over two or three stages, with the picked queue masked for the cycles in flight. The retirement pick over 160 record entries (vb_dma_records) has not been synthesized on its own. |
