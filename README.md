@@ -97,7 +97,7 @@ Figures at 533 MHz. Each row names the target that measured it.
 | Tenant reset duration, min build | 437 cycles | 3,000 cycles | `make test` (tb_treset_min) |
 | Tenant reset duration, default build, 32 queues of all 16 tenants busy, 500 ns reads and writes | 448 cycles, other tenants' output unchanged | 3,000 cycles | `make test` (tb_measure_treset) |
 | SM4-XTS, 16 queues, 4 KiB sectors, 500 ns reads, 4 MiB | 128.7 Gb/s | 100 Gb/s | `make build/results/tb_measure_xts16_s1.result` |
-| Bytes per tenant over every 256 KiB window, weights 1:2:4:8, 16-byte jobs at weight 1, 500 ns reads and writes | worst windows: weight 1 -88.2% (2.4% of the bytes against 6.7%), weight 2 +19.4%, weight 4 +15.5%, weight 8 +7.8%, missed | within 5% of the share | `make test` (tb_measure_fair) |
+| Bytes per tenant over every 256 KiB window, weights 1:2:4:8, 16-byte jobs at weight 1, 500 ns reads and writes | worst windows: weight 1 -86.5% (2.4% of the bytes against 6.7%), weight 2 +15.7%, weight 4 +13.5%, weight 8 +7.1%, missed | within 5% of the share | `make build/results/tb_measure_fair_s1.result` |
 | 64-byte GCM encryption from an idle queue, 63 queues of ECB and CTR, 500 ns reads and writes | 1,266 cycles | 1,500 cycles | `make build/results/tb_measure_isolation_gcm_s1.result` |
 | 64-byte ECB job, then 64-byte CTR job, from an idle queue, 63 queues of ECB and CTR, 500 ns reads and writes | 1,202 and 1,228 cycles | 1,500 cycles (for GCM) | `make build/results/tb_measure_isolation_ecb_s1.result` |
 | 64-byte ECB job, then 64-byte CTR job, from an idle queue, 63 queues of CBC encryption, 500 ns reads and writes | 942 and 1,021 cycles | 1,500 cycles (for GCM) | `make build/results/tb_measure_isolation_cbc_s1.result` |
@@ -183,7 +183,7 @@ given above, and the small whole build has not been run.
 | Issue | Reason |
 |---|---|
 | The inline storage port is not built | `o_in_tready` and `o_out_tvalid` are held low. |
-| The fairness target is missed (tb_measure_fair) | The tenant of 16-byte jobs gets 2.4% of the bytes against a share of 6.7%, and between 88.2% and 45.7% below its share in every 256 KiB window. The three tenants of 4 KiB jobs take the rest and reach 19.4%, 15.5% and 7.8% above their shares. A trace shows that the rings of 4 KiB jobs hold 90 to 180 job entries, so no shared entry is free and the two queues of 16-byte jobs fetch one descriptor at a time as entries are released; their scheduler credit stays at its ceiling. Longer descriptor reads with a per-queue limit on fetched jobs were tried and raised the small-job tenant only to 2.8% while the other shares moved further, so that change was not taken. The test stays in the suite and is listed in `dv/known_issues.txt`. |
+| The fairness target is missed (tb_measure_fair) | The tenant of 16-byte jobs gets 2.4% of the bytes against a share of 6.7%, and between 86.5% and 40.8% below its share in every 256 KiB window with 64 write tags and the tenant-weighted take (88.2% and 45.7% before). The three tenants of 4 KiB jobs take the rest and reach 15.7%, 13.5% and 7.1% above their shares. A trace shows that the rings of 4 KiB jobs hold 90 to 180 job entries, so no shared entry is free and the two queues of 16-byte jobs fetch one descriptor at a time as entries are released; their scheduler credit stays at its ceiling. Longer descriptor reads with a per-queue limit on fetched jobs were tried and raised the small-job tenant only to 2.8% while the other shares moved further, so that change was not taken. The test stays in the suite and is listed in `dv/known_issues.txt`. |
 | tb_queues64_one_pipe fails its progress check | Sixty-four backlogged queues with equal work: when the watched queue has all six completions, queue 18 reads interrupt PENDING as 0, so it has fewer than five. The case passed before XTS and the top-level measurement changes were merged and fails with and without the sixteen control read tags. The cause is not found yet. The test stops at that check, so the data of the jobs still running is not compared. The specification gives no bound on how far one queue may fall behind another, so the check's threshold of five is the case's own. The test stays in the suite and is listed in `dv/known_issues.txt`. |
 | `make coverage` has not run to its end | It was run in parts on the tree before GCM was built and stopped with 132 of 179 tests done. The unit tests of csr, err, desc, dma, keystore and sm4 and the small-build test had not run, so the target fails on tests without data. Sixteen bins are missed: the GCM, XTS and invalid-mode crosses, CBC jobs of 1 to 15 bytes, AUTH_FAIL, reads of 9 or more beats (a read never exceeds 8 beats, so the bin should go) and the drop cover property of vb_err. `doc/verification.rst` lists the behaviour behind each missed line. The figures were not retaken after GCM was built. |
 | The order proof is undecided and the service bound is proved to a depth only | `make formal` proves the key store property (abc pdr, unbounded), ownership at 2, 4 and 8 cache entries (k-induction, depth 3) and the scheduler's invariants (k-induction, depth 4), and proves the service bound of 24 cycles for the first 80 cycles after reset. The order proof (vb_mode, 2 queues, k-induction) fails because its induction step still starts from states that no run from reset reaches, so its invariant set is incomplete. The harness offers ECB, CBC and CTR chunks only, besides chunks of a rejected mode, and does not cover GCM and XTS. For the service bound abc pdr did not decide, and k-induction, which needs a depth above the bound, had not finished after 25 minutes. `make formal` is not part of CI yet. |
@@ -191,7 +191,7 @@ given above, and the small whole build has not been run.
 | No layout has completed | `make pnr` of vb_err with input delays on all its inputs was still in global placement after two hours, held up by the timing updates described under Layout, and was stopped. It was restarted with delays on the loaded inputs only. vb_csr at 8 queues was started with the earlier SDC, which differs from the current one in 10 unloaded inputs. The other units have not been run through the flow. |
 | A tweak-key read can outlive its job | A tweak request already in flight when its job is dropped by an error or a tenant reset reads the key store a few cycles later. The tweak engines are not part of the free interlock, so if the slot were freed and loaded again inside that window the engine would encrypt with the new owner's tweak key. The result is discarded and never written. |
 | Destination mapping serves one request at a time | A request that waits for a destination SGL read holds up the write engine for every queue. The next element is prefetched, so the wait is rare. |
-| Some top-level figures predate the write engine change | Since the write engine moved to 64 write tags, the tenant-weighted take and the per-queue record table, tb_measure_isolation_gcm, tb_measure_isolation_ecb, tb_measure_isolation_cbc, tb_measure_xts16, tb_measure_ecb16, tb_zero_len, tb_treset_s1, tb_gcm_s1, tb_multi_queue, tb_sgl, tb_sgl_small, tb_abort_s1, tb_errors and tb_queue_errors have passed. The figures above for tb_measure_fair and tb_measure_treset were taken before it, and the rest of the top-level suite has not been rerun. |
+| Some top-level figures predate the write engine change | Since the write engine moved to 64 write tags, the tenant-weighted take and the per-queue record table, tb_measure_isolation_gcm, tb_measure_isolation_ecb, tb_measure_isolation_cbc, tb_measure_xts16, tb_measure_ecb16, tb_zero_len, tb_treset_s1 and s2, tb_gcm_s1 and s2, tb_multi_queue, tb_sgl, tb_sgl_small, tb_abort_s1, tb_errors and tb_queue_errors have passed, and tb_measure_fair still fails as listed. The figure above for tb_measure_treset was taken before it, and the rest of the top-level suite has not been rerun. |
 | The write engine matches destination segments to requests in request order | The write engine sends one destination request per record and pairs every segment with the oldest open request, which is correct for the descriptor engine on this tree because it answers requests in order. The mapper specified in `doc/architecture.rst` parks a queue that waits for an SGL read and lets segments of other queues pass, so it needs the output slot in every request and segment, per-slot offsets and a take that follows `o_dst_queue_ready`. These are not built, so that mapper must not be merged without them. |
 | No test resets a tenant while its records wait in the write engine's take | Records of a tenant whose reset is in progress are taken ahead of writing records and discarded in the held register. tb_treset and tb_measure_treset run with this, but neither queues many records of the tenant behind saturated writes, and the dma unit testbench does not drive a tenant reset. |
 | The write engine's take misses its clock | `make synth UNIT=vb_dma_wr_take FILELIST='rtl/common/common.f rtl/dma/dma.f'` gives 64,831 cells and -10,380 ps of setup slack at 1,875 ps (ASAP7 RVT SS). The take picks a queue that writes nothing, or else a tenant among 16 and then a queue among 64, and updates the lists in the same cycle, and the first-queue search is written as a priority chain. The pick has to be registered and split over two or three stages, with the picked queue masked for the cycles in flight. The retirement pick over 160 record entries (vb_dma_records) has not been synthesized on its own. |
