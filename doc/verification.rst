@@ -309,9 +309,9 @@ Results of these tests at seed 1:
 =============================  ============================================================  ======
 Test                           Figure                                                        Met
 =============================  ============================================================  ======
-tb_measure_fair_s1             19,601 windows, lowest and highest deviation: weight 1         no
-                               -88.2% and -45.7%, weight 2 -3.3% and +19.4%, weight 4
-                               -3.0% and +15.5%, weight 8 -1.7% and +7.8%
+tb_measure_fair_s1             19,391 windows, lowest and highest deviation: weight 1         no
+                               -86.5% and -40.8%, weight 2 +0.3% and +15.7%, weight 4
+                               -0.4% and +13.5%, weight 8 +0.2% and +7.1%
 tb_measure_latency_idle_s1     ECB 913 cycles, CTR 915 cycles                                (none)
 tb_measure_isolation_ecb_s1    ECB 1,202 cycles, CTR 1,228 cycles                            yes
 tb_measure_isolation_cbc_s1    ECB 942 cycles, CTR 1,021 cycles                              yes
