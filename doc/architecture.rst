@@ -80,7 +80,8 @@ Job entry                       NUM_JOBS (256)                descriptor fetch, 
 Data read tag                   64, split evenly over pipes   grant, last R beat
 Landing slot                    64 x 256 bytes per pipe       grant, last byte used by the dispatcher
 Output slot                     48 x 288 bytes per pipe       claim at dispatch start, last W beat
-Data write tag                  32                            AW, B
+Data write tag                  64                            AW, B
+Write record                    160                           take by the write engine, retirement
 Control read tag                16                            AR, last R beat
 Control write tag               8                             AW, B
 Cache entry pin                 one per granted chunk         grant, the chunk's last slot leaves the pipe
@@ -90,11 +91,11 @@ Inline output slot              16 x 256 bytes                grant, last output
 Inline sector record            16                            first input beat, last output beat
 ==============================  ============================  =====================================
 
-Landing slots are separate from read tags, so 64 reads can be outstanding
-while landed chunks wait for dispatch. A zero-length chunk takes a landing
-slot but no read tag and counts as landed at grant. An output slot holds 18
-blocks because a chunk completes at most 17 blocks (15 carried bytes and 256
-new bytes) and GCM encryption adds the tag block.
+Landing slots are separate from read tags, so 64 reads can be outstanding while
+landed chunks wait for dispatch. A zero-length chunk takes a landing slot but
+no read tag and counts as landed at grant, so the data mover never reports it.
+An output slot holds 18 blocks because a chunk completes at most 17 blocks (15
+carried bytes and 256 new bytes) and GCM encryption adds the tag block.
 
 Every queue owns one reserved job entry. The other entries are shared under
 the per-tenant job cap. Control read tags 1 to 7 are shared by descriptor and
@@ -226,8 +227,9 @@ Read tag IDs are global (0 to 63); pipe ``p`` owns tags
 ``[p*64/NUM_PIPES, (p+1)*64/NUM_PIPES)``. The data mover reports
 ``o_tag_free_valid`` with the tenant when a read tag is released (pulse, one
 per cycle) and ``o_retire_valid`` with ``o_retire`` (retire_t) when every write
-of a chunk is acknowledged, or at once for a chunk without writes (pulse, one
-per cycle).
+of a chunk is acknowledged, or at once for a chunk without writes, and every
+earlier chunk of its queue has retired (pulse, one per cycle). Chunks of one
+queue retire in output order. Chunks of different queues retire independently.
 
 Scheduler and round-key cache
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -246,12 +248,14 @@ Mode unit, pipeline and cache
 
 vb_mode of pipe ``p`` accepts the chunks with ``chunk.pipe == p``. It sees
 landed chunks on ``i_land_valid``, ``i_land_slot`` and ``i_land_status``
-(pulse). It reads the landing buffer with ``o_land_rd_valid``,
-``o_land_rd_slot`` and ``o_land_rd_offset`` (byte offset 0 to 255 in the slot)
-and gets the 16 bytes at that offset as a big-endian block on
-``i_land_rd_data`` two cycles later. It releases a landing slot with
-``o_land_free_valid``, ``o_land_free_slot`` and ``o_land_free_tenant``
-(pulse, to vb_dma and vb_sched).
+(pulse). A chunk with a read tag lands exactly once, when its last beat is in
+the landing buffer. A zero-length chunk is landed when vb_mode accepts it and
+never appears on ``i_land_valid``. It reads the landing buffer with
+``o_land_rd_valid``, ``o_land_rd_slot`` and ``o_land_rd_offset`` (byte offset 0
+to 255 in the slot) and gets the 16 bytes at that offset as a big-endian block
+on ``i_land_rd_data`` two cycles later. It releases a landing slot with
+``o_land_free_valid``, ``o_land_free_slot`` and ``o_land_free_tenant`` (pulse,
+to vb_dma and vb_sched).
 
 A chunk claims an output slot (``i_out_avail``, ``i_out_slot``,
 ``o_out_claim``) only once its data has landed and its cache entry is ready
@@ -260,8 +264,8 @@ for a key. Results are written with ``o_out_wr_valid``, ``o_out_wr_slot``,
 ``o_out_wr_block`` and ``o_out_wr_data`` (a big-endian block, pulse). When the
 last result of a chunk is written, ``o_out_done_valid`` with ``o_out_done``
 (out_done_t: slot, job, queue, tenant, byte count, status, discard, first and
-last of job) hands the slot to the write engine (pulse, the write engine queue
-holds every output slot).
+last of job) hands the slot to the write engine (pulse, the write engine keeps
+a record for every output slot).
 
 The pipe takes ``slot_t``, a block and a 128-bit side word every cycle and
 returns them ``SM4_PIPE_LATENCY`` (34) cycles later, with the block encrypted
@@ -284,12 +288,21 @@ Write engine and descriptor engine
 
 For an output slot with a nonzero byte count and no discard, the write engine
 asks vb_desc for destination segments (``o_dst_req_valid``, ``o_dst_req`` with
-queue, job and byte count). vb_desc answers with ``o_dst_seg_valid`` and
-``o_dst_seg`` (dst_seg_t: address, length, last, error and status), one
-segment per beat, in order, the lengths adding up to the byte count. Requests
-of one queue arrive in output order. Segments never cross a 4 KiB page or a
-destination SGL element. A segment with ``error`` set ends the request and
-carries the SGL read status, and the write engine writes nothing for it.
+queue, job, byte count and output slot). vb_desc answers with
+``o_dst_seg_valid`` and ``o_dst_seg`` (dst_seg_t: output slot, address,
+length, last, error and status), one segment per beat. The lengths of a
+request's segments add up to its byte count. Segments never cross a 4 KiB page
+or a destination SGL element. A segment with ``error`` set ends the request
+and carries the SGL read status, and the write engine writes nothing for it.
+
+vb_desc drives ``o_dst_queue_ready`` (packed, one bit per queue), high while it
+holds no request of the queue. The write engine sends a request only for a
+queue whose bit is high and picks among its output slots of such queues, so a
+queue that waits for a destination SGL read holds up only itself. Requests of
+one queue are sent in output order, and their segments come back in that
+order. Segments of requests of different queues may interleave, so the write
+engine keeps the byte offset of every output slot. vb_desc accepts one request
+and sends one segment per cycle.
 
 Control transfers
 ~~~~~~~~~~~~~~~~~
@@ -395,6 +408,101 @@ for the chunks already pinned to it. No later pin can hit it, so the next pin
 of the slot misses and refills under its own tenant. When its pins have
 drained the entry is an ordinary victim, and its refused bit is cleared when
 it is taken again. The outcome for the job is described under Unit tweaks.
+
+Write engine
+------------
+
+The write engine of vb_dma turns finished output slots into payload writes and
+retires each chunk once its writes are acknowledged. A handover from a pipe is
+stored as a record at the index of its output slot, so the record store holds
+every output slot without a FIFO. Records are linked into one list per queue in
+handover order, which is the queue's output order because a queue keeps its
+pipe until all its chunks have retired.
+
+Take
+~~~~
+
+The take moves at most one record per cycle from the heads of the queue lists
+to the held register, which sends the destination request. Tenants are chosen
+by deficit weighted round robin in bytes, and queues inside a tenant round
+robin. Every tenant has a signed deficit and a quantum of 256 bytes times its
+WEIGHT register (0 counts as 1), the same weight its scheduler level uses
+(``o_tenant_cfg`` of vb_csr).
+
+A record at a list head is ready when it writes nothing, or when vb_desc shows
+its queue ready on ``o_dst_queue_ready`` and the held register holds no request
+of the queue. A record writes nothing when it is discarded, carries an error
+status, has no bytes or belongs to a tenant whose reset is in progress.
+
+===============================  ===============================================
+Event                            Rule
+===============================  ===============================================
+a tenant's lists were empty      its deficit is set to its quantum, so debt
+and a record arrives             from its last turn is dropped
+a head record writes nothing     it is taken first, round robin over the queues,
+                                 and charges nothing
+take                             round robin over the tenants with a ready head
+                                 record and a deficit above zero, then over the
+                                 tenant's queues with a ready head record. The
+                                 record's byte count is subtracted at once
+no tenant with a ready head      every tenant with a ready head record gets its
+record has a deficit above zero  quantum added, and nothing is taken that cycle
+===============================  ===============================================
+
+Records that write nothing are taken ahead of records that write, one per
+cycle, so an abort or a tenant reset drains its records at the take rate even
+when the writes are saturated. A record of a resetting tenant is discarded in
+the held register, and its output slot is released without a write. The
+deficit stays between -287 and the quantum, so 18 bits hold it.
+
+A queue whose destination SGL element is still being read holds up only its own
+list. A tenant that becomes active is served after at most one writing record
+of each other tenant. When payload writes are the bottleneck, backlogged
+tenants are taken in proportion to their weights, as the scheduler grants them,
+and a light tenant never waits behind the backlog of a heavy one.
+
+Destination and write tags
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The request carries the record's output slot, and every segment returns it.
+Segments of different requests may interleave, so the byte offset, the record
+entry and the bytes left are kept per output slot. Up to NUM_QUEUES requests
+can be outstanding, one per queue.
+
+Every segment with bytes takes a data write tag and becomes one burst with the
+tag as its AXI ID. A tag is held from the address phase to the write response,
+about 280 cycles when the memory answers in 500 ns (267 cycles of latency, up
+to nine beats and the registered response). Sixty-four tags of 256-byte bursts
+then carry about 58 bytes per cycle, above the 32 bytes per cycle of the W
+channel, so the tags do not limit the write bandwidth at that latency.
+
+Retirement
+~~~~~~~~~~
+
+Every taken record gets an entry of the record table from a free list of 160
+and keeps it until it retires. The entries of one queue form a chain in take
+order, and only the oldest entry of each queue can retire. A write response
+finds its entry through its ID, so responses may return in any order.
+
+=====================  =========================================================
+Event                  Rule
+=====================  =========================================================
+take                   the entry is appended to its queue's chain, and becomes
+                       the queue's oldest entry when the chain is empty
+segment with bytes     the entry's burst count goes up, and the tag points to
+                       the entry
+write response         the burst count of the tag's entry goes down, and the
+                       first error is kept
+retirement             round robin over the entries that are the oldest of
+                       their queue, have seen their last segment and have no
+                       burst outstanding, one per cycle. The next entry of the
+                       chain becomes the oldest one cycle later
+=====================  =========================================================
+
+A slow write response therefore holds back only the later chunks of its own
+queue. Of the 160 entries, 64 cover a record for every burst in flight, 65 the
+held record and one request in the mapper per queue, and the rest finished
+chunks that wait for an older chunk of their queue.
 
 Mode unit
 ---------

@@ -449,15 +449,15 @@ Results of these tests at seed 1:
 =============================  ============================================================  ======
 Test                           Figure                                                        Met
 =============================  ============================================================  ======
-tb_measure_fair_s1             19,601 windows, lowest and highest deviation: weight 1         no
-                               -88.2% and -45.7%, weight 2 -3.3% and +19.4%, weight 4
-                               -3.0% and +15.5%, weight 8 -1.7% and +7.8%
+tb_measure_fair_s1             19,391 windows, lowest and highest deviation: weight 1         no
+                               -86.5% and -40.8%, weight 2 +0.3% and +15.7%, weight 4
+                               -0.4% and +13.5%, weight 8 +0.2% and +7.1%
 tb_measure_latency_idle_s1     ECB 913 cycles, CTR 915 cycles                                (none)
-tb_measure_isolation_ecb_s1    ECB 1,498 cycles, CTR 1,059 cycles                            yes
-tb_measure_isolation_cbc_s1    ECB 1,183 cycles, CTR 1,071 cycles                            yes
-tb_measure_isolation_gcm_s1    1,554 cycles                                                  no
+tb_measure_isolation_ecb_s1    ECB 1,202 cycles, CTR 1,228 cycles                            yes
+tb_measure_isolation_cbc_s1    ECB 942 cycles, CTR 1,021 cycles                              yes
+tb_measure_isolation_gcm_s1    1,266 cycles                                                  yes
 tb_measure_treset_s1           448 cycles, other tenants' output unchanged                   yes
-tb_measure_xts16_s1            120.8 Gb/s (148,033 cycles for 4 MiB)                          yes
+tb_measure_xts16_s1            128.7 Gb/s (138,930 cycles for 4 MiB)                         yes
 =============================  ============================================================  ======
 
 Further isolation scenarios
@@ -764,7 +764,7 @@ M009   vb_csr_log.sv:44              reset condition inverted        killed by c
 M010   vb_csr_queue.sv:152           timer stop to start             killed by csr_q64_s1
 M011   vb_err.sv:196                 log valid OR to AND             killed by err_q64_s1
 M012   vb_dma_free_list.sv:102       push count plus to minus        killed by dma_p2_mixed_s1
-M013   vb_dma_rd.sv:343              untagged chunk test inverted    killed by dma_p2_mixed_s1
+M013   vb_dma_records.sv:89          oldest term dropped             not run yet, test-dma
 M014   vb_dma_ram_fifo.sv:68         in-flight test inverted         killed by dma_p2_mixed_s1
 M015   vb_dma_free_list.sv:77        base offset plus to minus       equivalent, ``M015.eqy``
 M016   vb_dma_wr_ctrl.sv:383         response hit AND to OR          killed by dma_p2_mixed_s1
@@ -809,6 +809,9 @@ cycle after reset only. In that cycle ``beat_valid_r`` is still low, so the
 bypassed value goes into the multiplier with its valid low and is never
 written back, compared or sent, and in the next cycle the register holds the
 multiplier's valid again. No proof was written for it.
+
+M013 was drawn again on the record table of the data mover when the reorder
+buffer was replaced.
 
 M019 left the table when the GCM change rewrote its line. M032 to M037 were
 drawn for the units that had no row, with ``scripts/mutants.py draw`` and

@@ -4,115 +4,118 @@ module vb_dma
 #(
     parameter int unsigned NUM_PIPES = 2
 ) (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
     // axi4 master
-    output logic                         o_m_awvalid,
-    input  logic                         i_m_awready,
-    output logic       [   AXI_ID_W-1:0] o_m_awid,
-    output addr_t                        o_m_awaddr,
-    output logic       [  AXI_LEN_W-1:0] o_m_awlen,
-    output logic       [            2:0] o_m_awsize,
-    output logic       [            1:0] o_m_awburst,
-    output logic       [            3:0] o_m_awcache,
-    output logic       [            2:0] o_m_awprot,
-    output logic                         o_m_wvalid,
-    input  logic                         i_m_wready,
-    output beat_t                        o_m_wdata,
-    output strb_t                        o_m_wstrb,
-    output logic                         o_m_wlast,
-    input  logic                         i_m_bvalid,
-    output logic                         o_m_bready,
-    input  logic       [   AXI_ID_W-1:0] i_m_bid,
-    input  logic       [            1:0] i_m_bresp,
-    output logic                         o_m_arvalid,
-    input  logic                         i_m_arready,
-    output logic       [   AXI_ID_W-1:0] o_m_arid,
-    output addr_t                        o_m_araddr,
-    output logic       [  AXI_LEN_W-1:0] o_m_arlen,
-    output logic       [            2:0] o_m_arsize,
-    output logic       [            1:0] o_m_arburst,
-    output logic       [            3:0] o_m_arcache,
-    output logic       [            2:0] o_m_arprot,
-    input  logic                         i_m_rvalid,
-    output logic                         o_m_rready,
-    input  logic       [   AXI_ID_W-1:0] i_m_rid,
-    input  beat_t                        i_m_rdata,
-    input  logic       [            1:0] i_m_rresp,
-    input  logic                         i_m_rlast,
+    output logic                          o_m_awvalid,
+    input  logic                          i_m_awready,
+    output logic        [   AXI_ID_W-1:0] o_m_awid,
+    output addr_t                         o_m_awaddr,
+    output logic        [  AXI_LEN_W-1:0] o_m_awlen,
+    output logic        [            2:0] o_m_awsize,
+    output logic        [            1:0] o_m_awburst,
+    output logic        [            3:0] o_m_awcache,
+    output logic        [            2:0] o_m_awprot,
+    output logic                          o_m_wvalid,
+    input  logic                          i_m_wready,
+    output beat_t                         o_m_wdata,
+    output strb_t                         o_m_wstrb,
+    output logic                          o_m_wlast,
+    input  logic                          i_m_bvalid,
+    output logic                          o_m_bready,
+    input  logic        [   AXI_ID_W-1:0] i_m_bid,
+    input  logic        [            1:0] i_m_bresp,
+    output logic                          o_m_arvalid,
+    input  logic                          i_m_arready,
+    output logic        [   AXI_ID_W-1:0] o_m_arid,
+    output addr_t                         o_m_araddr,
+    output logic        [  AXI_LEN_W-1:0] o_m_arlen,
+    output logic        [            2:0] o_m_arsize,
+    output logic        [            1:0] o_m_arburst,
+    output logic        [            3:0] o_m_arcache,
+    output logic        [            2:0] o_m_arprot,
+    input  logic                          i_m_rvalid,
+    output logic                          o_m_rready,
+    input  logic        [   AXI_ID_W-1:0] i_m_rid,
+    input  beat_t                         i_m_rdata,
+    input  logic        [            1:0] i_m_rresp,
+    input  logic                          i_m_rlast,
     // allocation
-    output logic       [  NUM_PIPES-1:0] o_tag_avail,
-    output read_tag_t                    o_tag_id         [NUM_PIPES],
-    output logic       [  NUM_PIPES-1:0] o_land_avail,
-    output land_t                        o_land_id        [NUM_PIPES],
-    input  logic       [  NUM_PIPES-1:0] i_alloc,
-    input  logic       [  NUM_PIPES-1:0] i_alloc_has_tag,
+    output logic        [  NUM_PIPES-1:0] o_tag_avail,
+    output read_tag_t                     o_tag_id         [  NUM_PIPES],
+    output logic        [  NUM_PIPES-1:0] o_land_avail,
+    output land_t                         o_land_id        [  NUM_PIPES],
+    input  logic        [  NUM_PIPES-1:0] i_alloc,
+    input  logic        [  NUM_PIPES-1:0] i_alloc_has_tag,
     // chunk reads
-    input  logic                         i_chunk_valid,
-    input  chunk_t                       i_chunk,
-    output logic       [  NUM_PIPES-1:0] o_land_valid,
-    output land_t                        o_land_slot      [NUM_PIPES],
-    output status_e                      o_land_status    [NUM_PIPES],
-    output logic                         o_tag_free_valid,
-    output tenant_t                      o_tag_free_tenant,
+    input  logic                          i_chunk_valid,
+    input  chunk_t                        i_chunk,
+    output logic        [  NUM_PIPES-1:0] o_land_valid,
+    output land_t                         o_land_slot      [  NUM_PIPES],
+    output status_e                       o_land_status    [  NUM_PIPES],
+    output logic                          o_tag_free_valid,
+    output tenant_t                       o_tag_free_tenant,
     // landing buffer
-    input  logic       [  NUM_PIPES-1:0] i_land_rd_valid,
-    input  land_t                        i_land_rd_slot   [NUM_PIPES],
-    input  logic       [            7:0] i_land_rd_offset [NUM_PIPES],
-    output block_t                       o_land_rd_data   [NUM_PIPES],
-    input  logic       [  NUM_PIPES-1:0] i_land_free_valid,
-    input  land_t                        i_land_free_slot [NUM_PIPES],
+    input  logic        [  NUM_PIPES-1:0] i_land_rd_valid,
+    input  land_t                         i_land_rd_slot   [  NUM_PIPES],
+    input  logic        [            7:0] i_land_rd_offset [  NUM_PIPES],
+    output block_t                        o_land_rd_data   [  NUM_PIPES],
+    input  logic        [  NUM_PIPES-1:0] i_land_free_valid,
+    input  land_t                         i_land_free_slot [  NUM_PIPES],
     // output buffer
-    output logic       [  NUM_PIPES-1:0] o_out_avail,
-    output out_t                         o_out_slot       [NUM_PIPES],
-    input  logic       [  NUM_PIPES-1:0] i_out_claim,
-    input  logic       [  NUM_PIPES-1:0] i_out_wr_valid,
-    input  out_t                         i_out_wr_slot    [NUM_PIPES],
-    input  logic       [OUT_BLOCK_W-1:0] i_out_wr_block   [NUM_PIPES],
-    input  block_t                       i_out_wr_data    [NUM_PIPES],
-    input  logic       [  NUM_PIPES-1:0] i_out_done_valid,
-    input  out_done_t                    i_out_done       [NUM_PIPES],
+    output logic        [  NUM_PIPES-1:0] o_out_avail,
+    output out_t                          o_out_slot       [  NUM_PIPES],
+    input  logic        [  NUM_PIPES-1:0] i_out_claim,
+    input  logic        [  NUM_PIPES-1:0] i_out_wr_valid,
+    input  out_t                          i_out_wr_slot    [  NUM_PIPES],
+    input  logic        [OUT_BLOCK_W-1:0] i_out_wr_block   [  NUM_PIPES],
+    input  block_t                        i_out_wr_data    [  NUM_PIPES],
+    input  logic        [  NUM_PIPES-1:0] i_out_done_valid,
+    input  out_done_t                     i_out_done       [  NUM_PIPES],
+    // tenant weights and resets in progress
+    input  tenant_cfg_t                   i_tenant_cfg     [NUM_TENANTS],
+    input  logic        [NUM_TENANTS-1:0] i_treset_active,
     // destination mapping
-    output logic                         o_dst_req_valid,
-    input  logic                         i_dst_req_ready,
-    output queue_t                       o_dst_req_queue,
-    output job_t                         o_dst_req_job,
-    output logic       [  OUT_LEN_W-1:0] o_dst_req_bytes,
-    input  logic                         i_dst_seg_valid,
-    output logic                         o_dst_seg_ready,
-    input  dst_seg_t                     i_dst_seg,
+    output logic                          o_dst_req_valid,
+    input  logic                          i_dst_req_ready,
+    output queue_t                        o_dst_req_queue,
+    output job_t                          o_dst_req_job,
+    output logic        [  OUT_LEN_W-1:0] o_dst_req_bytes,
+    input  logic                          i_dst_seg_valid,
+    output logic                          o_dst_seg_ready,
+    input  dst_seg_t                      i_dst_seg,
     // retirement
-    output logic                         o_retire_valid,
-    output retire_t                      o_retire,
+    output logic                          o_retire_valid,
+    output retire_t                       o_retire,
     // control reads
-    input  logic                         i_cr_req_valid,
-    output logic                         o_cr_req_ready,
-    input  ctrl_tag_t                    i_cr_req_tag,
-    input  addr_t                        i_cr_req_addr,
-    input  logic       [            3:0] i_cr_req_beats,
-    output logic                         o_cr_rsp_valid,
-    output ctrl_tag_t                    o_cr_rsp_tag,
-    output beat_t                        o_cr_rsp_data,
-    output logic                         o_cr_rsp_last,
-    output axi_resp_e                    o_cr_rsp_resp,
+    input  logic                          i_cr_req_valid,
+    output logic                          o_cr_req_ready,
+    input  ctrl_tag_t                     i_cr_req_tag,
+    input  addr_t                         i_cr_req_addr,
+    input  logic        [            3:0] i_cr_req_beats,
+    output logic                          o_cr_rsp_valid,
+    output ctrl_tag_t                     o_cr_rsp_tag,
+    output beat_t                         o_cr_rsp_data,
+    output logic                          o_cr_rsp_last,
+    output axi_resp_e                     o_cr_rsp_resp,
     // control writes
-    input  logic                         i_cw_req_valid,
-    output logic                         o_cw_req_ready,
-    input  ctrl_tag_t                    i_cw_req_tag,
-    input  addr_t                        i_cw_req_addr,
-    input  logic       [            3:0] i_cw_req_beats,
-    input  logic                         i_cw_data_valid,
-    output logic                         o_cw_data_ready,
-    input  beat_t                        i_cw_data,
-    input  strb_t                        i_cw_strb,
-    input  logic                         i_cw_data_last,
-    output logic                         o_cw_rsp_valid,
-    output ctrl_tag_t                    o_cw_rsp_tag,
-    output axi_resp_e                    o_cw_rsp_resp,
+    input  logic                          i_cw_req_valid,
+    output logic                          o_cw_req_ready,
+    input  ctrl_tag_t                     i_cw_req_tag,
+    input  addr_t                         i_cw_req_addr,
+    input  logic        [            3:0] i_cw_req_beats,
+    input  logic                          i_cw_data_valid,
+    output logic                          o_cw_data_ready,
+    input  beat_t                         i_cw_data,
+    input  strb_t                         i_cw_strb,
+    input  logic                          i_cw_data_last,
+    output logic                          o_cw_rsp_valid,
+    output ctrl_tag_t                     o_cw_rsp_tag,
+    output axi_resp_e                     o_cw_rsp_resp,
     // status
-    output logic       [NUM_TENANTS-1:0] o_tenant_busy,
-    output logic                         o_log_valid,
-    output log_event_t                   o_log
+    output logic        [NUM_TENANTS-1:0] o_tenant_busy,
+    output logic                          o_log_valid,
+    output log_event_t                    o_log
 );
 
   localparam int unsigned TAGS_PER_PIPE = DATA_READ_TAGS / NUM_PIPES;
@@ -337,6 +340,8 @@ module vb_dma
       .i_rst_n          (i_rst_n),
       .i_out_done_valid (i_out_done_valid),
       .i_out_done       (i_out_done),
+      .i_tenant_cfg     (i_tenant_cfg),
+      .i_treset_active  (i_treset_active),
       .o_dst_req_valid  (o_dst_req_valid),
       .i_dst_req_ready  (i_dst_req_ready),
       .o_dst_req_queue  (o_dst_req_queue),
@@ -522,6 +527,42 @@ module vb_dma
       aw_count_r <= aw_count_r + 5'(aw_fire) - 5'(match);
       w_count_r  <= w_count_r + 5'(w_fire && o_m_wlast) - 5'(match);
     end
+  end
+
+  // landing slot uses, each reported landed exactly once
+  logic [LAND_SLOTS-1:0] land_used_r  [NUM_PIPES];
+  logic [LAND_SLOTS-1:0] land_landed_r[NUM_PIPES];
+
+  for (genvar p = 0; p < NUM_PIPES; p++) begin : g_land_check
+    logic [LAND_SLOTS-1:0] alloc_bit;
+    logic [LAND_SLOTS-1:0] land_bit;
+    logic [LAND_SLOTS-1:0] free_bit;
+
+    assign alloc_bit = i_alloc[p] ? LAND_SLOTS'(1) << o_land_id[p] : '0;
+    assign land_bit  = o_land_valid[p] ? LAND_SLOTS'(1) << o_land_slot[p] : '0;
+    assign free_bit  = i_land_free_valid[p] ? LAND_SLOTS'(1) << i_land_free_slot[p] : '0;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        land_used_r[p]   <= '0;
+        land_landed_r[p] <= '0;
+      end else begin
+        land_used_r[p] <= (land_used_r[p] | alloc_bit) & ~free_bit;
+        land_landed_r[p] <= (land_landed_r[p] | land_bit |
+            (i_alloc_has_tag[p] ? '0 : alloc_bit)) & ~free_bit;
+      end
+    end
+
+    a_land_alloc_unused :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_alloc[p] |-> !land_used_r[p][o_land_id[p]]);
+    a_land_once :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_land_valid[p] |-> land_used_r[p][o_land_slot[p]] && !land_landed_r[p][o_land_slot[p]]);
+    a_land_free_landed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_land_free_valid[p] |-> land_used_r[p][i_land_free_slot[p]] &&
+        (land_landed_r[p][i_land_free_slot[p]] || land_bit[i_land_free_slot[p]]));
   end
 
   // handshakes hold

@@ -102,23 +102,24 @@ Figures at 533 MHz. Each row names the target that measured it.
 
 | Result | Figure | Requirement | Measured by |
 |---|---|---|---|
-| ECB, 16 queues of 4 KiB jobs, 500 ns reads, 1 MiB | 109.8 to 119.1 Gb/s | none | `make test` (tb_measure_ecb16) |
+| ECB, 16 queues of 4 KiB jobs, 500 ns reads, 1 MiB | 123.8 Gb/s | none | `make build/results/tb_measure_ecb16_s1.result` |
 | CBC encryption, 32 queues of 4 KiB jobs, 500 ns reads, 1 MiB | 47.5 to 48.8 Gb/s | none | `make test` (tb_measure_cbc32) |
 | CBC encryption pipe occupancy, 32 and 48 streams on one pipe | 91.3% and 99.0% | none | `make test` (mode_cbc_load_32, mode_cbc_load_48) |
 | Payload read bandwidth, 500 ns reads, 16 reads per pipe | 27.8 bytes per cycle | 23.5 for 100 Gb/s | `make test` (dma_p2_bw_read_s1) |
+| Payload write bandwidth, 500 ns writes, 64 write tags | 0.968 beats per cycle (31.0 bytes per cycle) | 23.5 for 100 Gb/s | `make test-dma` (dma_p2_bw_write_s1) |
 | Tenant reset duration, min build | 437 cycles | 3,000 cycles | `make test` (tb_treset_min) |
 | Tenant reset duration, default build, 32 queues of all 16 tenants busy, 500 ns reads and writes | 448 cycles, other tenants' output unchanged | 3,000 cycles | `make test` (tb_measure_treset) |
-| SM4-XTS, 16 queues, 4 KiB sectors, 500 ns reads, 4 MiB | 120.8 Gb/s | 100 Gb/s | `make test` (tb_measure_xts16) |
-| Bytes per tenant over every 256 KiB window, weights 1:2:4:8, 16-byte jobs at weight 1, 500 ns reads and writes | worst windows: weight 1 -88.2% (2.4% of the bytes against 6.7%), weight 2 +19.4%, weight 4 +15.5%, weight 8 +7.8%, missed | within 5% of the share | `make test` (tb_measure_fair) |
-| 64-byte GCM encryption from an idle queue, 63 queues of ECB and CTR, 500 ns reads and writes | 1,554 cycles, missed | 1,500 cycles | `make test` (tb_measure_isolation_gcm) |
+| SM4-XTS, 16 queues, 4 KiB sectors, 500 ns reads, 4 MiB | 128.7 Gb/s | 100 Gb/s | `make build/results/tb_measure_xts16_s1.result` |
+| Bytes per tenant over every 256 KiB window, weights 1:2:4:8, 16-byte jobs at weight 1, 500 ns reads and writes | worst windows: weight 1 -86.5% (2.4% of the bytes against 6.7%), weight 2 +15.7%, weight 4 +13.5%, weight 8 +7.1%, missed | within 5% of the share | `make build/results/tb_measure_fair_s1.result` |
+| 64-byte GCM encryption from an idle queue, 63 queues of ECB and CTR, 500 ns reads and writes | 1,266 cycles | 1,500 cycles | `make build/results/tb_measure_isolation_gcm_s1.result` |
 | 64-byte GCM encryption from an idle queue, 63 queues of CBC encryption, 500 ns reads and writes | 1,368 cycles | 1,500 cycles | `make test` (tb_measure_isolation_gcm_cbc) |
 | 64-byte GCM encryption from an idle queue, 63 queues of XTS, 500 ns reads and writes | 1,554 cycles, missed | 1,500 cycles | `make test` (tb_measure_isolation_gcm_xts) |
 | 64-byte GCM encryption from an idle queue, 63 queues of GCM, 500 ns reads and writes | 2,400 cycles, missed | 1,500 cycles | `make test` (tb_measure_isolation_gcm_gcm) |
 | Six tenants' throughput and mean completion latency beside a tenant whose destination SGL tables answer after 5 us, against the same jobs alone | -87.3% and +1,012%, missed | within -10% and +20% | `make test` (tb_measure_slow_sgl) |
 | Six tenants' throughput and mean completion latency beside a tenant whose destinations answer writes after 5 us, against the same jobs alone | -59.3% and +225%, missed | within -10% and +20% | `make test` (tb_measure_slow_write) |
 | Bytes per tenant over every 256 KiB window, weights 8:1:2:4, 16-byte jobs at weight 8, 500 ns reads and writes | worst windows: weight 8 -99.3% (0.7% of the bytes against 53.3%), weight 1 +251.6%, weight 2 +215.7%, weight 4 +43.6%, missed | within 5% of the share | `make test` (tb_measure_fair_w8) |
-| 64-byte ECB job, then 64-byte CTR job, from an idle queue, 63 queues of ECB and CTR, 500 ns reads and writes | 1,498 and 1,059 cycles | 1,500 cycles (for GCM) | `make test` (tb_measure_isolation_ecb) |
-| 64-byte ECB job, then 64-byte CTR job, from an idle queue, 63 queues of CBC encryption, 500 ns reads and writes | 1,183 and 1,071 cycles | 1,500 cycles (for GCM) | `make test` (tb_measure_isolation_cbc) |
+| 64-byte ECB job, then 64-byte CTR job, from an idle queue, 63 queues of ECB and CTR, 500 ns reads and writes | 1,202 and 1,228 cycles | 1,500 cycles (for GCM) | `make build/results/tb_measure_isolation_ecb_s1.result` |
+| 64-byte ECB job, then 64-byte CTR job, from an idle queue, 63 queues of CBC encryption, 500 ns reads and writes | 942 and 1,021 cycles | 1,500 cycles (for GCM) | `make build/results/tb_measure_isolation_cbc_s1.result` |
 | 64-byte ECB job, then 64-byte CTR job, on an idle engine, 500 ns reads and writes | 913 and 915 cycles | none | `make test` (tb_measure_latency_idle) |
 | XTS pipe occupancy, 16 streams of 4 KiB sectors on one pipe | 100.0% | none | `make test` (mode_xts_load_16) |
 | RTL lines and branch arms hit, tree before GCM, 132 of 179 tests | 99.5% of lines, 98.9% of branch arms | 90% each | `make coverage`, stopped early |
@@ -299,8 +300,7 @@ this check has not passed yet.
 | Issue | Reason |
 |---|---|
 | The inline port's share is missed (tb_measure_inline_fair) | Run on a tree with the port's RTL, the port at weight 4 beside four backlogged tenants weighted 1, 2, 4 and 8 gets 78.4% less than its share over the measured span and at least 62.9% less in every 256 KiB window, against a limit of 5%. Every sector and job matched the model. The test is listed in `dv/known_issues.txt`. |
-| The fairness target is missed (tb_measure_fair) | The tenant of 16-byte jobs gets 2.4% of the bytes against a share of 6.7%, and between 88.2% and 45.7% below its share in every 256 KiB window. The three tenants of 4 KiB jobs take the rest and reach 19.4%, 15.5% and 7.8% above their shares. A trace shows that the rings of 4 KiB jobs hold 90 to 180 job entries, so no shared entry is free and the two queues of 16-byte jobs fetch one descriptor at a time as entries are released; their scheduler credit stays at its ceiling. Longer descriptor reads with a per-queue limit on fetched jobs were tried and raised the small-job tenant only to 2.8% while the other shares moved further, so that change was not taken. The test stays in the suite and is listed in `dv/known_issues.txt`. |
-| The isolation latency of GCM is missed under ECB and CTR load (tb_measure_isolation_gcm) | A 64-byte GCM encryption takes 1,554 cycles from doorbell to completion while 63 queues run 4 KiB ECB and CTR jobs, against 1,500. A trace of the GCM job before the control read tags were raised to sixteen showed, besides the fetch wait that the change removed, about 200 cycles from offer to grant in the DWRR round, about 400 cycles from the payload read to the output slot handover, and about 230 cycles behind other queues' output slots in the write engine, against 913 cycles for the whole job on an idle engine. The test stays in the suite and is listed in `dv/known_issues.txt`. |
+| The fairness target is missed (tb_measure_fair) | The tenant of 16-byte jobs gets 2.4% of the bytes against a share of 6.7%, and between 86.5% and 40.8% below its share in every 256 KiB window with 64 write tags and the tenant-weighted take (88.2% and 45.7% before). The three tenants of 4 KiB jobs take the rest and reach 15.7%, 13.5% and 7.1% above their shares. A trace shows that the rings of 4 KiB jobs hold 90 to 180 job entries, so no shared entry is free and the two queues of 16-byte jobs fetch one descriptor at a time as entries are released; their scheduler credit stays at its ceiling. Longer descriptor reads with a per-queue limit on fetched jobs were tried and raised the small-job tenant only to 2.8% while the other shares moved further, so that change was not taken. The test stays in the suite and is listed in `dv/known_issues.txt`. |
 | The isolation latency of GCM is missed under XTS and GCM load (tb_measure_isolation_gcm_xts, tb_measure_isolation_gcm_gcm) | The same 64-byte GCM encryption takes 1,554 cycles while the other 63 queues run 4 KiB XTS jobs and 2,400 cycles while they run 4 KiB GCM jobs, against 1,500. Under CBC encryption load it takes 1,368 cycles. The tests stay in the suite and are listed in `dv/known_issues.txt`. |
 | A tenant whose destination SGL tables answer late slows the others (tb_measure_slow_sgl) | Twelve queues of six tenants run 384 KiB at 56.6 Gb/s alone and at 7.2 Gb/s beside a seventh tenant whose destination SGL tables answer reads after 5 us, and their mean completion latency rises from 17,686 to 196,593 cycles, against limits of 10% and 20%. The test stays in the suite and is listed in `dv/known_issues.txt`. |
 | A tenant whose destinations answer writes late slows the others (tb_measure_slow_write) | The same six tenants run at 95.0 Gb/s alone and at 38.7 Gb/s beside a seventh tenant whose destinations answer writes after 5 us, and their mean completion latency rises from 9,803 to 31,816 cycles, against limits of 10% and 20%. The test stays in the suite and is listed in `dv/known_issues.txt`. |
@@ -313,5 +313,9 @@ this check has not passed yet.
 | The stale-tweak top-level test is not written yet | A FREE now waits after its quiet check for the tweak requests taken before it, a tenant reset waits for the tenant's tweak requests, and every key read is checked against the slot's owner. The key store, mode and SM4 unit tests and the key store and ownership proofs cover this. The top-level case tb_key_stale_tweak specified in `doc/verification.rst` is not in the suite yet, and the timing of the owner check in the key store's stage cycle has not been synthesized (`make synth UNIT=vb_keystore`). |
 | Zero-length chunks land twice | The data mover reports a zero-length chunk as landed two cycles after the mode unit has already counted it. The landing slot cannot be reused inside that window today, but the margin is only a few cycles. |
 | Destination mapping serves one request at a time | A request that waits for a destination SGL read holds up the write engine for every queue. The next element is prefetched, so the wait is rare. |
-| Chunks retire in the order the write engine took them | A chunk with a slow B response delays the retirement of later chunks of other queues. |
+| Some top-level figures predate the write engine change | Since the write engine moved to 64 write tags, the tenant-weighted take and the per-queue record table, tb_measure_isolation_gcm, tb_measure_isolation_ecb, tb_measure_isolation_cbc, tb_measure_xts16, tb_measure_ecb16, tb_zero_len, tb_treset_s1 and s2, tb_gcm_s1 and s2, tb_multi_queue, tb_sgl, tb_sgl_small, tb_abort_s1, tb_errors and tb_queue_errors have passed, and tb_measure_fair still fails as listed. The figure above for tb_measure_treset was taken before it, and the rest of the top-level suite has not been rerun. |
+| The write engine matches destination segments to requests in request order | The write engine sends one destination request per record and pairs every segment with the oldest open request, which is correct for the descriptor engine on this tree because it answers requests in order. The mapper specified in `doc/architecture.rst` parks a queue that waits for an SGL read and lets segments of other queues pass, so it needs the output slot in every request and segment, per-slot offsets and a take that follows `o_dst_queue_ready`. These are not built, so that mapper must not be merged without them. |
+| No test resets a tenant while its records wait in the write engine's take | Records of a tenant whose reset is in progress are taken ahead of writing records and discarded in the held register. tb_treset and tb_measure_treset run with this, but neither queues many records of the tenant behind saturated writes, and the dma unit testbench does not drive a tenant reset. |
+| The write engine's take misses its clock | `make synth UNIT=vb_dma_wr_take FILELIST='rtl/common/common.f rtl/dma/dma.f'` gives 64,831 cells and -10,380 ps of setup slack at 1,875 ps (ASAP7 RVT SS). The take picks a queue that writes nothing, or else a tenant among 16 and then a queue among 64, and updates the lists in the same cycle, and the first-queue search is written as a priority chain. The pick has to be registered and split over two or three stages, with the picked queue masked for the cycles in flight. The retirement pick over 160 record entries (vb_dma_records) has not been synthesized on its own. |
+| The shares of the tenant-weighted take are not measured | The dma unit tests run with tenant weights of 0 to 8 and check data, order and retirement, but no test stalls the writes and compares the bytes taken per tenant with the weights. |
 | The `measure` throughput figures vary between runs | Both are from seed 1, taken with different revisions of the scheduler. |
