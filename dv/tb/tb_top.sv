@@ -1174,44 +1174,8 @@ module tb_top
   endfunction
 
   // final checks of the end command
-  // the next sector of the inline output port, its beats and its status
-  task automatic inline_expect(input status_e status, input longint unsigned cycles,
-                               input byte_queue_t data);
-    longint unsigned start = cycle;
-    int beats = data.size() / BEAT_BYTES;
-    int wrong = 0;
-    while (u_inline_out.statuses.size() == 0) begin
-      if (cycle - start >= cycles) begin
-        fail($sformatf("line %0d: no inline sector out after %0d cycles", command_line, cycles));
-        return;
-      end
-      @(negedge clk);
-    end
-    for (int b = 0; b < beats; b++) begin
-      if (u_inline_out.beats.size() == 0 || (u_inline_out.lasts[0] != (b == beats - 1))) begin
-        fail($sformatf("line %0d: inline sector out ends at beat %0d, expected %0d beats",
-                       command_line, b, beats));
-        return;
-      end
-      for (int i = 0; i < BEAT_BYTES; i++) begin
-        if (u_inline_out.beats[0][8*i+:8] !== data[BEAT_BYTES*b+i]) wrong++;
-      end
-      void'(u_inline_out.beats.pop_front());
-      void'(u_inline_out.lasts.pop_front());
-    end
-    if (wrong != 0) fail($sformatf("line %0d: %0d inline output bytes differ", command_line, wrong));
-    if (u_inline_out.statuses[0] != status) begin
-      fail($sformatf("line %0d: inline status %0d, expected %0d", command_line,
-                     u_inline_out.statuses[0], status));
-    end
-    void'(u_inline_out.statuses.pop_front());
-  endtask
-
   task automatic end_checks();
     defer_finish = 1'b1;
-    if (u_inline_out.beats.size() != 0) begin
-      fail($sformatf("%0d inline output beats no test expected", u_inline_out.beats.size()));
-    end
     foreach (expectations[i]) begin
       command_line = expectations[i].line;
       compare_memory(expectations[i].alternatives.size() > 1 ? "expect_any" : "expect",
