@@ -263,7 +263,7 @@ coverage-report:
 	verilator_coverage --annotate $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/merged.dat > /dev/null; \
 	report=0; $(PYTHON) scripts/report.py coverage --data $(COVERAGE_DIR)/merged.dat \
 	  --exclusions $(COVERAGE_EXCLUSIONS) --results $(COVERAGE_DIR)/results \
-	  --uncovered $(COVERAGE_DIR)/uncovered.txt --minimum $(COVERAGE_MIN) $(TESTS) \
+	  --uncovered $(COVERAGE_DIR)/uncovered.txt --minimum $(COVERAGE_MIN) --known $(KNOWN_ISSUES) $(TESTS) \
 	  > $(COVERAGE_DIR)/summary.txt || report=$$?; \
 	cat $(COVERAGE_DIR)/summary.txt; \
 	exit $$report

@@ -201,8 +201,11 @@ def report_coverage(args):
     # every bin of the test plan's covergroups must be hit, and no illegal bin
     missed = sorted(key for key, count in bins.items() if count == 0)
     print(f"cover points: {len(bins) - len(missed)} of {len(bins)} bins hit")
+    known = read_known_issues(Path(args.known)) if args.known else {}
     for key in missed:
-        print(f"  missed {key}")
+        reason = known.get(f"cover:{key}")
+        print(f"  missed {key}" + (f", known issue: {reason}" if reason else ""))
+    missed = [key for key in missed if f"cover:{key}" not in known]
     hit_illegal = sorted(key for key, count in illegal.items() if count > 0)
     for key in hit_illegal:
         print(f"  illegal bin hit {key}")
@@ -318,6 +321,7 @@ def main():
     coverage.add_argument("--results", required=True)
     coverage.add_argument("tests", nargs="*")
     coverage.add_argument("--minimum", type=float, default=90.0)
+    coverage.add_argument("--known")
     formal = commands.add_parser("formal")
     formal.add_argument("--results", required=True)
     formal.add_argument("--known", required=True)

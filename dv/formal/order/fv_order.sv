@@ -260,6 +260,7 @@ module fv_order
       .o_out_done_valid  (out_done_valid),
       .o_out_done        (out_done),
       .i_entry_ready     (i_entry_ready),
+      .i_entry_refused   ('0),
       .o_unpin_valid     (unpin_valid),
       .o_unpin_entry     (unpin_entry),
       .o_h_rd_entry      (),
@@ -274,7 +275,11 @@ module fv_order
       .i_tk_rd_ready     (1'b0),
       .o_tk_rd_slot      (),
       .i_tk_rd_data_valid(1'b0),
-      .i_tk_rd_data      ('0)
+      .o_tk_rd_tenant    (),
+      .i_tk_rd_data      ('0),
+      .i_tk_rd_error     (1'b0),
+      .o_tk_pending      (),
+      .o_tk_answer       ()
   );
 
   // The pipe is a fixed delay of the slot tags, its blocks are cut.

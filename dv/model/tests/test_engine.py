@@ -414,7 +414,8 @@ def test_register_map():
     assert engine.read_host(queue_reg(8, 0x00))[2] == RESP_SLVERR
     assert engine.write_host(queue_reg(8, 0x00), 1) == RESP_SLVERR
     assert engine.read_host(0x3000 + 0x20 * 16)[2] == RESP_SLVERR
-    assert engine.read_host(0x0030)[2] == RESP_SLVERR
+    assert engine.read_host(0x0030)[0] == 1
+    assert engine.read_host(0x0034)[2] == RESP_SLVERR
     engine.write_host(0x002C, 0xFFFFFFFF, strobe=0x1)
     assert engine.read_host(0x002C)[0] == 0xFF
 
