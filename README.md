@@ -37,13 +37,13 @@ completion.
 | 64 queue pairs, coalesced in-order completions, per-queue interrupts | built |
 | Scatter-gather source and destination lists, unaligned buffers | built |
 | Two-level DWRR over tenants and queues, five per-tenant caps | built |
-| 1,024 write-only key slots, free interlock and zeroization | built |
+| 1,024 write-only key slots, free interlock and zeroization, every key read checked against the slot's owner | built |
 | Round-key cache with pins, draining replacement and H = E_K(0) | built |
 | Queue abort and tenant reset | built |
 | GHASH unit (two-lane Karatsuba multiplier, constant-time tag compare) | built |
 | GCM with a 96-bit IV, tags of 4 to 16 bytes, the tag checked before the completion | built |
 | XTS with whole-job, 512-byte and 4 KiB data units, ciphertext stealing, two tweak engines per pipe | built |
-| Inline AXI4-Stream storage port, XTS with 512-byte and 4 KiB sectors on pipe 0 | built, run by its unit test and one top-level smoke program |
+| Inline AXI4-Stream storage port, XTS with 512-byte and 4 KiB sectors on pipe 0, a level-one client of the scheduler | built |
 
 ## Repository
 
@@ -102,49 +102,46 @@ Figures at 533 MHz. Each row names the target that measured it.
 
 | Result | Figure | Requirement | Measured by |
 |---|---|---|---|
-| ECB, 16 queues of 4 KiB jobs, 500 ns reads, 1 MiB | 123.8 Gb/s | none | `make build/results/tb_measure_ecb16_s1.result` |
-| CBC encryption, 32 queues of 4 KiB jobs, 500 ns reads, 1 MiB | 47.5 to 48.8 Gb/s | none | `make test` (tb_measure_cbc32) |
-| CBC encryption pipe occupancy, 32 and 48 streams on one pipe | 91.3% and 99.0% | none | `make test` (mode_cbc_load_32, mode_cbc_load_48) |
-| Payload read bandwidth, 500 ns reads, 16 reads per pipe | 27.8 bytes per cycle | 23.5 for 100 Gb/s | `make test` (dma_p2_bw_read_s1) |
+| SM4-XTS, 16 queues, 4 KiB sectors, 500 ns reads, 4 MiB | 118.3 Gb/s | 100 Gb/s | `make coverage` (CI test run), tb_measure_xts16 |
+| ECB, 16 queues of 4 KiB jobs, 500 ns reads, 1 MiB | 127.8 Gb/s | none | `make coverage` (CI test run), tb_measure_ecb16 |
+| CBC encryption, 32 queues of 4 KiB jobs, 500 ns reads, 1 MiB | 57.6 Gb/s | none | `make coverage` (CI test run), tb_measure_cbc32 |
+| Inline port alone, 4 KiB sectors, no output backpressure | 10.69 bytes per cycle (66.8% of pipe 0), 45.6 Gb/s | none | `make coverage` (CI test run), tb_measure_inline |
+| Payload read bandwidth, 500 ns reads, 16 reads per pipe | 27.8 bytes per cycle | 23.5 for 100 Gb/s | `make test` (dma_p2_bw_read_s1), before this tree |
 | Payload write bandwidth, 500 ns writes, 64 write tags | 0.968 beats per cycle (31.0 bytes per cycle) | 23.5 for 100 Gb/s | `make test-dma` (dma_p2_bw_write_s1) |
-| Tenant reset duration, min build | 437 cycles | 3,000 cycles | `make test` (tb_treset_min) |
-| Tenant reset duration, default build, 32 queues of all 16 tenants busy, 500 ns reads and writes | 448 cycles, other tenants' output unchanged | 3,000 cycles | `make test` (tb_measure_treset) |
-| SM4-XTS, 16 queues, 4 KiB sectors, 500 ns reads, 4 MiB | 128.7 Gb/s | 100 Gb/s | `make build/results/tb_measure_xts16_s1.result` |
-| Bytes per tenant over every 256 KiB window, weights 1:2:4:8, 16-byte jobs at weight 1, 500 ns reads and writes | worst windows: weight 1 -86.5% (2.4% of the bytes against 6.7%), weight 2 +15.7%, weight 4 +13.5%, weight 8 +7.1%, missed | within 5% of the share | `make build/results/tb_measure_fair_s1.result` |
-| 64-byte GCM encryption from an idle queue, 63 queues of ECB and CTR, 500 ns reads and writes | 1,266 cycles | 1,500 cycles | `make build/results/tb_measure_isolation_gcm_s1.result` |
-| 64-byte GCM encryption from an idle queue, 63 queues of CBC encryption, 500 ns reads and writes | 1,368 cycles | 1,500 cycles | `make test` (tb_measure_isolation_gcm_cbc) |
-| 64-byte GCM encryption from an idle queue, 63 queues of XTS, 500 ns reads and writes | 1,554 cycles, missed | 1,500 cycles | `make test` (tb_measure_isolation_gcm_xts) |
-| 64-byte GCM encryption from an idle queue, 63 queues of GCM, 500 ns reads and writes | 2,400 cycles, missed | 1,500 cycles | `make test` (tb_measure_isolation_gcm_gcm) |
-| Six tenants' throughput and mean completion latency beside a tenant whose destination SGL tables answer after 5 us, against the same jobs alone | -87.3% and +1,012%, missed | within -10% and +20% | `make test` (tb_measure_slow_sgl) |
-| Six tenants' throughput and mean completion latency beside a tenant whose destinations answer writes after 5 us, against the same jobs alone | -59.3% and +225%, missed | within -10% and +20% | `make test` (tb_measure_slow_write) |
-| Bytes per tenant over every 256 KiB window, weights 8:1:2:4, 16-byte jobs at weight 8, 500 ns reads and writes | worst windows: weight 8 -99.3% (0.7% of the bytes against 53.3%), weight 1 +251.6%, weight 2 +215.7%, weight 4 +43.6%, missed | within 5% of the share | `make test` (tb_measure_fair_w8) |
-| 64-byte ECB job, then 64-byte CTR job, from an idle queue, 63 queues of ECB and CTR, 500 ns reads and writes | 1,202 and 1,228 cycles | 1,500 cycles (for GCM) | `make build/results/tb_measure_isolation_ecb_s1.result` |
-| 64-byte ECB job, then 64-byte CTR job, from an idle queue, 63 queues of CBC encryption, 500 ns reads and writes | 942 and 1,021 cycles | 1,500 cycles (for GCM) | `make build/results/tb_measure_isolation_cbc_s1.result` |
-| 64-byte ECB job, then 64-byte CTR job, on an idle engine, 500 ns reads and writes | 913 and 915 cycles | none | `make test` (tb_measure_latency_idle) |
+| Tenant reset duration, min build | 355 cycles | 3,000 cycles | `make coverage` (CI test run), tb_treset_min |
+| Tenant reset duration, default build, 32 queues of all 16 tenants busy, 500 ns reads and writes | 730 cycles, other tenants' output unchanged | 3,000 cycles | `make coverage` (CI test run), tb_measure_treset |
+| Bytes per tenant, weights 1:2:4:8, 16-byte jobs at weight 1, 500 ns reads and writes, over the measured span | weight 1 -64.9%, weight 2 +9.5%, weight 4 +7.8%, weight 8 +1.8%, missed | within 5% of the share in every 256 KiB window | `make coverage` (CI test run), tb_measure_fair |
+| The same with the 16-byte jobs at weight 8 | weight 8 -98.5%, weight 1 +189.1%, weight 2 +191.2%, weight 4 +54.2%, missed | within 5% in every window | `make coverage` (CI test run), tb_measure_fair_w8 |
+| Inline port at weight 4 beside four tenants weighted 1, 2, 4 and 8 | the port 78.4% below its share over the span, missed | within 5% in every window | tb_measure_inline_fair, on the port's branch before the merge |
+| 64-byte GCM encryption from an idle queue, 63 queues of ECB and CTR, 500 ns reads and writes | 1,757 cycles, missed | 1,500 cycles | `make coverage` (CI test run), tb_measure_isolation_gcm |
+| The same job beside 63 queues of XTS, of GCM and of CBC encryption | 1,757, 1,438 and 1,177 cycles | 1,500 cycles | `make coverage` (CI test run), tb_measure_isolation_gcm_xts, _gcm, _cbc |
+| 64-byte ECB job, then 64-byte CTR job, from an idle queue, 63 queues of ECB and CTR | 1,700 and 1,409 cycles, ECB missed | 1,500 cycles (for GCM) | `make coverage` (CI test run), tb_measure_isolation_ecb |
+| 64-byte ECB job, then 64-byte CTR job, from an idle queue, 63 queues of CBC encryption | 1,046 and 1,029 cycles | 1,500 cycles (for GCM) | `make coverage` (CI test run), tb_measure_isolation_cbc |
+| 64-byte ECB job, then 64-byte CTR job, on an idle engine | 913 and 915 cycles | none | `make coverage` (CI test run), tb_measure_latency_idle |
+| Six tenants beside a tenant whose destination SGL tables answer after 5 us, against the same jobs alone | throughput -87.6%, mean completion latency +1,073%, missed | -10% and +20% | `make coverage` (CI test run), tb_measure_slow_sgl |
+| Six tenants beside a tenant whose destinations answer writes after 5 us, against the same jobs alone | throughput -15.6%, mean completion latency +24.0%, missed | -10% and +20% | `make coverage` (CI test run), tb_measure_slow_write |
 | XTS pipe occupancy, 16 streams of 4 KiB sectors on one pipe | 100.0% | none | `make test` (mode_xts_load_16) |
-| RTL lines and branch arms hit, tree before GCM, 132 of 179 tests | 99.5% of lines, 98.9% of branch arms | 90% each | `make coverage`, stopped early |
-| Covergroup bins hit, same run | 165 of 181 | every bin | `make coverage`, stopped early |
+| CBC encryption pipe occupancy, 32 and 48 streams on one pipe | 91.3% and 99.0% | none | `make test` (mode_cbc_load_32, mode_cbc_load_48) |
 | GCM encryption pipe occupancy, 32 streams of 2 KiB jobs on one pipe | 97.5% payload blocks | none | `make test` (mode_gcm_load) |
+| RTL lines and branch arms hit, 240 of 244 tests (the four order harness runs failed on a harness port, fixed since) | 99.8% of lines, 99.6% of branch arms | 90% each | `make coverage` (CI test run) |
+| Covergroup bins hit, same run | 166 of 176, the 10 missed listed as known issues | every bin | `make coverage` (CI test run) |
+| `make lint` and `make elab`, quiet machine | 1 min 12 s and 3 min 4 s | lint, elab and test in 10 min | `.ci/run` |
+| `make coverage`, all tests with coverage points, 8 cores | 40 min 50 s | lint, elab and test in 10 min, missed | `.ci/run` |
 | Round stage, slow corner, 1,875 ps | +518 ps slack, 1,816 cells | met | `make synth UNIT=vb_sm4_round` |
 | SM4 pipe, slow corner | +447 ps slack, 46,916 cells | met | `make synth UNIT=vb_sm4_pipe` |
 | Round-key cache, 16 entries, two pipes | +129 ps slack, 98,381 cells | met, cells over the 60,000 planned | `make synth UNIT=vb_keycache FILELIST="rtl/common/common.f rtl/sm4/sm4.f rtl/keycache/keycache.f"` |
-| Mode unit with the GCM tag stage and GHASH unit, before the XTS tweak unit | +73.5 ps slack, 138,336 cells | met | `make synth UNIT=vb_mode` |
 | GHASH unit | +677 ps slack, 39,395 cells | met | `make synth UNIT=vb_ghash` |
-| Register block, 64 queues, synthesis step of the flow | 122,439 cells, 143,515 before the write strobes were merged per register | none | `make pnr UNIT=vb_csr PNR_STAGE=synth VERILOG_TOP_PARAMS="NUM_QUEUES 64"` |
-| Small whole build, slow corner, 1,875 ps, hierarchy kept | -348.8 ps slack in vb_sched, 536,074 cells | missed | `make synth UNIT=vb_top HIERARCHY=1 SYNTH_NAME=vb_top_small PARAMS="..."` (see Layout) |
-| Default whole build, hierarchy kept | not finished, see Layout | | `make synth UNIT=vb_top HIERARCHY=1` |
+| Write engine take | -10,380 ps slack, 64,831 cells, missed | met | `make synth UNIT=vb_dma_wr_take FILELIST='rtl/common/common.f rtl/dma/dma.f'` |
+| Default whole build, hierarchy kept, tree before the inline port and the write engine change | 1,396,065 cells, -641.0 ps worst slack in vb_sched, missed | met | `make synth UNIT=vb_top HIERARCHY=1` |
+| Small whole build, same tree | 536,074 cells, -348.8 ps in vb_sched, missed | met | `make synth UNIT=vb_top HIERARCHY=1 SYNTH_NAME=vb_top_small PARAMS="..."` (see Layout) |
+| Register block, 64 queues, synthesis step of the flow | 122,439 cells | none | `make pnr UNIT=vb_csr PNR_STAGE=synth VERILOG_TOP_PARAMS="NUM_QUEUES 64"` |
 | Small whole build as gates in Icarus, from X through reset | 26 control outputs known in the 64 cycles after reset | every control output known | `make gls` |
-| Round stage and iterative SM4 layouts, both corners | worst setup +475.2 ps and hold +5.3 ps (WC), DRC 0, no unrouted net | no violation | `make pnr UNIT=vb_sm4_round`, `make pnr UNIT=vb_sm4_iter`, `make pnr-report` |
+| Layouts of vb_sm4_round, vb_sm4_iter and vb_err, both corners | no negative slack, DRC 0, no unrouted net (table under Layout) | no violation | `make pnr UNIT=...`, `make pnr-report` |
 | Key store proof, 4 slots: no slot written while a job or a tweak request references it, key material only for the slot's owner | unbounded (abc pdr), passes | | `make formal` |
 | Ownership proof, round-key cache and pipe, 2, 4 and 8 entries, with cache fills and tweak key reads for the slot's owner | k-induction at depth 3, passes | | `make formal` |
-| Order proof, mode unit, 2 queues, ECB, CBC and CTR: every block leaves once and in order | undecided, k-induction at depth 1 (and 3 by hand) fails its induction step, listed as a known issue | | `make formal` |
+| Order proof, mode unit, 2 queues, ECB, CBC and CTR: every block leaves once and in order | undecided, listed as a known issue | | `make formal` |
 | Scheduler invariants, 3 queues in 2 tenants: grants, pins, credits and holds | k-induction at depth 4, passes | | `make formal` |
 | Scheduler service proof, same harness: queue 0 waits at most 24 cycles | bounded, 80 cycles from reset (abc bmc3), passes; not decided unbounded | | `make formal` |
-| `make formal`, all seven proofs | 6 pass and the listed order proof is reported as KNOWN, so the target passes, 20 min 10 s wall time with JOBS=2 at a load of about 27 on 8 cores | | `make formal` |
-| `make lint`, all shipped builds and units | passes, 14 min 54 s wall time with JOBS=3 at a load of about 27 on 8 cores | lint, elab and test in 10 min | `make lint` |
-| `make elab`, same builds | passes, 19 min 42 s wall time with JOBS=3 at a load of about 27 on 8 cores | lint, elab and test in 10 min | `make elab` |
-| `make coverage` (CI's test run) on the current tree | not measured, stopped after 25 min of compiling the three top-level builds at a load of about 30 on 8 cores | lint, elab and test in 10 min | `make coverage` |
-| `make mutants` | not measured over the whole table; 9 rows in 10 min 37 s with JOBS=3 (41 s to 6 min 25 s a row) and M037 alone in 11 min, at a load of about 27 on 8 cores | all six CI targets in 30 min | `make mutants` |
 
 The figures of `make test` come from the top-level testbench with the
 behavioral memory described in `doc/verification.rst`, which also defines the
@@ -299,23 +296,18 @@ this check has not passed yet.
 
 | Issue | Reason |
 |---|---|
-| The inline port's share is missed (tb_measure_inline_fair) | Run on a tree with the port's RTL, the port at weight 4 beside four backlogged tenants weighted 1, 2, 4 and 8 gets 78.4% less than its share over the measured span and at least 62.9% less in every 256 KiB window, against a limit of 5%. Every sector and job matched the model. The test is listed in `dv/known_issues.txt`. |
-| The fairness target is missed (tb_measure_fair) | The tenant of 16-byte jobs gets 2.4% of the bytes against a share of 6.7%, and between 86.5% and 40.8% below its share in every 256 KiB window with 64 write tags and the tenant-weighted take (88.2% and 45.7% before). The three tenants of 4 KiB jobs take the rest and reach 15.7%, 13.5% and 7.1% above their shares. A trace shows that the rings of 4 KiB jobs hold 90 to 180 job entries, so no shared entry is free and the two queues of 16-byte jobs fetch one descriptor at a time as entries are released; their scheduler credit stays at its ceiling. Longer descriptor reads with a per-queue limit on fetched jobs were tried and raised the small-job tenant only to 2.8% while the other shares moved further, so that change was not taken. The test stays in the suite and is listed in `dv/known_issues.txt`. |
-| The isolation latency of GCM is missed under XTS and GCM load (tb_measure_isolation_gcm_xts, tb_measure_isolation_gcm_gcm) | The same 64-byte GCM encryption takes 1,554 cycles while the other 63 queues run 4 KiB XTS jobs and 2,400 cycles while they run 4 KiB GCM jobs, against 1,500. Under CBC encryption load it takes 1,368 cycles. The tests stay in the suite and are listed in `dv/known_issues.txt`. |
-| A tenant whose destination SGL tables answer late slows the others (tb_measure_slow_sgl) | Twelve queues of six tenants run 384 KiB at 56.6 Gb/s alone and at 7.2 Gb/s beside a seventh tenant whose destination SGL tables answer reads after 5 us, and their mean completion latency rises from 17,686 to 196,593 cycles, against limits of 10% and 20%. The test stays in the suite and is listed in `dv/known_issues.txt`. |
-| A tenant whose destinations answer writes late slows the others (tb_measure_slow_write) | The same six tenants run at 95.0 Gb/s alone and at 38.7 Gb/s beside a seventh tenant whose destinations answer writes after 5 us, and their mean completion latency rises from 9,803 to 31,816 cycles, against limits of 10% and 20%. The test stays in the suite and is listed in `dv/known_issues.txt`. |
-| The fairness target is missed with the 16-byte jobs at weight 8 (tb_measure_fair_w8) | With weights 8, 1, 2 and 4 the tenant of 16-byte jobs gets 0.7% of the bytes against a share of 53.3%, between 99.3% and 97.9% below its share in every 256 KiB window, and the tenants of 4 KiB jobs reach 251.6%, 215.7% and 43.6% above theirs. The test stays in the suite and is listed in `dv/known_issues.txt`. |
-| `make coverage` has not run to its end | Its figures are from a partial run on the tree before GCM was built (132 of 179 tests). A full run on the current tree was started and stopped after 25 minutes, still compiling the three top-level coverage builds on a machine at a load of about 30 on 8 cores. Six line ranges of `dv/coverage_exclusions.txt` had moved with RTL edits, which would have stopped the report, so the exclusions are now two rules that find every `ifndef SYNTHESIS` and `ifdef VB_RAM_RANDOM_INIT` block themselves. The bin of reads of 9 or more beats was removed, because a read is at most 8 beats. The other bins missed then, and the behaviour behind every missed line, are listed in `doc/verification.rst`. |
-| The CI time targets are not shown to be met | lint, elab and test should take 10 minutes and all six targets 30. The pieces were timed one at a time on a machine at a load of about 27 on 8 cores, where the tests' coverage run could not finish. A top-level build compiles its generated C++ as one group per job, and under `make -j` those groups share the jobs of the whole test run, so the three top-level builds compile largely one group at a time. No test, build or simulated span was changed to save time, because no full profile of the runs could be taken. `make test` now writes the wall time of each build and run beside its result and prints the longest ones. |
-| The order proof is undecided and the service bound is proved to a depth only | The order proof (vb_mode, 2 queues, ECB, CBC and CTR chunks) fails its induction step at depth 1 and at depth 3, because the harness invariants still admit states that no run from reset reaches. It is listed as `formal:order/order` in `dv/known_issues.txt`, so `make formal` reports it as KNOWN and does not fail on it. Even when closed it leaves out GCM and XTS chunks, block data, queue discard and sizes above 2 queues. The service bound of 24 cycles is proved for the first 80 cycles after reset only. k-induction at depth 27 fails its induction step on the bound, abc pdr did not decide in 50 minutes, and abc pdr with the proved scheduler invariants assumed had not decided after 45 minutes. The order property and the service bound have no concurrent twin in the top-level builds; they run as concurrent assertions in the harness tests and the scheduler unit testbench. |
-| `make mutants` has not been run over the whole table in one go | Every row was run against its own test, but in groups (`scripts/mutants.py find`, `make mutants IDS=...` and `make mutants-prove`) on a loaded machine, not as one `make mutants`. 33 rows are killed, M006 and M015 are proved equivalent and M032 is waived in `dv/known_issues.txt` with its reason. The rows of the inline port are not drawn yet, because the port is not built. |
-| No layout has completed | `make pnr` of vb_err with input delays on all its inputs was still in global placement after two hours, held up by the timing updates described under Layout, and was stopped. It was restarted with delays on the loaded inputs only. vb_csr at 8 queues was started with the earlier SDC, which differs from the current one in 10 unloaded inputs. The other units have not been run through the flow. |
-| The stale-tweak top-level test is not written yet | A FREE now waits after its quiet check for the tweak requests taken before it, a tenant reset waits for the tenant's tweak requests, and every key read is checked against the slot's owner. The key store, mode and SM4 unit tests and the key store and ownership proofs cover this. The top-level case tb_key_stale_tweak specified in `doc/verification.rst` is not in the suite yet, and the timing of the owner check in the key store's stage cycle has not been synthesized (`make synth UNIT=vb_keystore`). |
-| Zero-length chunks land twice | The data mover reports a zero-length chunk as landed two cycles after the mode unit has already counted it. The landing slot cannot be reused inside that window today, but the margin is only a few cycles. |
-| Destination mapping serves one request at a time | A request that waits for a destination SGL read holds up the write engine for every queue. The next element is prefetched, so the wait is rare. |
-| Some top-level figures predate the write engine change | Since the write engine moved to 64 write tags, the tenant-weighted take and the per-queue record table, tb_measure_isolation_gcm, tb_measure_isolation_ecb, tb_measure_isolation_cbc, tb_measure_xts16, tb_measure_ecb16, tb_zero_len, tb_treset_s1 and s2, tb_gcm_s1 and s2, tb_multi_queue, tb_sgl, tb_sgl_small, tb_abort_s1, tb_errors and tb_queue_errors have passed, and tb_measure_fair still fails as listed. The figure above for tb_measure_treset was taken before it, and the rest of the top-level suite has not been rerun. |
-| The write engine matches destination segments to requests in request order | The write engine sends one destination request per record and pairs every segment with the oldest open request, which is correct for the descriptor engine on this tree because it answers requests in order. The mapper specified in `doc/architecture.rst` parks a queue that waits for an SGL read and lets segments of other queues pass, so it needs the output slot in every request and segment, per-slot offsets and a take that follows `o_dst_queue_ready`. These are not built, so that mapper must not be merged without them. |
-| No test resets a tenant while its records wait in the write engine's take | Records of a tenant whose reset is in progress are taken ahead of writing records and discarded in the held register. tb_treset and tb_measure_treset run with this, but neither queues many records of the tenant behind saturated writes, and the dma unit testbench does not drive a tenant reset. |
-| The write engine's take misses its clock | `make synth UNIT=vb_dma_wr_take FILELIST='rtl/common/common.f rtl/dma/dma.f'` gives 64,831 cells and -10,380 ps of setup slack at 1,875 ps (ASAP7 RVT SS). The take picks a queue that writes nothing, or else a tenant among 16 and then a queue among 64, and updates the lists in the same cycle, and the first-queue search is written as a priority chain. The pick has to be registered and split over two or three stages, with the picked queue masked for the cycles in flight. The retirement pick over 160 record entries (vb_dma_records) has not been synthesized on its own. |
-| The shares of the tenant-weighted take are not measured | The dma unit tests run with tenant weights of 0 to 8 and check data, order and retirement, but no test stalls the writes and compares the bytes taken per tenant with the weights. |
-| The `measure` throughput figures vary between runs | Both are from seed 1, taken with different revisions of the scheduler. |
+| Isolation latency regressed with the inline port (tb_measure_isolation_ecb, tb_measure_isolation_gcm, tb_measure_isolation_gcm_xts) | With 63 queues of ECB and CTR the 64-byte ECB job from an idle queue takes 1,700 cycles and the GCM job 1,757, against 1,500. Before the inline port was merged the ECB job took 1,498 cycles, and the GCM job 1,266 with the 64 write tags. The port is idle in these tests, so one of its changes to the scheduler (a 17th level-one client) or to the mode unit of pipe 0 (a 65th stream, output slots 48 to 63) delays host chunks by about 300 cycles. The cause is not found yet. tb_measure_isolation_ecb passed before and fails now. |
+| The fairness target is missed (tb_measure_fair, tb_measure_fair_w8) | The tenant of 16-byte jobs gets 64.9% less than its share over the span at weight 1 and 98.5% less at weight 8. The job table is filled by the rings of 4 KiB jobs, so the 16-byte queues fetch about one descriptor at a time. A change that bounds each queue's fetched work in bytes (8 KiB), gives queues with few entries the next free entry, raises the control read tags to 32 and replaces the early turn by an express grant for an idle queue was designed and reviewed, and passes the scheduler, descriptor and register block unit tests, but had not run at the top level, so it is not in this tree. |
+| The inline port's share is missed (tb_measure_inline_fair) | The port at weight 4 beside four backlogged tenants weighted 1, 2, 4 and 8 gets 78.4% less than its share over the span. Every sector and job matches the model. A sector's output waits for all its parts, and consecutive 4 KiB sectors overlap only partly (10.7 bytes per cycle alone). |
+| A tenant with slow destination SGL tables slows the others (tb_measure_slow_sgl) | The destination mapper serves one request at a time, so a request waiting 5 us for an SGL read holds the write engine for every queue. The other tenants lose 87.6% of their throughput. The non-blocking mapper and the matching write engine interface (segments matched by output slot, a take that follows `o_dst_queue_ready`) are specified in `doc/architecture.rst` but not built. |
+| A tenant with slow write responses slows the others (tb_measure_slow_write) | Retirement is now per queue and matched by write ID, which took the others' loss from 59.3% to 15.6% of throughput and their latency rise from 225% to 24.0%, against 10% and 20%. Write tags held 5 us by the slow tenant still leave fewer tags for the others. |
+| The write engine's take misses its clock | `make synth UNIT=vb_dma_wr_take` gives -10,380 ps at 1,875 ps. The take picks a queue that writes nothing, or a tenant among 16 and then a queue among 64, and updates its lists in one cycle. The pick must be registered and split over two or three stages. The retirement pick over 160 record entries (vb_dma_records) has not been synthesized alone. |
+| The scheduler and the dispatcher miss the clock in the whole builds | In the whole small build a path from a per-tenant count of vb_sched_count through the cap check and both picks fails by 348.8 ps (641.0 ps in the default build), and a path from the chunk lookup of vb_mode_chunks into vb_mode_dispatch by 74.6 ps. The proposed fixes (registered room flags computed from the next counts, a registered next chunk entry) are not made. These builds predate the inline port and the write engine change. |
+| No test resets a tenant while many of its records wait in the write engine's take, and the take's shares are not measured | tb_treset and tb_measure_treset run with the reset discard of the take, but neither queues many records of the tenant behind saturated writes, and no test compares the bytes taken per tenant with the weights. |
+| The ownership property does not include the inline port's slots | The formal and SVA ownership checks cover the round-key cache, the pipes, cache fills and tweak key reads. Inline sectors pin and read keys for the tenant latched at their first beat, which the inline unit test and tb_inline_free check, but the ownership harness does not drive inline chunks. |
+| The order proof is undecided and the service bound is proved to a depth only | The order proof (vb_mode, 2 queues, ECB, CBC and CTR chunks) fails its induction step at depth 1 and at depth 3, because the harness invariants still admit states that no run from reset reaches. It is listed as `formal:order/order` in `dv/known_issues.txt`, so `make formal` reports it as KNOWN. Even when closed it leaves out GCM, XTS and inline chunks, block data, queue discard and sizes above 2 queues. The service bound of 24 cycles is proved for the first 80 cycles after reset only: k-induction at depth 27 fails its step and abc pdr did not decide within 50 minutes. The order property and the service bound have no concurrent twin in the top-level builds. |
+| Ten covergroup bins are missed | No case sends CBC or XTS jobs with lengths the mode rejects, an XTS job of one block or of zero length, a GCM job of exactly one chunk, or jobs of an unknown mode of most length classes. Each bin is listed as `cover:` in `dv/known_issues.txt`, so `make coverage` reports it and does not fail on it. |
+| Mutant M032 survives and is waived | It sets `last_write_valid_r` of vb_ghash in the first cycle after reset only, when the beat valid is still low, so the value is never written, compared or sent. No proof was written. |
+| The CI time targets are missed | lint and elab take about 4 minutes, the tests with coverage points 41 minutes and all five CI targets about an hour on 8 cores, against 10 and 30 minutes. The three top-level builds dominate, and the fairness and slow-tenant measurements each simulate for many minutes. No test was shortened. |
+| make pnr is only partly run | vb_sm4_round, vb_sm4_iter and vb_err pass. vb_csr at 8 queues was in the flow at the time of writing. vb_keycache, vb_ghash, vb_keystore, vb_dma, vb_sched, vb_desc, the parts of vb_mode, the inline unit and the small whole build have not been run. The Verilator gate-level test of the small build did not finish its build. |
+| The `measure` throughput figures vary between runs | They are from seed 1 and move with any change of the scheduler or the write engine. |
