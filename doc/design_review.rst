@@ -119,7 +119,8 @@ Findings
        never reported.
      - dma_p2_bw_write_s1 (0.968 beats per cycle at 500 ns), the landing
        assertions of vb_dma in every dma unit test, tb_measure_isolation_gcm
-       (1,266 cycles, met).
+       (1,266 cycles before the inline port was added, 1,757 after it, which
+       is listed as a known issue).
    * - R14
      - The mapper parks a request whose destination SGL element is still
        being read and serves another queue, so segments of two requests
