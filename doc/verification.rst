@@ -754,23 +754,23 @@ Row    Line                          Fault                           Target and 
 =====  ============================  ==============================  ====================================
 M001   vb_sm4_pipe.sv:62             reset condition inverted        killed by sm4_pipe2_s1
 M002   vb_sm4_iter.sv:46             step compare inverted           killed by sm4_pipe2_s1
-M003   vb_keycache.sv:248            victim check AND to OR          killed by sm4_pipe2_s1
-M004   vb_keycache.sv:285            unpin match AND to OR           killed by sm4_pipe2_s1
-M005   vb_keycache.sv:319            fill flag cleared to set        killed by sm4_pipe2_s1
-M006   vb_keystore.sv:377            drain count step 1 to 0         equivalent, ``M006.sby``
-M007   vb_keystore.sv:463            admission check AND to OR       killed by keystore_k16_s1
-M008   vb_keystore.sv:345            inline busy term dropped        killed by keystore_k16_s1
+M003   vb_keycache.sv:256            victim check AND to OR          killed by sm4_pipe2_s1
+M004   vb_keycache.sv:294            unpin match AND to OR           killed by sm4_pipe2_s1
+M005   vb_keycache.sv:329            fill flag cleared to set        killed by sm4_pipe2_s1
+M006   vb_keystore.sv:427            drain count step 1 to 0         equivalent, ``M006.sby``
+M007   vb_keystore.sv:518            admission check AND to OR       killed by keystore_k16_s1
+M008   vb_keystore.sv:371            inline busy term dropped        killed by keystore_k16_s1
 M009   vb_csr_log.sv:44              reset condition inverted        killed by csr_q64_s1
 M010   vb_csr_queue.sv:152           timer stop to start             killed by csr_q64_s1
-M011   vb_err.sv:196                 log valid OR to AND             killed by err_q64_s1
+M011   vb_err.sv:197                 log valid OR to AND             killed by err_q64_s1
 M012   vb_dma_free_list.sv:102       push count plus to minus        killed by dma_p2_mixed_s1
-M013   vb_dma_records.sv:89          oldest term dropped             not run yet, test-dma
+M013   vb_dma_records.sv:89          oldest term dropped             killed by dma_p2_mixed_s1
 M014   vb_dma_ram_fifo.sv:68         in-flight test inverted         killed by dma_p2_mixed_s1
 M015   vb_dma_free_list.sv:77        base offset plus to minus       equivalent, ``M015.eqy``
-M016   vb_dma_wr_ctrl.sv:383         response hit AND to OR          killed by dma_p2_mixed_s1
-M017   vb_mode_post.sv:117           write valid cleared to set      killed by mode_mixed_s1
-M018   vb_mode.sv:337                tenant compare == to !=         killed by mode_mixed_s1
-M021   vb_mode_dispatch.sv:319       slot merge OR to AND            killed by mode_mixed_s1
+M016   vb_dma_wr_ctrl.sv:354         response hit AND to OR          killed by dma_p2_mixed_s1
+M017   vb_mode_post.sv:119           write valid cleared to set      killed by mode_mixed_s1
+M018   vb_mode.sv:387                tenant compare == to !=         killed by mode_mixed_s1
+M021   vb_mode_dispatch.sv:363       slot merge OR to AND            killed by mode_mixed_s1
 M022   vb_desc_jobs.sv:251           release test inverted           killed by desc_smoke_s1
 M023   vb_desc.sv:250                discard settle test inverted    killed by desc_smoke_s1
 M024   vb_sched_credit.sv:116        ample flag on clear 0 to 1      killed by sched_q64_legal_s1
@@ -780,14 +780,17 @@ M027   vb_desc_fetch.sv:127          no-cap compare == to !=         killed by d
 M028   vb_desc_ctrl_rd.sv:285        retire compare != to ==         killed by desc_smoke_s1
 M029   vb_desc_store.sv:51           free half inversion dropped     killed by desc_smoke_s1
 M030   vb_desc_jobs.sv:184           push select reset 0 to 1        killed by desc_smoke_s1
-M031   vb_mode_dispatch.sv:618       slot count AND to OR            killed by mode_mixed_s1
+M031   vb_mode_dispatch.sv:679       slot count AND to OR            killed by mode_mixed_s1
 M032   vb_ghash.sv:257               write valid reset 0 to 1        survives, waived
 M033   vb_ghash.sv:169               bypass stream == to !=          killed by ghash_random_s1
 M034   vb_skid.sv:40                 skid valid clear 0 to 1         killed by common_skid_s1
 M035   vb_skid.sv:56                 reset condition inverted        killed by common_skid_s1
 M036   vb_rr_arb.sv:50               grant mask AND to OR            killed by common_rr_arb_n5_s1
-M037   vb_top.sv:711                 output valid 0 to 1             killed by tb_smoke_regs_min_s1
 M038   vb_mode_tweak.sv:146          engine busy != to ==            killed by mode_errors_s1
+M039   vb_inline_land.sv:65          free part test inverted         killed by inline_s1
+M040   vb_inline.sv:202              no-cap compare == to !=         killed by inline_s1
+M041   vb_inline.sv:199              frame error != to ==            killed by inline_s1
+M042   vb_top.sv:630                 read owner inversion dropped    killed by tb_inline_smoke_s1
 =====  ============================  ==============================  ====================================
 
 ``M006.sby`` holds ``vb_keystore`` at 4 key slots and two pipes. Besides the
@@ -810,32 +813,21 @@ bypassed value goes into the multiplier with its valid low and is never
 written back, compared or sent, and in the next cycle the register holds the
 multiplier's valid again. No proof was written for it.
 
-M013 was drawn again on the record table of the data mover when the reorder
-buffer was replaced.
+M019 left the table when the GCM change rewrote its line, M020 when the
+tenant-checked key reads rewrote its line, and M037 when the inline port
+replaced the tie-off of ``o_out_tvalid`` in ``vb_top``. M013 was drawn again
+on the record table of the data mover when the reorder buffer was replaced.
+M032 to M037 were drawn for the units that had no row (ghash, common and top),
+M038 in place of M020, M039 to M041 for the inline unit and M042 for the top
+level in place of M037, each with ``scripts/mutants.py draw``. The top level
+and the inline unit offered no control line that was not taken, so their rows
+are datapath rows. The table holds 39 rows, 19 control and 20 datapath.
 
-M019 left the table when the GCM change rewrote its line. M032 to M037 were
-drawn for the units that had no row, with ``scripts/mutants.py draw`` and
-``--units ghash --count 2``, ``--units common --count 3`` and ``--units top
---count 1``. The top level has datapath lines only, so its draw took one. The
-table holds 18 control and 18 datapath rows.
-
-Every row was run against its own test, on a machine shared with other builds
-at a load of about 27 on 8 cores. Rows M001 to M036 were run with
-``scripts/mutants.py find`` over their unit's tests, two or three rows at a
-time with one job each, which gave the tests in the table. M037 was run with
-``scripts/mutants.py run --ids M037``, the command behind ``make mutants``, in
-11 minutes, most of it the one-job build of the
-min configuration, and the proofs of M006 and M015 with ``make
-mutants-prove`` in 2 min 14 s. Nine rows (M001, M006, M009, M012, M017,
-M022, M024, M033 and M034) were then run again with ``make mutants JOBS=3
-IDS=...`` in 10 min 37 s. They took 41 s (M034) to 6 min 25 s (M022) each,
-193 s on average, and gave the same outcomes. ``make mutants`` has not been run
-over the whole table in one go.
-
-The tenant-checked key reads moved the lines of M003 to M008, M018, M021 and
-M031, and those rows were moved. They rewrote the line of M020, which left the
-table, and M038 was drawn in its place. ``make mutants IDS=M038`` killed it
-with mode_errors in 215 s.
+``make mutants`` ran the whole table in one go, eight rows at a time, inside
+``.ci/run`` on a machine with a layout running beside it. Every row except
+M032 was killed by its test or proved equivalent (M006, M015), and M032 is
+waived as above. Rows of unit tests took 22 s to 253 s each, and M042, which
+rebuilds the min top-level build, took the longest.
 
 Formal proofs
 -------------
