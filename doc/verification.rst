@@ -790,7 +790,7 @@ M038   vb_mode_tweak.sv:146          engine busy != to ==            killed by m
 M039   vb_inline_land.sv:65          free part test inverted         killed by inline_s1
 M040   vb_inline.sv:202              no-cap compare == to !=         killed by inline_s1
 M041   vb_inline.sv:199              frame error != to ==            killed by inline_s1
-M042   vb_top.sv:630                 read owner inversion dropped    killed by tb_inline_smoke_s1
+M042   vb_top.sv:630                 read owner inversion dropped    killed by tb_ecb_one_s1
 =====  ============================  ==============================  ====================================
 
 ``M006.sby`` holds ``vb_keystore`` at 4 key slots and two pipes. Besides the
@@ -824,10 +824,12 @@ and the inline unit offered no control line that was not taken, so their rows
 are datapath rows. The table holds 39 rows, 19 control and 20 datapath.
 
 ``make mutants`` ran the whole table in one go, eight rows at a time, inside
-``.ci/run`` on a machine with a layout running beside it. Every row except
-M032 was killed by its test or proved equivalent (M006, M015), and M032 is
-waived as above. Rows of unit tests took 22 s to 253 s each, and M042, which
-rebuilds the min top-level build, took the longest.
+``.ci/run`` on a machine with a layout running beside it, in 16 min 39 s. 35
+rows were killed by their tests, M006 and M015 were proved equivalent and M032
+is waived as above. Rows of unit tests took 22 s to 253 s each. M042 survived
+its first test, tb_inline_smoke_s1, which runs no host job and so never reads a
+landing slot through the data mover. Its row now names tb_ecb_one_s1, a host
+job on the same min build, which ``make mutants IDS=M042`` ran afterwards.
 
 Formal proofs
 -------------

@@ -169,17 +169,20 @@ negative slack.
 |---|---|---|---|---|---|---|---|---|---|
 | vb_sm4_round | 1,784 | +475.2 | +5.3 | +1,045.2 | +46.9 | 0 | 0 | 23 min | pass |
 | vb_sm4_iter | 4,997 | +584.9 | +8.6 | +1,242.8 | +47.9 | 0 | 0 | 97 min | pass |
-| vb_err | 6,956 | | | | | | | | in detailed routing when the figures were taken |
+| vb_err | 6,956 | +767.2 | +21.7 | +943.4 | +47.7 | 0 | 0 | 43 min | pass |
+| vb_csr, 8 queues | 26,667 | | | | | | | | in detailed routing when the figures were taken |
 
 Slacks are in ps and cells are the count after synthesis. The flow time is
 the sum of the stage times on a machine shared with other jobs (load average
 above 20 on 8 cores), with `NUM_CORES=4`.
 
 Only part of `make pnr` has been run. The units are taken one at a time,
-smallest expected first. vb_sm4_round and vb_sm4_iter completed and pass, and
-vb_err was in detailed routing when these figures were taken. vb_csr (8 queues),
-vb_keycache (4 cache entries), vb_ghash and vb_keystore are queued behind it
-and had not started. vb_dma, vb_sched, vb_desc and the six parts of vb_mode
+smallest expected first. vb_sm4_round, vb_sm4_iter and vb_err completed and
+pass, and vb_csr (8 queues) was in detailed routing when these figures were
+taken. vb_keycache (4 cache entries), vb_ghash and vb_keystore are queued
+behind it and had not started. The layouts were run on the tree before the
+inline port and the key, write engine and register block changes were merged,
+except vb_err, which has its reduced ports. vb_dma, vb_sched, vb_desc and the six parts of vb_mode
 have not been run, because their counts at the default sizes are not known
 from the flow and in the small whole build below vb_dma, vb_desc and vb_mode
 are far past 40,000 cells, so their reduced sizes or parts must be chosen
@@ -296,7 +299,8 @@ this check has not passed yet.
 
 | Issue | Reason |
 |---|---|
-| Isolation latency regressed with the inline port (tb_measure_isolation_ecb, tb_measure_isolation_gcm, tb_measure_isolation_gcm_xts) | With 63 queues of ECB and CTR the 64-byte ECB job from an idle queue takes 1,700 cycles and the GCM job 1,757, against 1,500. Before the inline port was merged the ECB job took 1,498 cycles, and the GCM job 1,266 with the 64 write tags. The port is idle in these tests, so one of its changes to the scheduler (a 17th level-one client) or to the mode unit of pipe 0 (a 65th stream, output slots 48 to 63) delays host chunks by about 300 cycles. The cause is not found yet. tb_measure_isolation_ecb passed before and fails now. |
+| The isolation latency target is missed at most seeds (tb_measure_isolation_ecb, tb_measure_isolation_gcm, tb_measure_isolation_gcm_xts) | With 63 queues of ECB and CTR the 64-byte ECB job from an idle queue takes 1,700 cycles and the GCM job 1,757 at seed 1, against 1,500. Before the inline port was merged the same seed gave 1,498 and 1,266. The port does not slow host jobs: at time zero every RAM model draws its random contents from the random stream the testbench also uses for bus delays, memory stalls and read return order, and the RAMs the port adds shift every later draw. The base design with 1,596 extra draws at time zero gives the merged figures to the cycle. Over 14 seeds the ECB job misses 1,500 cycles at 11 seeds with the port and 12 without it (1,142 to 2,691 cycles with the port), so the earlier pass was a low draw. The RAM contents should get their own random source and the target should be judged over several seeds. |
+| Seeds 8 and 11 of tb_measure_isolation_ecb stop on a RAM assertion at the end of reset | `a_write_range` of an output buffer bank RAM of pipe 1 in vb_dma fires at time 2,000 with and without the inline port, a write enable that is not held low while reset starts from random values. The inline port fixed the same fault in the mode unit and GHASH RAMs. Seed 1, which the suite runs, does not hit it. |
 | The fairness target is missed (tb_measure_fair, tb_measure_fair_w8) | The tenant of 16-byte jobs gets 64.9% less than its share over the span at weight 1 and 98.5% less at weight 8. The job table is filled by the rings of 4 KiB jobs, so the 16-byte queues fetch about one descriptor at a time. A change that bounds each queue's fetched work in bytes (8 KiB), gives queues with few entries the next free entry, raises the control read tags to 32 and replaces the early turn by an express grant for an idle queue was designed and reviewed, and passes the scheduler, descriptor and register block unit tests, but had not run at the top level, so it is not in this tree. |
 | The inline port's share is missed (tb_measure_inline_fair) | The port at weight 4 beside four backlogged tenants weighted 1, 2, 4 and 8 gets 78.4% less than its share over the span. Every sector and job matches the model. A sector's output waits for all its parts, and consecutive 4 KiB sectors overlap only partly (10.7 bytes per cycle alone). |
 | A tenant with slow destination SGL tables slows the others (tb_measure_slow_sgl) | The destination mapper serves one request at a time, so a request waiting 5 us for an SGL read holds the write engine for every queue. The other tenants lose 87.6% of their throughput. The non-blocking mapper and the matching write engine interface (segments matched by output slot, a take that follows `o_dst_queue_ready`) are specified in `doc/architecture.rst` but not built. |
