@@ -96,18 +96,23 @@ def read_points(path):
 
 
 def conditional_blocks(name, kind, macro):
-    # first and last line of every `ifdef or `ifndef block on the macro
+    # First and last line of the branch of every `ifdef or `ifndef on the
+    # macro. An `else or `elsif ends the branch, because the lines after it
+    # are built when the macro is in the other state.
     blocks, stack = [], []
     for number, text in enumerate(Path(name).read_text().splitlines(), 1):
         directive = re.match(r"\s*`(ifdef|ifndef|elsif|else|endif)\b\s*(\w*)", text)
         if not directive:
             continue
-        if directive.group(1) in ("ifdef", "ifndef"):
-            stack.append((number, directive.group(1), directive.group(2)))
-        elif directive.group(1) == "endif" and stack:
-            first, word, name_used = stack.pop()
-            if word == kind and name_used == macro:
-                blocks.append((first, number))
+        word = directive.group(1)
+        if word in ("ifdef", "ifndef"):
+            matches = word == kind and directive.group(2) == macro
+            stack.append([number if matches else None])
+        elif stack and stack[-1][0] is not None:
+            blocks.append((stack[-1][0], number))
+            stack[-1][0] = None
+        if word == "endif" and stack:
+            stack.pop()
     return blocks
 
 
