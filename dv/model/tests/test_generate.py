@@ -658,3 +658,34 @@ def test_first_access_follows_the_abort_and_the_tenant_reset():
         if command == "csr_poll" and (int(args[0], 16) >= 0x3000 or (int(args[0], 16) - 0x1000) % 0x40 == 0x1C):
             following = lines[index + 1] if lines[index + 1][0] != "measure" else lines[index + 2]
             assert following[0] == "csr_w" and (int(following[1][0], 16) - 0x1000) % 0x40 == 0x00
+
+
+def length_class(length):
+    if length == 0:
+        return "empty"
+    if length < 16:
+        return "partial_block"
+    if length == 16:
+        return "one_block"
+    if length < 256:
+        return "one_chunk"
+    if length == 256:
+        return "chunk"
+    return "several_chunks" if length < 4096 else "pages"
+
+
+def test_mode_lengths_case_reaches_rejected_and_rare_lengths():
+    checker = Checker()
+    checker.run(case_text("mode_lengths"))
+    seen = {}
+    for job in checker.jobs:
+        mode = "invalid" if job["mode"] > 4 else ("ecb", "cbc", "ctr", "gcm", "xts")[job["mode"]]
+        status = struct.unpack("<H", checker.expected_bytes(job["entry"] + 8, 2))[0]
+        seen.setdefault((mode, length_class(job["length"])), set()).add(status)
+    rejected = [("cbc", "partial_block"), ("xts", "empty"), ("xts", "partial_block")]
+    rejected += [("invalid", name) for name in ("empty", "partial_block", "one_block", "one_chunk", "chunk",
+                                                "several_chunks", "pages")]
+    for pair in rejected:
+        assert seen[pair] == {1}
+    assert seen[("xts", "one_block")] == {0}
+    assert seen[("gcm", "chunk")] == {0}

@@ -993,12 +993,20 @@ class Generator:
             rule = rng.choice(rules)
         if rule == "mode":
             descriptor.mode = rng.randint(5, 15)
+        elif rule == "length" and "bad_lengths" in group:
+            descriptor.length = self.in_turn(group, "bad_lengths")
+            if descriptor.length % 16 == 0:
+                raise CaseError(f"bad length {descriptor.length} is a multiple of 16")
         elif rule == "length":
             descriptor.length += rng.randint(1, 15)
         elif rule == "aad":
             descriptor.aad_length = rng.randint(1, 64)
         elif rule == "tag":
             descriptor.tag_length = rng.choice((0, 1, 2, 3, 17, 31))
+        elif rule == "xts_short" and "bad_lengths" in group:
+            descriptor.length = self.in_turn(group, "bad_lengths")
+            if descriptor.length >= 16:
+                raise CaseError(f"bad length {descriptor.length} is not below 16 for XTS")
         elif rule == "xts_short":
             descriptor.length = rng.randint(0, 15)
         elif rule == "xts_unit":
