@@ -96,6 +96,7 @@ $(eval $(call tb_generated,measure_isolation_gcm_gcm,default,1))
 # other tenants beside one whose destination tables or writes answer after 5 us
 $(eval $(call tb_generated,measure_slow_sgl,default,1))
 $(eval $(call tb_generated,measure_slow_write,default,1))
+$(eval $(call tb_generated,measure_fair_writes,default,1))
 
 # abort, tenant reset and key FREE while jobs run
 $(eval $(call tb_generated,abort,default,1 2))
@@ -110,11 +111,13 @@ $(eval $(call tb_generated,abort_stress,default,1 2))
 $(eval $(call tb_generated,abort_min,min,1))
 $(eval $(call tb_generated,key_free_min,min,1 2))
 $(eval $(call tb_generated,tweak_window,default,1 2))
+$(eval $(call tb_generated,treset_writes,default,1))
 
 # corner cases of the modes
 $(eval $(call tb_generated,xts_tail,default,1))
 $(eval $(call tb_generated,gcm_corners,default,1))
 $(eval $(call tb_generated,ctr_chunks,default,1))
+$(eval $(call tb_generated,mode_lengths,default,1))
 
 # each reset while idle and in the middle of traffic, with the first access after it
 $(eval $(call tb_generated,reset_idle,default,1))
@@ -129,5 +132,6 @@ $(eval $(call tb_generated,inline_free,default,1))
 $(eval $(call tb_generated,inline_reset,default,1 2))
 $(eval $(call tb_generated,inline_host,default,1))
 $(eval $(call tb_generated,inline_min,min,1))
+$(eval $(call tb_generated,inline_back_to_back,default,1))
 $(eval $(call tb_generated,measure_inline,default,1))
 $(eval $(call tb_generated,measure_inline_fair,default,1))
