@@ -573,20 +573,23 @@ compared with the model was correct.
 Queue progress
 ~~~~~~~~~~~~~~
 
-``tb_queues64_one_pipe`` runs six jobs of 768 bytes on each of 64 queues of
-16 tenants, every weight 1. Interrupt coalescing is set to two completions.
-Once queue 63, rung last, has all six completions, every queue must read
-PENDING. The interface specification bounds the difference in granted bytes
-between two ready queues of different tenants of equal weight at 2,944 bytes
-with four ready queues per tenant. Queue 63 has been granted 4,608 bytes, so
-every other queue has been granted at least 1,664 bytes, which covers its
-first two jobs. A completion trails the last grant of its job by a payload
-read, the pipe and a payload write, so two jobs granted at the same time can
-complete up to about 600 cycles apart with the latencies and stalls of the
-case. The PENDING reads therefore start 1,000 cycles after queue 63's last
-completion, in which each queue is granted about 500 more bytes. The check
-fails when a queue trails queue 63 by more than about 3,400 bytes.
-``tb_queues64_one_pipe_s1`` passes this check.
+``tb_queues64_one_pipe`` runs twelve jobs of 768 bytes on each of 64 queues of
+16 tenants, every weight 1, so every tenant has four ready queues. Once queue
+63, rung last, has all twelve completions, every queue must read PENDING. The
+service bound in the scheduling section of the interface specification limits
+how far a ready queue can trail another in granted source bytes, to
+``256 * w + 1280`` within one tenant and to
+``(512 * W + 1280) / n + 2 * (256 * w + 1280)`` between tenants of equal
+weight with ``n`` ready queues each. With ``w = W = 1`` and ``n = 4`` these are
+1,536 and 3,520 bytes. Queue 63 has been granted 9,216 bytes, so the other
+queues of tenant 15 have been granted at least 7,680 bytes (ten jobs) and the
+queues of other tenants at least 5,696 bytes (seven whole jobs). IRQ_COAL is
+set to these counts, 10 for queues 15, 31 and 47 and 7 for the others, so a
+queue with fewer completions than its bound guarantees reads PENDING as 0. A
+completion trails the last grant of its job by a payload read, the pipe and a
+payload write, so two jobs granted at the same time can complete up to about
+600 cycles apart with the latencies and stalls of the case. The PENDING reads therefore start 1,000 cycles after queue 63's last
+completion. ``tb_queues64_one_pipe_s1`` passes this check in a coverage build.
 
 Inline port
 ~~~~~~~~~~~

@@ -112,6 +112,7 @@ $(eval $(call tb_generated,abort_min,min,1))
 $(eval $(call tb_generated,key_free_min,min,1 2))
 $(eval $(call tb_generated,tweak_window,default,1 2))
 $(eval $(call tb_generated,treset_writes,default,1))
+$(eval $(call tb_generated,treset_writes_500ns,default,1))
 
 # corner cases of the modes
 $(eval $(call tb_generated,xts_tail,default,1))
