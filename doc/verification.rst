@@ -493,6 +493,20 @@ tb_measure_slow_sgl_s1             twelve queues of six tenants run eight ECB   
 tb_measure_slow_write_s1           the same with flat destinations, and the      as above
                                    seventh tenant's destinations answer writes
                                    after 2,665 cycles
+tb_measure_fair_writes_s1          tenants 0 to 3 weighted 1, 2, 4 and 8 with    within 5% of
+                                   four queues each of 4, 8, 16 and 32 ECB or    the share in
+                                   CTR jobs of 4 KiB, reads after 10 to 40       every 256 KiB
+                                   cycles, writes answered 250 cycles after      window
+                                   their data and W stalled in 30% of the
+                                   cycles, so the writes are the bottleneck
+tb_treset_writes_s1                reset of tenant 7 (weight 4) 5,000 to 7,000   3,000 cycles,
+                                   cycles after the doorbells while 64 queues    other tenants'
+                                   of 16 tenants run three ECB, CBC, CTR or      output
+                                   XTS jobs of 4 to 8 KiB each, memory as for    unchanged
+                                   tb_measure_fair_writes_s1, then new jobs of
+                                   tenant 7
+tb_treset_writes_500ns_s1          the same with writes answered after 267       as above
+                                   cycles (500 ns) and no W stall
 =================================  ============================================  ===============
 
 The slow tenant tests time each job of the six tenants from its doorbell to
@@ -530,7 +544,23 @@ tb_measure_slow_sgl_s1             alone 56.6 Gb/s and a mean latency of 17,686 
 tb_measure_slow_write_s1           alone 95.0 Gb/s and 9,803 cycles, beside the    no
                                    slow writes 38.7 Gb/s (-59.3%) and 31,816
                                    cycles (+225%)
+tb_measure_fair_writes_s1          9,283 windows, lowest and highest deviation:    no
+                                   weight 1 -1.9% and +23.1% (+11.3% over the
+                                   span), weight 2 -1.9% and +11.3%, weight 4
+                                   -2.6% and +1.1%, weight 8 -4.6% and +1.4%
+tb_treset_writes_s1                13,509 cycles, other tenants' output            no
+                                   unchanged
+tb_treset_writes_500ns_s1          806 cycles, other tenants' output unchanged     yes
 =================================  ==============================================  ======
+
+The last three rows were taken in coverage builds of this tree. The reset
+time of tb_treset_writes_s1 was read from a copy of its program that polls
+RESET for up to 60,000 cycles, because the test itself stops at 3,000. With
+writes answered after 10 to 40 cycles and the same W stalls the reset takes
+9,588 cycles, so the stalled W channel and not the write latency makes it
+slow. The jobs of tb_measure_fair_writes_s1 with fast writes and no W stall
+miss their shares by more (weight 1 up to +42.1%, weight 4 down to -40.3%),
+so the deviation is already in the grants.
 
 The first runs of the two slow tenant tests differ in that half the jobs of
 ``tb_measure_slow_sgl_s1`` have destination SGLs. On a machine shared by
@@ -636,6 +666,9 @@ tb_inline_basic            60 sectors of 512 bytes and 4 KiB in both directions,
 tb_inline_errors           64 sectors back to back, KEY_ERROR (empty slot, another tenant's
                            slot) and FRAME_ERROR (TLAST early, on any beat from the first,
                            or one to four beats late) among good sectors
+tb_inline_back_to_back     96 sectors with no input gap and no output stall, KEY_ERROR of
+                           every kind and FRAME_ERROR among good sectors of both sizes and
+                           directions
 tb_inline_treset           reset of the port's tenant while its first sector waits for input
                            (ABORTED), then while finished sectors wait for the output port
                            (ABORTED or processed), each followed by new sectors
@@ -683,6 +716,7 @@ Test                       Result
 =========================  ===================================================================
 tb_inline_basic            passes
 tb_inline_errors           passes
+tb_inline_back_to_back     passes, in a coverage build of this tree
 tb_inline_treset           passes
 tb_inline_free             passes
 tb_inline_reset            passes
@@ -714,6 +748,16 @@ entries, GCM AAD and tag lengths, XTS data unit sizes and stealing), every
 completion status written, every nonzero tenant cap written, the number of
 queues and tenants that received a doorbell, and the burst lengths and
 responses on the AXI4 port.
+
+``tb_mode_lengths`` reaches the mode and length pairs that other cases leave
+out. It sends CBC jobs of 1 to 15 bytes, XTS jobs of 0, 1 to 15 and 16 bytes
+for every data unit size, GCM jobs of exactly 256 bytes, and jobs of an
+unknown mode (5 to 15) of 0, 9, 16, 200, 256, 1,000 and 5,000 bytes, with
+normal jobs on the same queues. The rejected jobs must complete with
+BAD_DESCRIPTOR and write nothing, and the others must match the model. The
+``bad_lengths`` key of a case fixes the length that a broken length rule
+gives. A coverage build of ``tb_mode_lengths_s1`` hits all ten of these bins
+of ``cg_job.x_mode_length``.
 
 Mutants
 -------
