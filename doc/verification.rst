@@ -553,7 +553,7 @@ tb_treset_writes_s1                13,509 cycles, other tenants' output         
 tb_treset_writes_500ns_s1          806 cycles, other tenants' output unchanged     yes
 =================================  ==============================================  ======
 
-The last three rows were taken in coverage builds of this tree. The reset
+The last three rows were taken with the coverage build of ``make coverage`` on this tree. The reset
 time of tb_treset_writes_s1 was read from a copy of its program that polls
 RESET for up to 60,000 cycles, because the test itself stops at 3,000. With
 writes answered after 10 to 40 cycles and the same W stalls the reset takes

@@ -110,8 +110,11 @@ Figures at 533 MHz. Each row names the target that measured it.
 | Payload write bandwidth, 500 ns writes, 64 write tags | 0.968 beats per cycle (31.0 bytes per cycle) | 23.5 for 100 Gb/s | `make test-dma` (dma_p2_bw_write_s1) |
 | Tenant reset duration, min build | 355 cycles | 3,000 cycles | `make coverage` (CI test run), tb_treset_min |
 | Tenant reset duration, default build, 32 queues of all 16 tenants busy, 500 ns reads and writes | 730 cycles, other tenants' output unchanged | 3,000 cycles | `make coverage` (CI test run), tb_measure_treset |
+| Tenant reset duration, default build, 64 queues of all 16 tenants busy, payload writes the bottleneck through a W channel stalled in 30% of the cycles | 13,509 cycles, other tenants' output unchanged, missed | 3,000 cycles | `make coverage` build, tb_treset_writes (time from a copy of its program that polls past 3,000 cycles) |
+| The same with 500 ns writes and no W stall | 806 cycles, other tenants' output unchanged | 3,000 cycles | `make coverage` build, tb_treset_writes_500ns |
 | Bytes per tenant, weights 1:2:4:8, 16-byte jobs at weight 1, 500 ns reads and writes, over the measured span | weight 1 -64.9%, weight 2 +9.5%, weight 4 +7.8%, weight 8 +1.8%, missed | within 5% of the share in every 256 KiB window | `make coverage` (CI test run), tb_measure_fair |
 | The same with the 16-byte jobs at weight 8 | weight 8 -98.5%, weight 1 +189.1%, weight 2 +191.2%, weight 4 +54.2%, missed | within 5% in every window | `make coverage` (CI test run), tb_measure_fair_w8 |
+| Bytes written per tenant, weights 1:2:4:8, 4 KiB jobs, payload writes the bottleneck (W stalled in 30% of the cycles) | over the span weight 1 +11.3%, weight 2 +5.1%, weight 4 -0.9%, weight 8 -2.2%, up to +23.1% for weight 1 in a window, missed | within 5% in every window | `make coverage` build, tb_measure_fair_writes |
 | Inline port at weight 4 beside four tenants weighted 1, 2, 4 and 8 | the port 78.4% below its share over the span, missed | within 5% in every window | tb_measure_inline_fair, on the port's branch before the merge |
 | 64-byte GCM encryption from an idle queue, 63 queues of ECB and CTR, 500 ns reads and writes | 1,757 cycles, missed | 1,500 cycles | `make coverage` (CI test run), tb_measure_isolation_gcm |
 | The same job beside 63 queues of XTS, of GCM and of CBC encryption | 1,757, 1,438 and 1,177 cycles | 1,500 cycles | `make coverage` (CI test run), tb_measure_isolation_gcm_xts, _gcm, _cbc |
