@@ -257,3 +257,19 @@ def test_inline_basic_case_wraps_the_lba():
     lbas = [sector[1] for sector, *_ in replay.pairs]
     assert (1 << 64) - 1 in lbas and 0 in lbas
     assert {sector[2] for sector, *_ in replay.pairs} == {0, 1, 2, 3}
+
+
+def test_error_order_case_has_sectors_with_both_errors():
+    case = next(case for case in INLINE_CASES if case.stem == "inline_error_order")
+    table = tomllib.loads(case.read_text())
+    replay = InlineReplay(table["build"]["key_slots"])
+    replay.run(generate(table))
+    tenant = table["inline"]["tenant"]
+    both = 0
+    for (slot, _, flags, data, _), status, _, _, _ in replay.pairs:
+        size = 4096 if flags & 2 else 512
+        bad_key = slot not in replay.keys or replay.keys[slot][0] != tenant
+        if bad_key and len(data) != size:
+            assert status == FRAME_ERROR
+            both += 1
+    assert both >= 10

@@ -12,7 +12,7 @@ PAUSE_CYCLES = 5000
 TENANT_RESET_CYCLES = 3000
 RESET_WAIT = 40
 RESET_CYCLES = 4
-ERROR_KINDS = ("key_error", "early_last", "late_last")
+ERROR_KINDS = ("key_error", "early_last", "late_last", "key_early_last", "key_late_last")
 KEY_ERROR_KINDS = ("empty", "other", "range")
 INLINE_STATUS = 0x0030
 
@@ -113,14 +113,14 @@ class InlineStimulus:
                 refuse(f"unknown inline error {kind}")
             if error is None and rng.random() < probability:
                 error = kind
-        if error == "key_error" or not slots:
+        if error in ("key_error", "key_early_last", "key_late_last") or not slots:
             slot = self.bad_slot(group)
         else:
             slot = rng.choice(slots)
         data_length = size
-        if error == "early_last":
+        if error in ("early_last", "key_early_last"):
             data_length = BEAT_BYTES * rng.randint(1, size // BEAT_BYTES - 1)
-        elif error == "late_last":
+        elif error in ("late_last", "key_late_last"):
             data_length = size + BEAT_BYTES * rng.randint(1, 4)
         sector = Sector(slot, self.pick_lba(group), decrypt, size == 4096, rng.randbytes(data_length))
         return sector
