@@ -669,6 +669,9 @@ tb_inline_errors           64 sectors back to back, KEY_ERROR (empty slot, anoth
 tb_inline_back_to_back     96 sectors with no input gap and no output stall, KEY_ERROR of
                            every kind and FRAME_ERROR among good sectors of both sizes and
                            directions
+tb_inline_error_order      64 sectors, 40 % of them with a key error and a framing error at
+                           once, which must leave with FRAME_ERROR, among sectors with one
+                           of the two and good sectors
 tb_inline_treset           reset of the port's tenant while its first sector waits for input
                            (ABORTED), then while finished sectors wait for the output port
                            (ABORTED or processed), each followed by new sectors
@@ -717,6 +720,7 @@ Test                       Result
 tb_inline_basic            passes
 tb_inline_errors           passes
 tb_inline_back_to_back     passes, in a coverage build of this tree
+tb_inline_error_order      passes, in a coverage build of this tree
 tb_inline_treset           passes
 tb_inline_free             passes
 tb_inline_reset            passes
