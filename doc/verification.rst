@@ -555,7 +555,8 @@ tb_treset_writes_500ns_s1          806 cycles, other tenants' output unchanged  
 
 The last three rows were taken with the coverage build of ``make coverage`` on this tree. The reset
 time of tb_treset_writes_s1 was read from a copy of its program that polls
-RESET for up to 60,000 cycles, because the test itself stops at 3,000. With
+RESET for up to 60,000 cycles, because the test itself stops at 3,000. The
+same copy takes 27,058 cycles at seed 2 and 12,737 at seed 3. With
 writes answered after 10 to 40 cycles and the same W stalls the reset takes
 9,588 cycles, so the stalled W channel and not the write latency makes it
 slow. The jobs of tb_measure_fair_writes_s1 with fast writes and no W stall

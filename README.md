@@ -310,7 +310,7 @@ this check has not passed yet.
 | A tenant with slow write responses slows the others (tb_measure_slow_write) | Retirement is now per queue and matched by write ID, which took the others' loss from 59.3% to 15.6% of throughput and their latency rise from 225% to 24.0%, against 10% and 20%. Write tags held 5 us by the slow tenant still leave fewer tags for the others. |
 | The write engine's take misses its clock | `make synth UNIT=vb_dma_wr_take` gives -10,380 ps at 1,875 ps. The take picks a queue that writes nothing, or a tenant among 16 and then a queue among 64, and updates its lists in one cycle. The pick must be registered and split over two or three stages. The retirement pick over 160 record entries (vb_dma_records) has not been synthesized alone. |
 | The scheduler and the dispatcher miss the clock in the whole builds | In the whole small build a path from a per-tenant count of vb_sched_count through the cap check and both picks fails by 348.8 ps (641.0 ps in the default build), and a path from the chunk lookup of vb_mode_chunks into vb_mode_dispatch by 74.6 ps. The proposed fixes (registered room flags computed from the next counts, a registered next chunk entry) are not made. These builds predate the inline port and the write engine change. |
-| A tenant reset behind a stalled W channel takes longer than 3,000 cycles (tb_treset_writes) | With all 64 queues of 16 tenants busy and the W channel stalled in 30% of the cycles, so that payload writes are the bottleneck, the reset of tenant 7 takes 13,509 cycles with write responses 250 cycles after the data and 9,588 cycles with responses after 10 to 40 cycles. Without W stalls and with 500 ns writes it takes 806 cycles (tb_treset_writes_500ns). Every other tenant's output matches the model in each run. |
+| A tenant reset behind a stalled W channel takes longer than 3,000 cycles (tb_treset_writes) | With all 64 queues of 16 tenants busy and the W channel stalled in 30% of the cycles, so that payload writes are the bottleneck, the reset of tenant 7 takes 13,509 cycles with write responses 250 cycles after the data (27,058 and 12,737 at seeds 2 and 3) and 9,588 cycles with responses after 10 to 40 cycles. Without W stalls and with 500 ns writes it takes 806 cycles (tb_treset_writes_500ns). Every other tenant's output matches the model in each run. |
 | Payload writes are not shared by weight when they are the bottleneck (tb_measure_fair_writes) | Four backlogged tenants weighted 1, 2, 4 and 8 with 4 KiB jobs and a W channel stalled in 30% of the cycles: over the span the weight-1 tenant gets 11.3% more than its share and up to 23.1% more in a 256 KiB window, the weight-2 tenant up to 11.3% more and the weight-8 tenant up to 4.6% less, against 5%. The same jobs with writes answered after 10 to 40 cycles and no W stall deviate further (weight 1 up to 42.1% above its share, weight 4 up to 40.3% below), so the shares are already missed in the grants and the take does not add the deviation. |
 | The ownership property does not include the inline port's slots | The formal and SVA ownership checks cover the round-key cache, the pipes, cache fills and tweak key reads. Inline sectors pin and read keys for the tenant latched at their first beat, which the inline unit test and tb_inline_free check, but the ownership harness does not drive inline chunks. |
 | The order proof is undecided and the service bound is proved to a depth only | The order proof (vb_mode, 2 queues, ECB, CBC and CTR chunks) fails its induction step at depth 1 and at depth 3, because the harness invariants still admit states that no run from reset reaches. It is listed as `formal:order/order` in `dv/known_issues.txt`, so `make formal` reports it as KNOWN. Even when closed it leaves out GCM, XTS and inline chunks, block data, queue discard and sizes above 2 queues. The service bound of 24 cycles is proved for the first 80 cycles after reset only: k-induction at depth 27 fails its step and abc pdr did not decide within 50 minutes. The order property and the service bound have no concurrent twin in the top-level builds. |
