@@ -676,6 +676,9 @@ tb_inline_error_order      64 sectors, 40 % of them with a key error and a frami
 tb_inline_treset           reset of the port's tenant while its first sector waits for input
                            (ABORTED), then while finished sectors wait for the output port
                            (ABORTED or processed), each followed by new sectors
+tb_inline_treset_errors    the same reset three times with a cut sector that also has an
+                           empty slot, a TLAST early or a TLAST late after the cut, each of
+                           which must leave ABORTED, then good and bad sectors
 tb_inline_free             FREE of a slot while a sector on it waits for input: SLOT_STATE
                            freeing, BUSY until the sector has passed, later sectors on the
                            slot KEY_ERROR, then a new key in the slot seen by new sectors
@@ -723,6 +726,7 @@ tb_inline_errors           passes
 tb_inline_back_to_back     passes, in a coverage build of this tree
 tb_inline_error_order      passes, in a coverage build of this tree
 tb_inline_treset           passes
+tb_inline_treset_errors    passes, in a coverage build of this tree
 tb_inline_free             passes
 tb_inline_reset            passes
 tb_inline_host             passes

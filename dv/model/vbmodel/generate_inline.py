@@ -1,3 +1,5 @@
+import dataclasses
+
 from . import interface as regs
 from .inline import BEAT_BYTES, INLINE_TENANT_SHIFT, InlinePort, Sector, sector_bytes
 from .interface import Status, tenant_register
@@ -168,6 +170,8 @@ class InlineStimulus:
             if slot not in self.own_slots():
                 refuse(f"slot {slot} is not the port tenant's")
             sectors[0] = Sector(slot, sectors[0].lba, sectors[0].decrypt, True, self.rng.randbytes(4096))
+            if "inline_cut_error" in options:
+                sectors[0] = self.cut_error(sectors[0], options)
         p.comment(f"step {step}: {len(sectors)} inline sectors")
         if "inline_measure" in options:
             p.emit("inline_rate", options["inline_measure"], "start")
@@ -201,6 +205,23 @@ class InlineStimulus:
         if "inline_measure" in options:
             p.emit("inline_rate", options["inline_measure"], "stop")
         self.settle_free(options)
+
+    def cut_error(self, sector, options):
+        """The cut sector also carries a key or framing error, placed in its input after the cut."""
+        error = options["inline_cut_error"]
+        if "inline_treset" not in options or "inline_hold" in options:
+            refuse("inline_cut_error needs inline_treset without inline_hold")
+        beats = sector_bytes(True) // BEAT_BYTES
+        if error == "key_error":
+            return dataclasses.replace(sector, slot=self.bad_slot({}))
+        if error == "early_last":
+            # well past the beats the source can send before the pause
+            length = BEAT_BYTES * self.rng.randint(beats - 28, beats - 1)
+            return dataclasses.replace(sector, data=sector.data[:length])
+        if error == "late_last":
+            extra = self.rng.randbytes(BEAT_BYTES * self.rng.randint(1, 4))
+            return dataclasses.replace(sector, data=sector.data + extra)
+        refuse(f"unknown inline_cut_error {error}")
 
     def tenant_reset_during(self, sectors, options):
         """Reset the port's tenant while its first sector waits for the rest of its input, or, with
