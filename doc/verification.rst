@@ -553,13 +553,13 @@ tb_treset_writes_s1                13,509 cycles, other tenants' output         
 tb_treset_writes_500ns_s1          806 cycles, other tenants' output unchanged     yes
 =================================  ==============================================  ======
 
-The last three rows were taken with the coverage build of ``make coverage`` on this tree. The reset
-time of tb_treset_writes_s1 was read from a copy of its program that polls
-RESET for up to 60,000 cycles, because the test itself stops at 3,000. The
-same copy takes 27,058 cycles at seed 2 and 12,737 at seed 3. With
-writes answered after 10 to 40 cycles and the same W stalls the reset takes
-9,588 cycles, so the stalled W channel and not the write latency makes it
-slow. The jobs of tb_measure_fair_writes_s1 with fast writes and no W stall
+The last three rows were taken with the coverage build of ``make coverage``
+on this tree. The reset time of tb_treset_writes_s1 was read from a copy of
+its program that polls RESET for up to 60,000 cycles, because the test itself
+stops at 3,000. The same copy takes 27,058 cycles at seed 2 and 12,737 at
+seed 3. With writes answered after 10 to 40 cycles and the same W stalls the
+reset takes 9,588 cycles, so the stalled W channel and not the write latency
+makes it slow. The jobs of tb_measure_fair_writes_s1 with fast writes and no W stall
 miss their shares by more (weight 1 up to +42.1%, weight 4 down to -40.3%),
 so the deviation is already in the grants.
 
@@ -619,8 +619,9 @@ set to these counts, 10 for queues 15, 31 and 47 and 7 for the others, so a
 queue with fewer completions than its bound guarantees reads PENDING as 0. A
 completion trails the last grant of its job by a payload read, the pipe and a
 payload write, so two jobs granted at the same time can complete up to about
-600 cycles apart with the latencies and stalls of the case. The PENDING reads therefore start 1,000 cycles after queue 63's last
-completion. ``tb_queues64_one_pipe_s1`` passes this check in a coverage build.
+600 cycles apart with the latencies and stalls of the case. The PENDING reads
+therefore start 1,000 cycles after queue 63's last completion.
+``tb_queues64_one_pipe_s1`` passes this check in a coverage build.
 
 Inline port
 ~~~~~~~~~~~
@@ -670,9 +671,9 @@ tb_inline_errors           64 sectors back to back, KEY_ERROR (empty slot, anoth
 tb_inline_back_to_back     96 sectors with no input gap and no output stall, KEY_ERROR of
                            every kind and FRAME_ERROR among good sectors of both sizes and
                            directions
-tb_inline_error_order      64 sectors, 40 % of them with a key error and a framing error at
-                           once, which must leave with FRAME_ERROR, among sectors with one
-                           of the two and good sectors
+tb_inline_error_order      64 sectors, about a third of them with a key error and a framing
+                           error at once, which must leave with FRAME_ERROR, among sectors
+                           with one of the two and good sectors
 tb_inline_treset           reset of the port's tenant while its first sector waits for input
                            (ABORTED), then while finished sectors wait for the output port
                            (ABORTED or processed), each followed by new sectors
@@ -759,8 +760,8 @@ queues and tenants that received a doorbell, and the burst lengths and
 responses on the AXI4 port.
 
 ``tb_mode_lengths`` reaches the mode and length pairs that other cases leave
-out. It sends CBC jobs of 1 to 15 bytes, XTS jobs of 0, 1 to 15 and 16 bytes
-for every data unit size, GCM jobs of exactly 256 bytes, and jobs of an
+out. It sends CBC jobs of 1 to 15 bytes, XTS jobs of 0, 1 to 15 and 16 bytes,
+GCM jobs of exactly 256 bytes, and jobs of an
 unknown mode (5 to 15) of 0, 9, 16, 200, 256, 1,000 and 5,000 bytes, with
 normal jobs on the same queues. The rejected jobs must complete with
 BAD_DESCRIPTOR and write nothing, and the others must match the model. The
