@@ -761,9 +761,8 @@ responses on the AXI4 port.
 
 ``tb_mode_lengths`` reaches the mode and length pairs that other cases leave
 out. It sends CBC jobs of 1 to 15 bytes, XTS jobs of 0, 1 to 15 and 16 bytes,
-GCM jobs of exactly 256 bytes, and jobs of an
-unknown mode (5 to 15) of 0, 9, 16, 200, 256, 1,000 and 5,000 bytes, with
-normal jobs on the same queues. The rejected jobs must complete with
+GCM jobs of exactly 256 bytes, and jobs of an unknown mode (5 to 15) of 0, 9,
+16, 200, 256, 1,000 and 5,000 bytes, with normal jobs on the same queues. The rejected jobs must complete with
 BAD_DESCRIPTOR and write nothing, and the others must match the model. The
 ``bad_lengths`` key of a case fixes the length that a broken length rule
 gives. A coverage build of ``tb_mode_lengths_s1`` hits all ten of these bins
