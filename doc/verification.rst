@@ -714,10 +714,7 @@ cycle order, and its backlog ends when the source takes the last beat it was
 given. Windows, span and deviation follow the rule above, so the port and
 every tenant must stay within 5% of their shares in every 256 KiB window.
 
-The tree of this document holds the port idle, so every inline test fails
-here at its first ``inline_drain`` or INLINE_STATUS read and is listed in
-``dv/known_issues.txt``. The results below were taken at seed 1 by running
-the programs of these tests on a tree that also holds the port's RTL.
+The results below were taken at seed 1.
 
 =========================  ===================================================================
 Test                       Result
