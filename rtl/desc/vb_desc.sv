@@ -47,9 +47,8 @@ module vb_desc
     // destination mapping
     input  logic                          i_dst_req_valid,
     output logic                          o_dst_req_ready,
-    input  queue_t                        i_dst_req_queue,
-    input  job_t                          i_dst_req_job,
-    input  logic        [  OUT_LEN_W-1:0] i_dst_req_bytes,
+    input  dst_req_t                      i_dst_req,
+    output logic        [ NUM_QUEUES-1:0] o_dst_queue_ready,
     output logic                          o_dst_seg_valid,
     input  logic                          i_dst_seg_ready,
     output dst_seg_t                      o_dst_seg,
@@ -560,38 +559,37 @@ module vb_desc
   vb_desc_dst #(
       .NUM_QUEUES(NUM_QUEUES)
   ) u_dst (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_restart      (restart),
-      .i_rel_valid    (rel_valid),
-      .i_rel_queue    (rel_queue),
-      .i_rel_two      (rel_two),
-      .i_rel_job      (rel_job),
-      .i_dst_req_valid(i_dst_req_valid),
-      .o_dst_req_ready(o_dst_req_ready),
-      .i_dst_req_queue(i_dst_req_queue),
-      .i_dst_req_job  (i_dst_req_job),
-      .i_dst_req_bytes(i_dst_req_bytes),
-      .o_dst_seg_valid(o_dst_seg_valid),
-      .i_dst_seg_ready(i_dst_seg_ready),
-      .o_dst_seg      (o_dst_seg),
-      .o_rd_req       (rd_req[READER_DST]),
-      .o_rd_job       (rd_job[READER_DST]),
-      .i_rd_gnt       (rd_gnt[READER_DST]),
-      .i_rd_lo        (rd_lo),
-      .i_rd_hi        (rd_hi),
-      .i_sgl_valid    (sgl_valid && sgl_dst),
-      .i_sgl_queue    (sgl_queue),
-      .i_sgl_lanes    (sgl_lanes),
-      .i_sgl_pair     (sgl_pair),
-      .i_sgl_status   (sgl_status),
-      .o_sgl_req_valid(dst_req_valid),
-      .i_sgl_req_ready(dst_req_ready),
-      .o_sgl_req      (dst_req),
-      .o_sgl_busy     (dst_sgl_busy),
-      .o_err_valid    (dst_err_valid),
-      .o_err_job      (dst_err_job),
-      .o_err_status   (dst_err_status)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_restart        (restart),
+      .i_rel_valid      (rel_valid),
+      .i_rel_queue      (rel_queue),
+      .i_rel_two        (rel_two),
+      .i_rel_job        (rel_job),
+      .i_dst_req_valid  (i_dst_req_valid),
+      .o_dst_req_ready  (o_dst_req_ready),
+      .i_dst_req        (i_dst_req),
+      .o_dst_queue_ready(o_dst_queue_ready),
+      .o_dst_seg_valid  (o_dst_seg_valid),
+      .i_dst_seg_ready  (i_dst_seg_ready),
+      .o_dst_seg        (o_dst_seg),
+      .o_rd_req         (rd_req[READER_DST]),
+      .o_rd_job         (rd_job[READER_DST]),
+      .i_rd_gnt         (rd_gnt[READER_DST]),
+      .i_rd_lo          (rd_lo),
+      .i_rd_hi          (rd_hi),
+      .i_sgl_valid      (sgl_valid && sgl_dst),
+      .i_sgl_queue      (sgl_queue),
+      .i_sgl_lanes      (sgl_lanes),
+      .i_sgl_pair       (sgl_pair),
+      .i_sgl_status     (sgl_status),
+      .o_sgl_req_valid  (dst_req_valid),
+      .i_sgl_req_ready  (dst_req_ready),
+      .o_sgl_req        (dst_req),
+      .o_sgl_busy       (dst_sgl_busy),
+      .o_err_valid      (dst_err_valid),
+      .o_err_job        (dst_err_job),
+      .o_err_status     (dst_err_status)
   );
 
   // completions
@@ -741,9 +739,9 @@ module vb_desc
   )-1:0]] == i_retire.queue);
   a_dst_request_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_dst_req_valid |-> job_queue[i_dst_req_job[$clog2(
+      i_dst_req_valid |-> job_queue[i_dst_req.job[$clog2(
       NUM_JOBS
-  )-1:0]] == i_dst_req_queue);
+  )-1:0]] == i_dst_req.queue);
   a_pipes_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_grant.valid |-> 32'(i_grant.pipe) < NUM_PIPES);
