@@ -409,6 +409,105 @@ of the slot misses and refills under its own tenant. When its pins have
 drained the entry is an ordinary victim, and its refused bit is cleared when
 it is taken again. The outcome for the job is described under Unit tweaks.
 
+Descriptor engine
+-----------------
+
+Destination mapping
+~~~~~~~~~~~~~~~~~~~
+
+vb_desc_dst turns each request of the write engine into destination segments.
+It holds at most one request per queue, and a request that waits for a
+destination SGL element is parked while requests of other queues pass it, so a
+queue whose table reads are slow holds up only itself.
+
+The write engine and the mapper keep the following rules, and both sides are
+asserted:
+
+- ``o_dst_queue_ready[q]`` is high while the mapper holds no request of queue
+  ``q``, in a stage or parked. It is registered and drops in the cycle after a
+  request of ``q`` is accepted.
+- The write engine sends a request only for a queue whose bit is high. It keeps
+  at most one request per queue outstanding, from the request's acceptance
+  until the segment with ``last`` of that request has been accepted.
+- The segments of one request come out in order. Segments of different
+  requests may interleave. Every segment carries the output slot of its
+  request, and the lengths of a request's segments add up to its byte count.
+- A segment with ``error`` set covers all bytes left of its request and
+  carries the request's output slot and the status. Every later request of the
+  same job is answered with one error segment.
+- The mapper accepts one request and sends one segment per cycle.
+
+A new request enters through a two-entry skid buffer, so
+``o_dst_req_ready`` comes from a register. It then passes three stages, each
+holding one request:
+
+=====  =======  ==================================================================
+Stage  Name     Work
+=====  =======  ==================================================================
+1      accept   a parked request that may resume, else a new request, is taken
+                and its queue marked busy. The cursor RAM and the park RAM are
+                read, and read again in every cycle the stage is held
+2      cursor   the cursor from the RAM, or for the first request of a job the
+                descriptor from the store. The only wait is for the store port,
+                which admission shares
+3      segment  one segment per cycle, limited by the bytes left, the 4 KiB page,
+                the element and 511 bytes. A used-up element is replaced from the
+                queue's element buffer in the same cycle
+=====  =======  ==================================================================
+
+When the element is used up and the queue's element buffer is empty, stage 3
+parks the request. It writes the cursor back, stores the output slot, the job
+and the bytes left in the park RAM, sets the queue's parked bit and takes the
+next request from stage 2 in the same cycle. A parked queue may resume once no
+table read of it is pending. Resumes are picked round robin and go ahead of new
+requests. A resumed request continues from its cursor, or sends its error
+segment when the read failed. The last segment of a request writes the cursor
+back and clears the busy bit. Because a queue has one request in the mapper at
+most, the cursor RAM needs no bypass, and a park record is written at least one
+cycle before it is read.
+
+Each queue has at most one table read pending. Stage 3 writes the read (table
+address and lanes) to the queue's entry of the read RAM and sets the queue's
+request bit, and an arbiter issues the requested reads round robin through a
+two-entry queue to the control read unit. A read that waits for a control tag
+therefore never stops stage 3. The next beat of two table entries is requested
+while the current element is in use, once the buffer is empty and the stream
+goes on past the element. After a failed read no further read is made for the
+job.
+
+The element buffer is read in every cycle at the queue of stage 3, or of stage 2
+while stage 3 is empty. An element that arrives in the cycle of the read is
+taken from the bus instead. A request that enters stage 3 behind another one
+and needs a new element at once waits one cycle for the read.
+
+=================  ===========  =====  ==============================================  ==================
+RAM (vb_ram_1r1w)  Depth        Width  Contents                                        Written
+=================  ===========  =====  ==============================================  ==================
+u_cursor_ram       NUM_QUEUES   214    address, bytes left in the element and in the   park, last segment
+                                       stream, table address, entries left, status
+u_park_ram         NUM_QUEUES   24     output slot, job and bytes left of the request  park
+u_element_ram      NUM_QUEUES   192    two table entries                               table read returned
+u_fetch_ram        NUM_QUEUES   72     table read of the queue                         read requested
+=================  ===========  =====  ==============================================  ==================
+
+Per queue the mapper also keeps in flip-flops the loaded job, the two valid
+bits of the element buffer, the status of the last table read and the busy,
+parked, pending, stale and request bits.
+
+The mapper sees no abort and no tenant reset. A parked request completes when
+its table read returns, with the read status when the read failed, so its
+output slot is always released and the reset's wait for output slots ends. A
+queue is enabled only when it is idle, so no request of it is in the mapper at
+a restart. When the next job of a queue is loaded while a table read of its
+previous job is still pending, the read is marked stale and dropped on arrival,
+and the new job waits for it parked, not in a stage.
+
+With one-segment requests on eight queues and every handshake ready, the
+mapper accepted 1.000 requests and sent 1.000 segments per cycle
+(``make test-desc``, run ``desc_dst``). ``make synth UNIT=vb_desc_dst`` at the
+ASAP7 slow corner with a 1,875 ps clock gives 26,608 cells (nine of them
+fakeregfile_64x64 macros), 5,659 um2 and a worst slack of 286 ps.
+
 Write engine
 ------------
 

@@ -98,6 +98,35 @@ port's tenant, accept ABORTED with zero data for any sector after the first
 reset, and fail when a beat is accepted during a reset or the port stays busy
 500 cycles into one.
 
+Destination mapper testbench
+----------------------------
+
+``dv/unit/desc/tb_vb_desc_dst.sv`` drives one ``vb_desc_dst`` with eight
+queues. Stand-ins take the place of the write engine, the descriptor store and
+the control read unit. The write engine sends a request only for a queue whose
+ready bit is high and whose last request has ended, with a fresh output slot.
+The store grants after a random wait, and table reads return after a latency
+set per job, up to 302 cycles. Every accepted segment is compared with the
+testbench's own walk of the job's destination: its slot, address, length,
+``last`` flag and, for an error segment, the status and the job status pulse.
+
+=========  ================================================================
+Case       Checks
+=========  ================================================================
+pass       queue 0 waits for slow table reads while at least ten requests
+           of queue 1 are accepted after and end before its open request
+abort      a request whose job is dropped ends after its read returns, a
+           new job with the same entry number starts while a read of the
+           old job is pending, and a queue restart follows once it is idle
+error      a failed read in the middle of a job and at its first read, and a
+           table shorter than the stream, each give error segments
+random     400 jobs on all queues, flat and SGL, zero-length elements,
+           unused table entries, and a failing table entry in 10 % of the
+           SGL jobs
+rate       one-segment requests on all queues with every handshake ready
+           must run at 0.95 requests and segments per cycle or more
+=========  ================================================================
+
 Programs
 --------
 

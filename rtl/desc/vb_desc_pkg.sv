@@ -61,6 +61,13 @@ package vb_desc_pkg;
     status_e                err;
   } dst_cursor_t;
 
+  // destination request waiting for its scatter-gather element
+  typedef struct packed {
+    out_ref_t             slot;
+    job_t                 job;
+    logic [OUT_LEN_W-1:0] bytes;
+  } dst_park_t;
+
   // chunk waiting for its grant
   typedef struct packed {
     job_t       job;

@@ -2,3 +2,7 @@
 DESC_TB := dv/unit/desc/tb_vb_desc.sv
 $(eval $(call vb_test,desc_smoke,rtl/common/common.f rtl/desc/desc.f,$(DESC_TB),tb_vb_desc,,1 2 3 4 5 6))
 $(eval $(call vb_test,desc_smoke_256,rtl/common/common.f rtl/desc/desc.f,$(DESC_TB),tb_vb_desc,-GNUM_JOBS=256 -GNUM_QUEUES=64,1 2))
+
+# destination mapper: parking, passing, dropped jobs, failed reads, random traffic and rate
+DST_TB := dv/unit/desc/tb_vb_desc_dst.sv
+$(eval $(call vb_test,desc_dst,rtl/common/common.f rtl/desc/desc.f,$(DST_TB),tb_vb_desc_dst,,1 2 3 4))
