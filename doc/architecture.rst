@@ -467,7 +467,7 @@ most, the cursor RAM needs no bypass, and a park record is written at least one
 cycle before it is read.
 
 Each queue has at most one table read pending. Stage 3 writes the read (table
-address and lanes) to the queue's entry of the read RAM and sets the queue's
+address and lanes) to the queue's entry of u_fetch_ram and sets the queue's
 request bit, and an arbiter issues the requested reads round robin through a
 two-entry queue to the control read unit. A read that waits for a control tag
 therefore never stops stage 3. The next beat of two table entries is requested

@@ -770,6 +770,9 @@ module vb_desc_dst
       && (!(s2_valid_r && s3_valid_r) || (s2_queue_r != s3_queue_r)));
   a_parked_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (parked_r & ~busy_r) == '0);
+  a_resume_read_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept_resume |-> parked_r[resume_queue] && !buf_pend_r[resume_queue]);
   a_resume_loaded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s1_move && s1_resume_r |-> loaded_r[s1_queue_r] && (job_r[s1_queue_r] == s1_job));
