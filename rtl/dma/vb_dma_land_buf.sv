@@ -52,7 +52,7 @@ module vb_dma_land_buf
         .WIDTH(DATA_W)
     ) u_ram (
         .i_clk  (i_clk),
-        .i_we   (i_wr_valid && (i_wr_word[0] == 1'(b))),
+        .i_we   (i_wr_valid && i_rst_n && (i_wr_word[0] == 1'(b))),
         .i_waddr(write_addr),
         .i_wdata(i_wr_data),
         .i_re   (i_rd_valid),

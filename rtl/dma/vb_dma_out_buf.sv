@@ -59,7 +59,7 @@ module vb_dma_out_buf
         .WIDTH(BLOCK_W)
     ) u_ram (
         .i_clk  (i_clk),
-        .i_we   (i_wr_valid && (i_wr_block[1:0] == 2'(k))),
+        .i_we   (i_wr_valid && i_rst_n && (i_wr_block[1:0] == 2'(k))),
         .i_waddr(write_addr),
         .i_wdata(i_wr_data),
         .i_re   (i_rd_valid),
