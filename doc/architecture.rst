@@ -430,9 +430,36 @@ WEIGHT register (0 counts as 1), the same weight its scheduler level uses
 (``o_tenant_cfg`` of vb_csr).
 
 A record at a list head is ready when it writes nothing, or when vb_desc shows
-its queue ready on ``o_dst_queue_ready`` and the held register holds no request
-of the queue. A record writes nothing when it is discarded, carries an error
-status, has no bytes or belongs to a tenant whose reset is in progress.
+its queue ready on ``o_dst_queue_ready`` and the queue has no request of its
+own outstanding. A queue's request is outstanding from its take until the
+segment that ends it is accepted, or until the held register finds that the
+record writes nothing after all. A record writes nothing when it is
+discarded, carries an error status, has no bytes or belongs to a tenant whose
+reset is in progress. A record taken as writing nothing is never written,
+because its queue was not checked for a free request.
+
+The take runs in three registered stages.
+
+=======  =======================================================================
+Stage    Work
+=======  =======================================================================
+tenant   the ready masks of the cycle before are registered. Round robin over
+         the tenants with a ready queue and a deficit above zero, leaving out
+         a tenant already in the next two stages. The tenant and its queue
+         pointer are registered
+queue    a record that writes nothing is picked first, round robin over the
+         queues. Otherwise round robin from the pointer over the chosen
+         tenant's ready queues. The queue in the update stage is left out
+update   the head record is read from the record RAM into the held register,
+         the list moves to the next record, the deficit is charged and the
+         queue's request is marked outstanding
+=======  =======================================================================
+
+The ready masks are a cycle old. Every list that changed in that cycle was the
+one in the update stage, which is masked, so a stale bit never takes a record
+twice. One tenant is taken at most once every three cycles, and other tenants
+fill the cycles between. A chosen tenant whose ready queue was taken in the
+meantime is dropped for that round.
 
 ===============================  ===============================================
 Event                            Rule
@@ -444,9 +471,11 @@ a head record writes nothing     it is taken first, round robin over the queues,
 take                             round robin over the tenants with a ready head
                                  record and a deficit above zero, then over the
                                  tenant's queues with a ready head record. The
-                                 record's byte count is subtracted at once
+                                 record's byte count is subtracted in the
+                                 update stage
 no tenant with a ready head      every tenant with a ready head record gets its
-record has a deficit above zero  quantum added, and nothing is taken that cycle
+record has a deficit above zero  quantum added, once no tenant is in the queue
+                                 or update stage
 ===============================  ===============================================
 
 Records that write nothing are taken ahead of records that write, one per
@@ -466,8 +495,11 @@ Destination and write tags
 
 The request carries the record's output slot, and every segment returns it.
 Segments of different requests may interleave, so the byte offset, the record
-entry and the bytes left are kept per output slot. Up to NUM_QUEUES requests
-can be outstanding, one per queue.
+entry and the queue are kept per output slot, written when the request is sent
+and read by every segment. Up to NUM_QUEUES requests can be outstanding, one
+per queue. vb_dma_dst_order fits a mapper that answers one request at a time
+in order to this interface. It shows every queue ready but the one whose
+request the mapper holds, and gives the segments the slot of that request.
 
 Every segment with bytes takes a data write tag and becomes one burst with the
 tag as its AXI ID. A tag is held from the address phase to the write response,
@@ -495,8 +527,9 @@ write response         the burst count of the tag's entry goes down, and the
                        first error is kept
 retirement             round robin over the entries that are the oldest of
                        their queue, have seen their last segment and have no
-                       burst outstanding, one per cycle. The next entry of the
-                       chain becomes the oldest one cycle later
+                       burst outstanding, one per cycle. The pick is
+                       registered and the entry retires the next cycle, when
+                       the next entry of the chain becomes the oldest
 =====================  =========================================================
 
 A slow write response therefore holds back only the later chunks of its own

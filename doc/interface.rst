@@ -55,6 +55,12 @@ AXI ID            Use
 An R or B beat whose ID has nothing outstanding is dropped and logged
 (``UNEXPECTED_R`` or ``UNEXPECTED_B``).
 
+A tenant that holds 32 or more of the 64 payload write IDs has no further
+chunk taken for writing until its count falls below 32. The limit is checked
+when a chunk is taken, so the bursts of chunks already taken can carry the
+count past 32. A tenant whose writes are answered slowly therefore leaves most
+of the IDs to the others.
+
 Reset
 -----
 

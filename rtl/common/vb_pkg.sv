@@ -319,8 +319,21 @@ package vb_pkg;
     logic    last;
   } retire_t;
 
-  // destination segment from the descriptor engine
+  // destination mapping between the write engine and the descriptor engine
   typedef struct packed {
+    pipe_t pipe;
+    out_t  index;
+  } out_ref_t;
+
+  typedef struct packed {
+    queue_t               queue;
+    job_t                 job;
+    logic [OUT_LEN_W-1:0] bytes;
+    out_ref_t             slot;
+  } dst_req_t;
+
+  typedef struct packed {
+    out_ref_t             slot;
     addr_t                addr;
     logic [OUT_LEN_W-1:0] len;
     logic                 last;

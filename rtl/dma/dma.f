@@ -10,3 +10,4 @@ rtl/dma/vb_dma_wr_ctrl.sv
 rtl/dma/vb_dma_wr_data.sv
 rtl/dma/vb_dma_axi_wr.sv
 rtl/dma/vb_dma.sv
+rtl/dma/vb_dma_dst_order.sv

@@ -2,7 +2,8 @@ module vb_dma
   import vb_pkg::*;
   import vb_dma_pkg::*;
 #(
-    parameter int unsigned NUM_PIPES = 2
+    parameter int unsigned NUM_QUEUES = 64,
+    parameter int unsigned NUM_PIPES  = 2
 ) (
     input  logic                          i_clk,
     input  logic                          i_rst_n,
@@ -78,9 +79,8 @@ module vb_dma
     // destination mapping
     output logic                          o_dst_req_valid,
     input  logic                          i_dst_req_ready,
-    output queue_t                        o_dst_req_queue,
-    output job_t                          o_dst_req_job,
-    output logic        [  OUT_LEN_W-1:0] o_dst_req_bytes,
+    output dst_req_t                      o_dst_req,
+    input  logic        [ NUM_QUEUES-1:0] i_dst_queue_ready,
     input  logic                          i_dst_seg_valid,
     output logic                          o_dst_seg_ready,
     input  dst_seg_t                      i_dst_seg,
@@ -135,6 +135,7 @@ module vb_dma
   log_event_t                        rd_log;
 
   // write engine
+  logic         [    MAX_QUEUES-1:0] dst_queue_ready;
   logic                              burst_valid;
   logic                              burst_ready;
   write_burst_t                      burst;
@@ -332,7 +333,9 @@ module vb_dma
 
   assign o_tag_free_valid = tag_free_valid;
 
-  // write engine
+  // write engine, queues past the build never ready
+  assign dst_queue_ready  = MAX_QUEUES'(i_dst_queue_ready);
+
   vb_dma_wr_ctrl #(
       .NUM_PIPES(NUM_PIPES)
   ) u_wr_ctrl (
@@ -344,9 +347,8 @@ module vb_dma
       .i_treset_active  (i_treset_active),
       .o_dst_req_valid  (o_dst_req_valid),
       .i_dst_req_ready  (i_dst_req_ready),
-      .o_dst_req_queue  (o_dst_req_queue),
-      .o_dst_req_job    (o_dst_req_job),
-      .o_dst_req_bytes  (o_dst_req_bytes),
+      .o_dst_req        (o_dst_req),
+      .i_dst_queue_ready(dst_queue_ready),
       .i_dst_seg_valid  (i_dst_seg_valid),
       .o_dst_seg_ready  (o_dst_seg_ready),
       .i_dst_seg        (i_dst_seg),

@@ -20,6 +20,11 @@ package vb_dma_pkg;
   localparam int unsigned RECORD_W = $clog2(RECORD_COUNT);
   localparam int unsigned RECORD_BURSTS_W = $clog2(DATA_WRITE_TAGS + 1);
   localparam int unsigned RECORDS_W = 9;
+  // write tags one tenant may hold before its records are no longer taken
+  localparam int unsigned TENANT_WRITE_TAGS = DATA_WRITE_TAGS / 2;
+  localparam int unsigned TAG_COUNT_W = $clog2(DATA_WRITE_TAGS + 1);
+  // requests end at the held register or at their last segment
+  localparam int unsigned TAKE_RELEASES = 2;
 
   // signed first block of a beat window, -2 to 17
   localparam int unsigned WINDOW_BLOCK_W = OUT_BLOCK_W + 2;
@@ -71,13 +76,20 @@ package vb_dma_pkg;
     logic  last;
   } write_beat_t;
 
-  // record waiting for its destination segments
+  // record from the take, and whether it was taken as writing
+  typedef struct packed {
+    logic      write;
+    pipe_t     pipe;
+    out_done_t record;
+  } held_t;
+
+  // output slot waiting for its destination segments
   typedef struct packed {
     record_t  entry;
-    pipe_t    pipe;
-    out_t     slot;
-    out_len_t bytes;
-  } seg_wait_t;
+    queue_t   queue_id;
+    tenant_t  tenant;
+    out_len_t offset;
+  } slot_wait_t;
 
   typedef struct packed {
     logic                   is_ctrl;

@@ -54,8 +54,10 @@ module vb_dma_records
   // retirement pick
   logic    [   RECORD_COUNT-1:0] retire_req;
   logic    [   RECORD_COUNT-1:0] unused_retire_grant;
-  record_t                       retire_entry;
-  logic                          retire;
+  record_t                       retire_pick;
+  logic                          retire_any;
+  logic                          retire_go_r;
+  record_t                       retire_entry_r;
   logic                          retire_single;
   queue_t                        retire_queue;
   logic                          retire_valid_r;
@@ -77,16 +79,19 @@ module vb_dma_records
       .o_avail     (free_avail),
       .o_id        (free_id),
       .i_pop       (i_alloc),
-      .i_push      (retire),
+      .i_push      (retire_go_r),
       .i_push_id   (free_push_id),
       .o_free_count(free_count)
   );
 
-  assign free_push_id[0] = retire_entry;
+  assign free_push_id[0] = retire_entry_r;
 
-  // only the oldest entry of a queue can retire
+  // Only the oldest entry of a queue can retire. The pick is registered and
+  // the entry is retired the next cycle, so the entry in that stage is left
+  // out of the pick.
   for (genvar e = 0; e < RECORD_COUNT; e++) begin : g_ready
-    assign retire_req[e] = oldest_r[e] && done_r[e] && (bursts_r[e] == '0);
+    assign retire_req[e] = oldest_r[e] && done_r[e] && (bursts_r[e] == '0) &&
+        !(retire_go_r && (retire_entry_r == record_t'(e)));
   end
 
   vb_rr_arb #(
@@ -97,18 +102,32 @@ module vb_dma_records
       .i_req        (retire_req),
       .i_advance    (1'b1),
       .o_grant      (unused_retire_grant),
-      .o_grant_index(retire_entry),
-      .o_valid      (retire)
+      .o_grant_index(retire_pick),
+      .o_valid      (retire_any)
   );
 
-  assign retire_single = !next_valid_r[retire_entry];
-  assign retire_queue = info_r[retire_entry].queue;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      retire_go_r <= 1'b0;
+    end else begin
+      retire_go_r <= retire_any;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (retire_any) begin
+      retire_entry_r <= retire_pick;
+    end
+  end
+
+  assign retire_single = !next_valid_r[retire_entry_r];
+  assign retire_queue = info_r[retire_entry_r].queue;
 
   // An entry taken for a queue whose only entry retires in the same cycle
   // starts a new chain rather than linking to the freed entry.
   assign alloc_queue = i_alloc_info.queue;
   assign alloc_link = queue_live_r[alloc_queue] &&
-      !(retire && retire_single && (retire_queue == alloc_queue));
+      !(retire_go_r && retire_single && (retire_queue == alloc_queue));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -121,13 +140,13 @@ module vb_dma_records
         bursts_r[e] <= '0;
       end
     end else begin
-      retire_valid_r <= retire;
+      retire_valid_r <= retire_go_r;
 
       // retirement hands the chain to the next entry
-      if (retire) begin
-        oldest_r[retire_entry] <= 1'b0;
+      if (retire_go_r) begin
+        oldest_r[retire_entry_r] <= 1'b0;
         if (!retire_single) begin
-          oldest_r[next_r[retire_entry]] <= 1'b1;
+          oldest_r[next_r[retire_entry_r]] <= 1'b1;
         end else begin
           queue_live_r[retire_queue] <= 1'b0;
         end
@@ -178,8 +197,8 @@ module vb_dma_records
         end
       end
     end
-    if (retire) begin
-      retire_r <= info_r[retire_entry];
+    if (retire_go_r) begin
+      retire_r <= info_r[retire_entry_r];
     end
   end
 
@@ -194,8 +213,8 @@ module vb_dma_records
     if (!i_rst_n) begin
       live_r <= '0;
     end else begin
-      if (retire) begin
-        live_r[retire_entry] <= 1'b0;
+      if (retire_go_r) begin
+        live_r[retire_entry_r] <= 1'b0;
       end
       if (i_alloc) begin
         live_r[free_id] <= 1'b1;
@@ -229,7 +248,7 @@ module vb_dma_records
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_seg_valid && i_seg_burst |-> bursts_r[i_seg_entry] != RECORD_BURSTS_W'(DATA_WRITE_TAGS));
   a_retire_live :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) retire |-> live_r[retire_entry]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) retire_go_r |-> live_r[retire_entry_r]);
   a_oldest_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (oldest_r & ~live_r) == '0);
   // the free list counts a push a cycle after the retirement

@@ -15,9 +15,8 @@ module vb_dma_wr_ctrl
     // destination mapping
     output logic                           o_dst_req_valid,
     input  logic                           i_dst_req_ready,
-    output queue_t                         o_dst_req_queue,
-    output job_t                           o_dst_req_job,
-    output out_len_t                       o_dst_req_bytes,
+    output dst_req_t                       o_dst_req,
+    input  logic         [ MAX_QUEUES-1:0] i_dst_queue_ready,
     input  logic                           i_dst_seg_valid,
     output logic                           o_dst_seg_ready,
     input  dst_seg_t                       i_dst_seg,
@@ -52,24 +51,22 @@ module vb_dma_wr_ctrl
     output log_event_t                     o_log
 );
 
-  localparam int unsigned SEG_WAIT_DEPTH = 4;
   localparam int unsigned BURST_DEPTH = 4;
+  localparam int unsigned HELD_DEPTH = 4;
   localparam logic [AXI_ID_W-CTRL_WRITE_TAG_W-1:0] CTRL_ID_HIGH =
       CTRL_ID_BASE[AXI_ID_W-1:CTRL_WRITE_TAG_W];
 
-  typedef struct packed {
-    queue_t   queue_id;
-    job_t     job;
-    out_len_t bytes;
-  } dst_req_t;
-
   // take stage
-  logic                                         take_valid;
-  pipe_t                                        take_pipe;
   logic                                         take_load;
-  logic                                         held_valid_r;
+  logic                                         read_valid;
+  held_t                                        read_record;
+  logic                                         unused_held_ready;
+  logic         [     $clog2(HELD_DEPTH+1)-1:0] held_count;
+  logic                                         held_valid;
+  held_t                                        held_entry;
   out_done_t                                    held;
-  pipe_t                                        held_pipe_r;
+  logic                                         held_take_write;
+  pipe_t                                        held_pipe;
   status_e                                      job_status;
   logic                                         held_writes;
   status_e                                      held_status;
@@ -81,20 +78,18 @@ module vb_dma_wr_ctrl
 
   // destination requests and segments
   dst_req_t                                     dst_req_in;
-  dst_req_t                                     dst_req_out;
   logic                                         dst_req_ready;
-  seg_wait_t                                    wait_in;
-  seg_wait_t                                    wait_head;
-  logic                                         wait_ready;
-  logic                                         wait_valid;
-  logic                                         wait_pop;
+  logic         [                NUM_PIPES-1:0] slot_set;
+  slot_wait_t                                   slot_wait_r        [      NUM_PIPES] [OUT_SLOTS];
+  slot_wait_t                                   seg_wait;
+  logic         [            TAKE_RELEASES-1:0] release_valid;
+  queue_t                                       release_queue      [  TAKE_RELEASES];
   logic                                         seg_valid;
   dst_seg_t                                     seg;
   logic                                         seg_burst;
   logic                                         seg_end;
   logic                                         seg_needs_desc;
   logic                                         seg_go;
-  out_len_t                                     seg_offset_r;
   logic         [         LANE_W+OUT_LEN_W-1:0] seg_last_byte;
   logic         [              WRITE_LEN_W-1:0] seg_last_beat;
   write_burst_t                                 burst_in;
@@ -105,6 +100,9 @@ module vb_dma_wr_ctrl
   write_tag_t                                   tag_id;
   write_tag_t                                   tag_release        [              1];
   record_t                                      tag_entry_r        [DATA_WRITE_TAGS];
+  tenant_t                                      tag_tenant_r       [DATA_WRITE_TAGS];
+  logic         [              TAG_COUNT_W-1:0] tenant_tags_r      [    NUM_TENANTS];
+  logic         [              NUM_TENANTS-1:0] tenant_full_r;
 
   // record table
   logic                                         record_space;
@@ -133,7 +131,6 @@ module vb_dma_wr_ctrl
   logic         [$clog2(DATA_WRITE_TAGS+1)-1:0] tag_free_count;
 
   // occupancies the control does not need
-  logic         [ $clog2(SEG_WAIT_DEPTH+1)-1:0] unused_wait_count;
   logic         [    $clog2(BURST_DEPTH+1)-1:0] unused_burst_count;
   logic         [    $clog2(BURST_DEPTH+1)-1:0] unused_desc_count;
 
@@ -141,41 +138,53 @@ module vb_dma_wr_ctrl
   vb_dma_wr_take #(
       .NUM_PIPES(NUM_PIPES)
   ) u_take (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_out_done_valid(i_out_done_valid),
-      .i_out_done      (i_out_done),
-      .i_tenant_cfg    (i_tenant_cfg),
-      .i_treset_active (i_treset_active),
-      .i_load          (take_load),
-      .o_take_valid    (take_valid),
-      .o_take_pipe     (take_pipe),
-      .o_held          (held)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_out_done_valid (i_out_done_valid),
+      .i_out_done       (i_out_done),
+      .i_tenant_cfg     (i_tenant_cfg),
+      .i_treset_active  (i_treset_active),
+      .i_tenant_full    (tenant_full_r),
+      .i_dst_queue_ready(i_dst_queue_ready),
+      .i_release_valid  (release_valid),
+      .i_release_queue  (release_queue),
+      .i_load           (take_load),
+      .o_held_valid     (read_valid),
+      .o_held           (read_record)
   );
 
-  assign take_load = !held_valid_r || held_go;
+  // The take sends a record only when the held FIFO has room for it and the
+  // one being read, so it does not wait on the held register's outcome.
+  assign take_load = 32'(held_count) + 32'(read_valid) < HELD_DEPTH;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      held_valid_r <= 1'b0;
-    end else if (take_load) begin
-      held_valid_r <= take_valid;
-    end
-  end
+  vb_fifo #(
+      .DEPTH(HELD_DEPTH),
+      .WIDTH($bits(held_t))
+  ) u_held (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(read_valid),
+      .o_ready(unused_held_ready),
+      .i_data (read_record),
+      .o_valid(held_valid),
+      .i_ready(held_go),
+      .o_data (held_entry),
+      .o_count(held_count)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (take_valid) begin
-      held_pipe_r <= take_pipe;
-    end
-  end
+  assign held = held_entry.record;
+  assign held_take_write = held_entry.write;
+  assign held_pipe = held_entry.pipe;
 
   // A record writes only when it has bytes, is not discarded, its tenant is
   // not resetting, and neither it nor an earlier chunk of its job has failed.
+  // One taken as writing nothing stays so, because its queue was not checked
+  // for a free destination request.
   assign job_status = held.first ? ST_OK : job_error_r[held.job];
-  assign held_writes = (held.bytes != '0) && !held.discard && (held.status == ST_OK) &&
-      (job_status == ST_OK) && !i_treset_active[held.tenant];
+  assign held_writes = held_take_write && (held.bytes != '0) && !held.discard &&
+      (held.status == ST_OK) && (job_status == ST_OK) && !i_treset_active[held.tenant];
   assign held_status = (held.status != ST_OK) ? held.status : job_status;
-  assign held_go = held_valid_r && record_space && (!held_writes || (dst_req_ready && wait_ready));
+  assign held_go = held_valid && record_space && (!held_writes || dst_req_ready);
 
   assign alloc_info.job = held.job;
   assign alloc_info.queue = held.queue;
@@ -184,13 +193,15 @@ module vb_dma_wr_ctrl
   assign alloc_info.last = held.last;
 
   assign o_slot_free_valid = held_go && !held_writes;
-  assign o_slot_free_pipe = held_pipe_r;
+  assign o_slot_free_pipe = held_pipe;
   assign o_slot_free_slot = held.slot;
 
-  // destination request and the record waiting for its segments
-  assign dst_req_in.queue_id = held.queue;
+  // destination request and the output slot waiting for its segments
+  assign dst_req_in.queue = held.queue;
   assign dst_req_in.job = held.job;
   assign dst_req_in.bytes = held.bytes;
+  assign dst_req_in.slot.pipe = held_pipe;
+  assign dst_req_in.slot.index = held.slot;
 
   vb_skid #(
       .WIDTH($bits(dst_req_t))
@@ -202,32 +213,34 @@ module vb_dma_wr_ctrl
       .i_data (dst_req_in),
       .o_valid(o_dst_req_valid),
       .i_ready(i_dst_req_ready),
-      .o_data (dst_req_out)
+      .o_data (o_dst_req)
   );
 
-  assign o_dst_req_queue = dst_req_out.queue_id;
-  assign o_dst_req_job = dst_req_out.job;
-  assign o_dst_req_bytes = dst_req_out.bytes;
+  // A slot's entry is written at its request, and its segments come back
+  // only after the request, so the write never meets a read of the slot.
+  assign seg_wait = slot_wait_r[seg.slot.pipe][seg.slot.index];
 
-  assign wait_in.entry = record_entry;
-  assign wait_in.pipe = held_pipe_r;
-  assign wait_in.slot = held.slot;
-  assign wait_in.bytes = held.bytes;
+  for (genvar p = 0; p < NUM_PIPES; p++) begin : g_slot_wait
+    assign slot_set[p] = held_go && held_writes && (held_pipe == pipe_t'(p));
 
-  vb_fifo #(
-      .DEPTH(SEG_WAIT_DEPTH),
-      .WIDTH($bits(seg_wait_t))
-  ) u_seg_wait (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(held_go && held_writes),
-      .o_ready(wait_ready),
-      .i_data (wait_in),
-      .o_valid(wait_valid),
-      .i_ready(wait_pop),
-      .o_data (wait_head),
-      .o_count(unused_wait_count)
-  );
+    always_ff @(posedge i_clk) begin
+      if (seg_go && (seg.slot.pipe == pipe_t'(p))) begin
+        slot_wait_r[p][seg.slot.index].offset <= seg_wait.offset + seg.len;
+      end
+      if (slot_set[p]) begin
+        slot_wait_r[p][held.slot].entry <= record_entry;
+        slot_wait_r[p][held.slot].queue_id <= held.queue;
+        slot_wait_r[p][held.slot].tenant <= held.tenant;
+        slot_wait_r[p][held.slot].offset <= '0;
+      end
+    end
+  end
+
+  // a queue may send its next request once this one has ended
+  assign release_valid[0] = held_go && held_take_write && !held_writes;
+  assign release_queue[0] = held.queue;
+  assign release_valid[1] = seg_go && seg_end;
+  assign release_queue[1] = seg_wait.queue_id;
 
   // segments
   vb_skid #(
@@ -248,21 +261,12 @@ module vb_dma_wr_ctrl
   assign seg_burst = !seg.error && (seg.len != '0);
   assign seg_end = seg.last || seg.error;
   assign seg_needs_desc = seg_burst || seg_end;
-  assign seg_go = seg_valid && wait_valid && (!seg_needs_desc || desc_ready) &&
+  assign seg_go = seg_valid && (!seg_needs_desc || desc_ready) &&
       (!seg_burst || (tag_avail && burst_ready));
-  assign wait_pop = seg_go && seg_end;
 
   assign seg_last_byte = (LANE_W + OUT_LEN_W)'(seg.addr[LANE_W-1:0]) +
       (LANE_W + OUT_LEN_W)'(seg.len) - 1'b1;
   assign seg_last_beat = WRITE_LEN_W'(seg_last_byte >> BEAT_SHIFT);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      seg_offset_r <= '0;
-    end else if (seg_go) begin
-      seg_offset_r <= seg_end ? '0 : seg_offset_r + seg.len;
-    end
-  end
 
   assign burst_in.tag = tag_id;
   assign burst_in.line = seg.addr[ADDR_W-1:BEAT_SHIFT];
@@ -270,10 +274,10 @@ module vb_dma_wr_ctrl
 
   assign desc_in.empty = !seg_burst;
   assign desc_in.record_end = seg_end;
-  assign desc_in.pipe = wait_head.pipe;
-  assign desc_in.slot = wait_head.slot;
+  assign desc_in.pipe = seg.slot.pipe;
+  assign desc_in.slot = seg.slot.index;
   // signed output byte under lane 0 of the first beat
-  assign desc_in.start = WINDOW_BYTE_W'(seg_offset_r) - WINDOW_BYTE_W'(seg.addr[LANE_W-1:0]);
+  assign desc_in.start = WINDOW_BYTE_W'(seg_wait.offset) - WINDOW_BYTE_W'(seg.addr[LANE_W-1:0]);
   assign desc_in.lane = seg.addr[LANE_W-1:0];
   assign desc_in.len = seg.len;
   assign desc_in.last_beat = seg_last_beat;
@@ -327,7 +331,28 @@ module vb_dma_wr_ctrl
 
   always_ff @(posedge i_clk) begin
     if (seg_go && seg_burst) begin
-      tag_entry_r[tag_id] <= wait_head.entry;
+      tag_entry_r[tag_id]  <= seg_wait.entry;
+      tag_tenant_r[tag_id] <= seg_wait.tenant;
+    end
+  end
+
+  // Write tags held per tenant. A tenant at its limit gets no new record
+  // taken, so a tenant whose writes answer slowly leaves tags for the others.
+  // Records already taken may still add a few bursts past the limit.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        tenant_tags_r[t] <= '0;
+      end
+      tenant_full_r <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        logic [TAG_COUNT_W-1:0] tags;
+        tags = tenant_tags_r[t] + TAG_COUNT_W'(seg_go && seg_burst && (seg_wait.tenant == tenant_t'(t)))
+            - TAG_COUNT_W'(resp_data_hit && (tag_tenant_r[resp_tag] == tenant_t'(t)));
+        tenant_tags_r[t] <= tags;
+        tenant_full_r[t] <= 32'(tags) >= TENANT_WRITE_TAGS;
+      end
     end
   end
 
@@ -406,7 +431,7 @@ module vb_dma_wr_ctrl
       .i_alloc_info  (alloc_info),
       .i_alloc_done  (!held_writes),
       .i_seg_valid   (seg_go),
-      .i_seg_entry   (wait_head.entry),
+      .i_seg_entry   (seg_wait.entry),
       .i_seg_burst   (seg_burst),
       .i_seg_end     (seg_end),
       .i_seg_error   (seg.error),
@@ -469,9 +494,56 @@ module vb_dma_wr_ctrl
   assign o_tenant_busy = tenant_busy_r & {NUM_TENANTS{i_rst_n}};
 
 `ifndef SYNTHESIS
-  out_len_t seg_total;
+  // requested slots and their byte counts, for the checks only
+  logic        [ OUT_SLOTS-1:0] slot_live_r     [NUM_PIPES];
+  out_len_t                     slot_bytes_r    [NUM_PIPES] [OUT_SLOTS];
+  logic        [MAX_QUEUES-1:0] queue_request_r;
+  logic                         seg_live;
+  int unsigned                  tags_held;
+  logic                         tag_push_r;
+  out_len_t                     seg_total;
 
-  assign seg_total = seg_offset_r + seg.len;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int p = 0; p < NUM_PIPES; p++) begin
+        slot_live_r[p] <= '0;
+      end
+      queue_request_r <= '0;
+    end else begin
+      if (seg_go && seg_end) begin
+        slot_live_r[seg.slot.pipe][seg.slot.index] <= 1'b0;
+        queue_request_r[seg_wait.queue_id] <= 1'b0;
+      end
+      if (held_go && held_writes) begin
+        slot_live_r[held_pipe][held.slot] <= 1'b1;
+        queue_request_r[held.queue] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (held_go && held_writes) begin
+      slot_bytes_r[held_pipe][held.slot] <= held.bytes;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tag_push_r <= 1'b0;
+    end else begin
+      tag_push_r <= resp_data_hit;
+    end
+  end
+
+  always_comb begin
+    tags_held = '0;
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      tags_held = tags_held + 32'(tenant_tags_r[t]);
+    end
+  end
+
+  assign seg_live  = slot_live_r[seg.slot.pipe][seg.slot.index];
+  assign seg_total = seg_wait.offset + seg.len;
 
   a_tag_avail_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tag_avail == (tag_free_count != '0));
@@ -479,17 +551,30 @@ module vb_dma_wr_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       {i_out_done_valid, i_dst_req_ready, i_dst_seg_valid, i_m_bvalid, i_aw_fire}
   ));
+  // the free list counts a released tag a cycle after the response
+  a_tenant_tags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      tags_held + 32'(tag_free_count) + 32'(tag_push_r) == DATA_WRITE_TAGS);
+  a_held_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_valid |-> unused_held_ready);
   a_record_bytes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      held_valid_r |-> 32'(held.bytes) <= OUT_BYTES && 32'(held.slot) < OUT_SLOTS);
+      held_valid |-> 32'(held.bytes) <= OUT_BYTES && 32'(held.slot) < OUT_SLOTS);
   a_segment_requested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) seg_valid |-> wait_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) seg_valid |-> seg_live);
   a_segment_in_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      seg_valid && wait_valid && !seg.error |-> seg_total <= wait_head.bytes);
+      seg_valid && !seg.error |-> seg_total <= slot_bytes_r[seg.slot.pipe][seg.slot.index]);
   a_segment_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      seg_valid && wait_valid && !seg.error && seg.last |-> seg_total == wait_head.bytes);
+      seg_valid && !seg.error && seg.last |->
+      seg_total == slot_bytes_r[seg.slot.pipe][seg.slot.index]);
+  a_request_one_per_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      held_go && held_writes |-> !queue_request_r[held.queue]);
+  a_request_queue_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_dst_req_valid |-> i_dst_queue_ready[o_dst_req.queue]);
   a_segment_size :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       seg_valid && !seg.error |-> 32'(seg.len) <= OUT_BYTES);

@@ -4,19 +4,25 @@ module vb_dma_wr_take
 #(
     parameter int unsigned NUM_PIPES = 2
 ) (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
     // finished output slots
-    input  logic        [  NUM_PIPES-1:0] i_out_done_valid,
-    input  out_done_t                     i_out_done      [  NUM_PIPES],
+    input  logic        [    NUM_PIPES-1:0] i_out_done_valid,
+    input  out_done_t                       i_out_done       [    NUM_PIPES],
     // tenant weights and resets in progress
-    input  tenant_cfg_t                   i_tenant_cfg    [NUM_TENANTS],
-    input  logic        [NUM_TENANTS-1:0] i_treset_active,
-    // take into the held register
-    input  logic                          i_load,
-    output logic                          o_take_valid,
-    output pipe_t                         o_take_pipe,
-    output out_done_t                     o_held
+    input  tenant_cfg_t                     i_tenant_cfg     [  NUM_TENANTS],
+    input  logic        [  NUM_TENANTS-1:0] i_treset_active,
+    // tenants at their write tag limit
+    input  logic        [  NUM_TENANTS-1:0] i_tenant_full,
+    // queues the destination mapper can take a request of
+    input  logic        [   MAX_QUEUES-1:0] i_dst_queue_ready,
+    // requests that ended, by their last segment or by writing nothing
+    input  logic        [TAKE_RELEASES-1:0] i_release_valid,
+    input  queue_t                          i_release_queue  [TAKE_RELEASES],
+    // taken records, read a cycle after the take
+    input  logic                            i_load,
+    output logic                            o_held_valid,
+    output held_t                           o_held
 );
 
   localparam int unsigned DEFICIT_W = 18;
@@ -47,52 +53,92 @@ module vb_dma_wr_take
   logic          [    MAX_QUEUES-1:0] head_nowrite_r;
   logic          [     OUT_LEN_W-1:0] head_bytes_r         [ MAX_QUEUES];
   tenant_t                            queue_tenant_r       [ MAX_QUEUES];
+  logic          [    MAX_QUEUES-1:0] request_r;
   logic          [    MAX_QUEUES-1:0] list_keep;
+
+  // ready head records
+  logic          [    MAX_QUEUES-1:0] claimed;
+  logic          [    MAX_QUEUES-1:0] nowrite_req;
+  logic          [    MAX_QUEUES-1:0] nowrite_req_r;
+  logic          [    MAX_QUEUES-1:0] write_req;
+  logic          [    MAX_QUEUES-1:0] write_req_r;
+  logic          [   NUM_TENANTS-1:0] tenant_ready;
 
   // tenants
   deficit_t                           deficit_r            [NUM_TENANTS];
   deficit_t                           quantum              [NUM_TENANTS];
   logic          [ QUEUE_INDEX_W-1:0] queue_pointer_r      [NUM_TENANTS];
   logic          [   NUM_TENANTS-1:0] tenant_active;
-  logic          [   NUM_TENANTS-1:0] tenant_writes;
+  logic          [   NUM_TENANTS-1:0] tenant_ready_r;
   logic          [   NUM_TENANTS-1:0] tenant_credit;
   logic          [   NUM_TENANTS-1:0] tenant_append;
+  logic          [   NUM_TENANTS-1:0] tenant_busy;
 
-  // pick
-  logic          [    MAX_QUEUES-1:0] nowrite_req;
-  logic          [    MAX_QUEUES-1:0] write_req;
-  logic          [    MAX_QUEUES-1:0] tenant_req;
+  // tenant stage
+  logic          [   NUM_TENANTS-1:0] tenant_open;
+  logic          [   NUM_TENANTS-1:0] tenant_req;
+  logic          [   NUM_TENANTS-1:0] unused_tenant_grant;
+  logic          [TENANT_INDEX_W-1:0] tenant_index;
+  logic                               tenant_any;
+  logic                               tenant_load;
+  logic                               refill;
+  logic                               chosen_valid_r;
+  tenant_t                            chosen_tenant_r;
+  logic          [    MAX_QUEUES-1:0] chosen_upper_r;
+
+  // queue stage
+  logic          [    MAX_QUEUES-1:0] nowrite_open;
   logic          [    MAX_QUEUES-1:0] unused_nowrite_grant;
   logic          [ QUEUE_INDEX_W-1:0] nowrite_index;
   logic                               nowrite_any;
-  logic          [   NUM_TENANTS-1:0] unused_tenant_grant;
-  logic          [TENANT_INDEX_W-1:0] tenant_index;
-  logic                               credit_any;
+  logic          [    MAX_QUEUES-1:0] chosen_req;
   logic          [ QUEUE_INDEX_W-1:0] write_index;
-  logic                               refill;
+  logic                               write_any;
+  logic                               queue_load;
+  logic                               queue_write;
+  logic                               pick_valid_r;
+  logic                               pick_write_r;
+  queue_t                             pick_queue_r;
+  tenant_t                            pick_tenant_r;
+
+  // update stage
   logic                               pick;
-  logic                               pick_write;
-  queue_t                             pick_queue;
   record_index_t                      pick_head;
   logic                               pick_single;
   record_index_t                      pick_next;
+  logic                               read_valid_r;
   pipe_t                              read_pipe_r;
+  logic                               held_write_r;
 
-  // first set bit at or above a position, else the first set bit
+  // first set bit inside a mask, else the first set bit
   function automatic logic [QUEUE_INDEX_W-1:0] first_from(input logic [MAX_QUEUES-1:0] value,
-                                                          input logic [QUEUE_INDEX_W-1:0] start);
+                                                          input logic [MAX_QUEUES-1:0] mask);
     logic [MAX_QUEUES-1:0] upper;
     logic [MAX_QUEUES-1:0] chosen;
+    logic [MAX_QUEUES-1:0] fill;
+    logic [MAX_QUEUES-1:0] first;
     logic [QUEUE_INDEX_W-1:0] index;
-    upper  = value & ~((MAX_QUEUES'(1) << start) - MAX_QUEUES'(1));
+    upper  = value & mask;
     chosen = (upper != '0) ? upper : value;
-    index  = '0;
-    for (int q = MAX_QUEUES - 1; q >= 0; q--) begin
-      if (chosen[q]) begin
-        index = QUEUE_INDEX_W'(q);
-      end
+    fill   = chosen;
+    for (int shift = 1; shift < MAX_QUEUES; shift = shift * 2) begin
+      fill = fill | (fill << shift);
+    end
+    first = fill & ~(fill << 1);
+    index = '0;
+    for (int q = 0; q < MAX_QUEUES; q++) begin
+      index = index | (first[q] ? QUEUE_INDEX_W'(q) : '0);
     end
     return index;
+  endfunction
+
+  // queues at or above a pointer
+  function automatic logic [MAX_QUEUES-1:0] upper_mask(input logic [QUEUE_INDEX_W-1:0] pointer);
+    logic [MAX_QUEUES-1:0] mask;
+    for (int q = 0; q < MAX_QUEUES; q++) begin
+      mask[q] = QUEUE_INDEX_W'(q) >= pointer;
+    end
+    return mask;
   endfunction
 
   // record store, written at the handover
@@ -135,35 +181,53 @@ module vb_dma_wr_take
   end
 
   always_ff @(posedge i_clk) begin
-    if (pick) begin
-      read_pipe_r <= pick_head.pipe;
+    if (!i_rst_n) begin
+      read_valid_r <= 1'b0;
+    end else begin
+      read_valid_r <= pick;
     end
   end
 
-  assign o_held = record_data[read_pipe_r];
+  always_ff @(posedge i_clk) begin
+    if (pick) begin
+      read_pipe_r  <= pick_head.pipe;
+      held_write_r <= pick_write_r;
+    end
+  end
+
+  assign o_held_valid  = read_valid_r && i_rst_n;
+  assign o_held.record = record_data[read_pipe_r];
+  assign o_held.pipe   = read_pipe_r;
+  assign o_held.write  = held_write_r;
 
   // A record of a resetting tenant writes nothing, so the reset drains at the
-  // take rate instead of at the tenant's share.
+  // take rate instead of at the tenant's share. A queue in the update stage
+  // waits until its list has moved on.
   for (genvar q = 0; q < MAX_QUEUES; q++) begin : g_req
     logic head_nowrite;
 
-    assign head_nowrite   = head_nowrite_r[q] || i_treset_active[queue_tenant_r[q]];
-    assign nowrite_req[q] = list_valid_r[q] && head_nowrite;
-    assign write_req[q]   = list_valid_r[q] && !head_nowrite;
+    assign claimed[q] = pick_valid_r && (pick_queue_r == queue_t'(q));
+    assign head_nowrite = head_nowrite_r[q] || i_treset_active[queue_tenant_r[q]];
+    assign nowrite_req[q] = list_valid_r[q] && head_nowrite && !claimed[q];
+    assign write_req[q] = list_valid_r[q] && !head_nowrite && !claimed[q] && !request_r[q] &&
+        i_dst_queue_ready[q];
   end
 
-  always_comb begin
-    tenant_active = '0;
-    tenant_writes = '0;
-    tenant_append = '0;
-    for (int q = 0; q < MAX_QUEUES; q++) begin
-      tenant_active[queue_tenant_r[q]] = tenant_active[queue_tenant_r[q]] | list_valid_r[q];
-      tenant_writes[queue_tenant_r[q]] = tenant_writes[queue_tenant_r[q]] | write_req[q];
+  // per-tenant views of the queues, one OR tree per tenant
+  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_tenant
+    logic [MAX_QUEUES-1:0] member;
+    logic [ NUM_PIPES-1:0] appends;
+
+    for (genvar q = 0; q < MAX_QUEUES; q++) begin : g_member
+      assign member[q] = queue_tenant_r[q] == tenant_t'(t);
     end
-    for (int p = 0; p < NUM_PIPES; p++) begin
-      tenant_append[i_out_done[p].tenant] = tenant_append[i_out_done[p].tenant] |
-          i_out_done_valid[p];
+    for (genvar p = 0; p < NUM_PIPES; p++) begin : g_appends
+      assign appends[p] = i_out_done_valid[p] && (i_out_done[p].tenant == tenant_t'(t));
     end
+
+    assign tenant_active[t] = (list_valid_r & member) != '0;
+    assign tenant_ready[t]  = (write_req & member) != '0;
+    assign tenant_append[t] = appends != '0;
   end
 
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_credit
@@ -171,51 +235,109 @@ module vb_dma_wr_take
 
     assign weight = (i_tenant_cfg[t].weight == '0) ? WEIGHT_W'(1) : i_tenant_cfg[t].weight;
     assign quantum[t] = deficit_t'({weight, QUANTUM_SHIFT'(0)});
-    assign tenant_credit[t] = tenant_writes[t] && (deficit_r[t] > deficit_t'(0));
+    assign tenant_credit[t] = deficit_r[t] > deficit_t'(0);
+    assign tenant_busy[t] = (chosen_valid_r && (chosen_tenant_r == tenant_t'(t))) ||
+        (pick_valid_r && pick_write_r && (pick_tenant_r == tenant_t'(t)));
   end
 
-  // records that write nothing first, round robin over queues
-  vb_rr_arb #(
-      .N(MAX_QUEUES)
-  ) u_nowrite_arb (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_req        (nowrite_req),
-      .i_advance    (i_load),
-      .o_grant      (unused_nowrite_grant),
-      .o_grant_index(nowrite_index),
-      .o_valid      (nowrite_any)
-  );
+  // Ready masks are a cycle behind the lists. A queue that changed in that
+  // cycle was in the update stage, so masking the update stage's queue is
+  // enough to keep a stale bit from being taken.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      nowrite_req_r <= '0;
+      write_req_r <= '0;
+      tenant_ready_r <= '0;
+    end else begin
+      nowrite_req_r <= nowrite_req;
+      write_req_r <= write_req;
+      tenant_ready_r <= tenant_ready;
+    end
+  end
 
-  // deficit round robin over tenants, then round robin over the tenant's queues
+  // Tenant stage, deficit round robin over the tenants with a ready queue. A
+  // tenant on its way to the update stage is left out, so a charge is never
+  // made against a deficit that an earlier take has not yet lowered.
+  assign tenant_open = tenant_ready_r & ~i_tenant_full;
+  assign tenant_req  = tenant_open & tenant_credit & ~tenant_busy;
+
   vb_rr_arb #(
       .N(NUM_TENANTS)
   ) u_tenant_arb (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_req        (tenant_credit),
-      .i_advance    (i_load && !nowrite_any),
+      .i_req        (tenant_req),
+      .i_advance    (tenant_load),
       .o_grant      (unused_tenant_grant),
       .o_grant_index(tenant_index),
-      .o_valid      (credit_any)
+      .o_valid      (tenant_any)
   );
 
-  for (genvar q = 0; q < MAX_QUEUES; q++) begin : g_tenant_req
-    assign tenant_req[q] = write_req[q] && (queue_tenant_r[q] == tenant_t'(tenant_index));
+  assign tenant_load = !chosen_valid_r || (queue_load && !nowrite_any);
+  assign refill = !tenant_any && (tenant_open != '0) && (tenant_busy == '0) && i_rst_n;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chosen_valid_r <= 1'b0;
+    end else if (tenant_load) begin
+      chosen_valid_r <= tenant_any;
+    end
   end
 
-  assign write_index = first_from(tenant_req, queue_pointer_r[tenant_index]);
+  always_ff @(posedge i_clk) begin
+    if (tenant_load && tenant_any) begin
+      chosen_tenant_r <= tenant_t'(tenant_index);
+      chosen_upper_r  <= upper_mask(queue_pointer_r[tenant_index]);
+    end
+  end
 
-  assign pick_write = !nowrite_any && credit_any;
-  assign pick = i_load && (nowrite_any || credit_any) && i_rst_n;
-  assign refill = i_load && !nowrite_any && !credit_any && (tenant_writes != '0);
-  assign pick_queue = queue_t'(nowrite_any ? nowrite_index : write_index);
-  assign pick_head = head_r[pick_queue];
-  assign pick_single = pick_head == tail_r[pick_queue];
+  // queue stage, records that write nothing first
+  vb_rr_arb #(
+      .N(MAX_QUEUES)
+  ) u_nowrite_arb (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_req        (nowrite_open),
+      .i_advance    (queue_load),
+      .o_grant      (unused_nowrite_grant),
+      .o_grant_index(nowrite_index),
+      .o_valid      (nowrite_any)
+  );
+
+  // The chosen tenant may have lost its ready queue since its mask was taken,
+  // and is then dropped for this round.
+  for (genvar q = 0; q < MAX_QUEUES; q++) begin : g_chosen_req
+    assign nowrite_open[q] = nowrite_req_r[q] && !claimed[q];
+    assign chosen_req[q] = write_req_r[q] && !claimed[q] && (queue_tenant_r[q] == chosen_tenant_r);
+  end
+
+  assign write_index = first_from(chosen_req, chosen_upper_r);
+  assign write_any   = chosen_valid_r && (chosen_req != '0);
+  assign queue_load  = !pick_valid_r || pick;
+  assign queue_write = !nowrite_any && write_any;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pick_valid_r <= 1'b0;
+    end else if (queue_load) begin
+      pick_valid_r <= nowrite_any || write_any;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (queue_load) begin
+      pick_write_r  <= queue_write;
+      pick_queue_r  <= queue_t'(nowrite_any ? nowrite_index : write_index);
+      pick_tenant_r <= chosen_tenant_r;
+    end
+  end
+
+  // update stage, the head record goes to the held register
+  assign pick = pick_valid_r && i_load && i_rst_n;
+  assign pick_head = head_r[pick_queue_r];
+  assign pick_single = pick_head == tail_r[pick_queue_r];
   assign pick_next = record_next_r[pick_head.pipe][pick_head.slot];
 
-  assign o_take_valid = pick;
-  assign o_take_pipe = pick_head.pipe;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -227,14 +349,30 @@ module vb_dma_wr_take
       for (int t = 0; t < NUM_TENANTS; t++) begin
         if (tenant_append[t] && !tenant_active[t]) begin
           deficit_r[t] <= quantum[t];
-        end else if (pick && pick_write && (tenant_index == TENANT_INDEX_W'(t))) begin
-          deficit_r[t] <= deficit_r[t] - deficit_t'(head_bytes_r[pick_queue]);
-        end else if (refill && tenant_writes[t]) begin
+        end else if (pick && pick_write_r && (pick_tenant_r == tenant_t'(t))) begin
+          deficit_r[t] <= deficit_r[t] - deficit_t'(head_bytes_r[pick_queue_r]);
+        end else if (refill && tenant_open[t]) begin
           deficit_r[t] <= deficit_r[t] + quantum[t];
         end
       end
-      if (pick && pick_write) begin
-        queue_pointer_r[tenant_index] <= write_index + 1'b1;
+      if (queue_load && queue_write) begin
+        queue_pointer_r[chosen_tenant_r] <= write_index + 1'b1;
+      end
+    end
+  end
+
+  // a queue keeps one destination request from its take until it ends
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      request_r <= '0;
+    end else begin
+      for (int r = 0; r < TAKE_RELEASES; r++) begin
+        if (i_release_valid[r]) begin
+          request_r[i_release_queue[r]] <= 1'b0;
+        end
+      end
+      if (pick && pick_write_r) begin
+        request_r[pick_queue_r] <= 1'b1;
       end
     end
   end
@@ -242,7 +380,7 @@ module vb_dma_wr_take
   // list updates, a pop of the only record may meet an append
   always_comb begin
     for (int q = 0; q < MAX_QUEUES; q++) begin
-      list_keep[q] = list_valid_r[q] && !(pick && (pick_queue == queue_t'(q)) && pick_single);
+      list_keep[q] = list_valid_r[q] && !(pick && (pick_queue_r == queue_t'(q)) && pick_single);
     end
   end
 
@@ -251,7 +389,7 @@ module vb_dma_wr_take
       list_valid_r <= '0;
     end else begin
       if (pick && pick_single) begin
-        list_valid_r[pick_queue] <= 1'b0;
+        list_valid_r[pick_queue_r] <= 1'b0;
       end
       for (int p = 0; p < NUM_PIPES; p++) begin
         if (i_out_done_valid[p]) begin
@@ -263,9 +401,9 @@ module vb_dma_wr_take
 
   always_ff @(posedge i_clk) begin
     if (pick && !pick_single) begin
-      head_r[pick_queue] <= pick_next;
-      head_nowrite_r[pick_queue] <= record_nowrite_r[pick_next.pipe][pick_next.slot];
-      head_bytes_r[pick_queue] <= record_bytes_r[pick_next.pipe][pick_next.slot];
+      head_r[pick_queue_r] <= pick_next;
+      head_nowrite_r[pick_queue_r] <= record_nowrite_r[pick_next.pipe][pick_next.slot];
+      head_bytes_r[pick_queue_r] <= record_bytes_r[pick_next.pipe][pick_next.slot];
     end
     for (int p = 0; p < NUM_PIPES; p++) begin
       if (i_out_done_valid[p]) begin
@@ -283,13 +421,25 @@ module vb_dma_wr_take
 `ifndef SYNTHESIS
   a_inputs_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {i_out_done_valid, i_load, i_treset_active}
+      {i_out_done_valid, i_load, i_treset_active, i_tenant_full, i_dst_queue_ready, i_release_valid}
   ));
   a_pick_listed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick |-> list_valid_r[pick_queue]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_valid_r |-> list_valid_r[pick_queue_r]);
+  a_pick_write_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick && pick_write_r |-> !request_r[pick_queue_r]);
   a_deficit_floor :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pick && pick_write |-> deficit_r[tenant_index] > deficit_t'(0));
+      pick && pick_write_r |-> deficit_r[pick_tenant_r] > deficit_t'(0));
+  a_refill_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) refill |-> !pick || !pick_write_r);
+
+  for (genvar r = 0; r < TAKE_RELEASES; r++) begin : g_release_checks
+    a_release_requested :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_release_valid[r] |-> request_r[i_release_queue[r]]);
+  end
 
   for (genvar p = 0; p < NUM_PIPES; p++) begin : g_pipe_checks
     a_append_one_pipe :

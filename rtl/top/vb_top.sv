@@ -230,12 +230,19 @@ module vb_top
   out_done_t                    out_done           [NUM_PIPES];
   logic                         dst_req_valid;
   logic                         dst_req_ready;
-  queue_t                       dst_req_queue;
-  job_t                         dst_req_job;
-  logic        [ OUT_LEN_W-1:0] dst_req_bytes;
+  dst_req_t                     dst_req;
+  logic        [NUM_QUEUES-1:0] dst_queue_ready;
   logic                         dst_seg_valid;
   logic                         dst_seg_ready;
   dst_seg_t                     dst_seg;
+  logic                         map_req_valid;
+  logic                         map_req_ready;
+  queue_t                       map_req_queue;
+  job_t                         map_req_job;
+  logic        [ OUT_LEN_W-1:0] map_req_bytes;
+  logic                         map_seg_valid;
+  logic                         map_seg_ready;
+  dst_seg_t                     map_seg;
   logic                         retire_valid;
   retire_t                      retire;
   logic                         dma_log_valid;
@@ -398,6 +405,30 @@ module vb_top
       .o_log           (log_event)
   );
 
+  // The mapper in this tree answers one request at a time in order, so the
+  // slot and the queue ready bits come from the request it holds.
+  vb_dma_dst_order #(
+      .NUM_QUEUES(NUM_QUEUES)
+  ) u_dst_order (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_req_valid    (dst_req_valid),
+      .o_req_ready    (dst_req_ready),
+      .i_req          (dst_req),
+      .o_queue_ready  (dst_queue_ready),
+      .o_seg_valid    (dst_seg_valid),
+      .i_seg_ready    (dst_seg_ready),
+      .o_seg          (dst_seg),
+      .o_map_req_valid(map_req_valid),
+      .i_map_req_ready(map_req_ready),
+      .o_map_req_queue(map_req_queue),
+      .o_map_req_job  (map_req_job),
+      .o_map_req_bytes(map_req_bytes),
+      .i_map_seg_valid(map_seg_valid),
+      .o_map_seg_ready(map_seg_ready),
+      .i_map_seg      (map_seg)
+  );
+
   vb_desc #(
       .NUM_QUEUES(NUM_QUEUES),
       .NUM_PIPES (NUM_PIPES),
@@ -434,14 +465,14 @@ module vb_top
       .i_free_query_valid(free_query_valid),
       .i_free_query_slot (free_query_slot),
       .o_free_busy       (free_busy_desc),
-      .i_dst_req_valid   (dst_req_valid),
-      .o_dst_req_ready   (dst_req_ready),
-      .i_dst_req_queue   (dst_req_queue),
-      .i_dst_req_job     (dst_req_job),
-      .i_dst_req_bytes   (dst_req_bytes),
-      .o_dst_seg_valid   (dst_seg_valid),
-      .i_dst_seg_ready   (dst_seg_ready),
-      .o_dst_seg         (dst_seg),
+      .i_dst_req_valid   (map_req_valid),
+      .o_dst_req_ready   (map_req_ready),
+      .i_dst_req_queue   (map_req_queue),
+      .i_dst_req_job     (map_req_job),
+      .i_dst_req_bytes   (map_req_bytes),
+      .o_dst_seg_valid   (map_seg_valid),
+      .i_dst_seg_ready   (map_seg_ready),
+      .o_dst_seg         (map_seg),
       .i_retire_valid    (retire_valid),
       .i_retire          (retire),
       .o_cr_req_valid    (cr_req_valid),
@@ -724,7 +755,8 @@ module vb_top
   end
 
   vb_dma #(
-      .NUM_PIPES(NUM_PIPES)
+      .NUM_QUEUES(NUM_QUEUES),
+      .NUM_PIPES (NUM_PIPES)
   ) u_dma (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -793,9 +825,8 @@ module vb_top
       .i_treset_active  (treset_active),
       .o_dst_req_valid  (dst_req_valid),
       .i_dst_req_ready  (dst_req_ready),
-      .o_dst_req_queue  (dst_req_queue),
-      .o_dst_req_job    (dst_req_job),
-      .o_dst_req_bytes  (dst_req_bytes),
+      .o_dst_req        (dst_req),
+      .i_dst_queue_ready(dst_queue_ready),
       .i_dst_seg_valid  (dst_seg_valid),
       .o_dst_seg_ready  (dst_seg_ready),
       .i_dst_seg        (dst_seg),

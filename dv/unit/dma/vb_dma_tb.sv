@@ -80,9 +80,8 @@ module vb_dma_tb;
   out_done_t                     out_done        [  NUM_PIPES];
   logic                          dst_req_valid;
   logic                          dst_req_ready;
-  queue_t                        dst_req_queue;
-  job_t                          dst_req_job;
-  logic        [  OUT_LEN_W-1:0] dst_req_bytes;
+  dst_req_t                      dst_req;
+  logic        [ MAX_QUEUES-1:0] dst_queue_ready;
   logic                          dst_seg_valid;
   logic                          dst_seg_ready;
   dst_seg_t                      dst_seg;
@@ -187,9 +186,8 @@ module vb_dma_tb;
       .i_treset_active  (treset_active),
       .o_dst_req_valid  (dst_req_valid),
       .i_dst_req_ready  (dst_req_ready),
-      .o_dst_req_queue  (dst_req_queue),
-      .o_dst_req_job    (dst_req_job),
-      .o_dst_req_bytes  (dst_req_bytes),
+      .o_dst_req        (dst_req),
+      .i_dst_queue_ready(dst_queue_ready),
       .i_dst_seg_valid  (dst_seg_valid),
       .o_dst_seg_ready  (dst_seg_ready),
       .i_dst_seg        (dst_seg),
@@ -306,43 +304,42 @@ module vb_dma_tb;
   vb_dma_tb_write #(
       .NUM_PIPES(NUM_PIPES)
   ) u_write (
-      .i_step          (step),
-      .i_rst_n         (rst_n),
-      .o_idle          (write_idle),
-      .i_out_avail     (out_avail),
-      .i_out_slot      (out_slot),
-      .o_out_claim     (out_claim),
-      .o_out_wr_valid  (out_wr_valid),
-      .o_out_wr_slot   (out_wr_slot),
-      .o_out_wr_block  (out_wr_block),
-      .o_out_wr_data   (out_wr_data),
-      .o_out_done_valid(out_done_valid),
-      .o_out_done      (out_done),
-      .i_dst_req_valid (dst_req_valid),
-      .o_dst_req_ready (dst_req_ready),
-      .i_dst_req_queue (dst_req_queue),
-      .i_dst_req_job   (dst_req_job),
-      .i_dst_req_bytes (dst_req_bytes),
-      .o_dst_seg_valid (dst_seg_valid),
-      .i_dst_seg_ready (dst_seg_ready),
-      .o_dst_seg       (dst_seg),
-      .i_retire_valid  (retire_valid),
-      .i_retire        (retire),
-      .i_tenant_busy   (tenant_busy),
-      .i_awvalid       (m_awvalid),
-      .i_awready       (m_awready),
-      .i_awid          (m_awid),
-      .i_awaddr        (m_awaddr),
-      .i_awlen         (m_awlen),
-      .i_wvalid        (m_wvalid),
-      .i_wready        (m_wready),
-      .i_wdata         (m_wdata),
-      .i_wstrb         (m_wstrb),
-      .i_wlast         (m_wlast),
-      .i_bvalid        (m_bvalid),
-      .i_bready        (m_bready),
-      .i_bid           (m_bid),
-      .i_bresp         (m_bresp)
+      .i_step           (step),
+      .i_rst_n          (rst_n),
+      .o_idle           (write_idle),
+      .i_out_avail      (out_avail),
+      .i_out_slot       (out_slot),
+      .o_out_claim      (out_claim),
+      .o_out_wr_valid   (out_wr_valid),
+      .o_out_wr_slot    (out_wr_slot),
+      .o_out_wr_block   (out_wr_block),
+      .o_out_wr_data    (out_wr_data),
+      .o_out_done_valid (out_done_valid),
+      .o_out_done       (out_done),
+      .i_dst_req_valid  (dst_req_valid),
+      .o_dst_req_ready  (dst_req_ready),
+      .i_dst_req        (dst_req),
+      .o_dst_queue_ready(dst_queue_ready),
+      .o_dst_seg_valid  (dst_seg_valid),
+      .i_dst_seg_ready  (dst_seg_ready),
+      .o_dst_seg        (dst_seg),
+      .i_retire_valid   (retire_valid),
+      .i_retire         (retire),
+      .i_tenant_busy    (tenant_busy),
+      .i_awvalid        (m_awvalid),
+      .i_awready        (m_awready),
+      .i_awid           (m_awid),
+      .i_awaddr         (m_awaddr),
+      .i_awlen          (m_awlen),
+      .i_wvalid         (m_wvalid),
+      .i_wready         (m_wready),
+      .i_wdata          (m_wdata),
+      .i_wstrb          (m_wstrb),
+      .i_wlast          (m_wlast),
+      .i_bvalid         (m_bvalid),
+      .i_bready         (m_bready),
+      .i_bid            (m_bid),
+      .i_bresp          (m_bresp)
   );
 
   vb_dma_tb_ctrl u_ctrl (
@@ -432,6 +429,8 @@ module vb_dma_tb;
     out_wr_pct = 85;
     dst_req_ready_pct = 70;
     dst_seg_valid_pct = 75;
+    dst_park_pct = 0;
+    dst_interleave = 1'b0;
     cw_data_pct = 80;
     read_errors = 1'b0;
     write_errors = 1'b0;
@@ -485,6 +484,15 @@ module vb_dma_tb;
         write_errors = 1'b1;
         stray_target = 20;
       end
+      "park": begin
+        record_target = 3000;
+        record_open_max = 4;
+        dst_park_pct = 20;
+        dst_interleave = 1'b1;
+        write_errors = 1'b1;
+        seg_errors = 1'b1;
+        record_errors = 1'b1;
+      end
       "mixed", "reset": begin
         chunk_target = 2500;
         record_target = 2500;
@@ -495,6 +503,8 @@ module vb_dma_tb;
         seg_errors = 1'b1;
         record_errors = 1'b1;
         stray_target = 40;
+        dst_park_pct = 5;
+        dst_interleave = 1'b1;
         reset_test = test_name == "reset";
       end
       "bw_read": begin
@@ -736,6 +746,12 @@ module vb_dma_tb;
     $display("chunks %0d landed, %0d landing bytes compared", chunks_landed, bytes_checked);
     $display("records %0d retired, %0d written in %0d segments", records_retired,
              records_requested, segments_sent);
+    $display("destination requests: %0d parked, %0d taken while one was parked", parks_made,
+             requests_past_park);
+    if (dst_park_pct != 0 && record_target >= 1000) begin
+      check(parks_made != 0 && requests_past_park != 0,
+            "no destination request was taken while another was parked");
+    end
     $display("control reads %0d, control writes %0d, unexpected responses %0d logged",
              ctrl_reads_done, ctrl_writes_done, strays_logged);
     if (measure_reads) begin

@@ -9,20 +9,19 @@ module vb_dma_tb_write
     output logic                        o_idle,
     // output buffer and records
     input  logic      [  NUM_PIPES-1:0] i_out_avail,
-    input  out_t                        i_out_slot      [NUM_PIPES],
+    input  out_t                        i_out_slot       [NUM_PIPES],
     output logic      [  NUM_PIPES-1:0] o_out_claim,
     output logic      [  NUM_PIPES-1:0] o_out_wr_valid,
-    output out_t                        o_out_wr_slot   [NUM_PIPES],
-    output logic      [OUT_BLOCK_W-1:0] o_out_wr_block  [NUM_PIPES],
-    output block_t                      o_out_wr_data   [NUM_PIPES],
+    output out_t                        o_out_wr_slot    [NUM_PIPES],
+    output logic      [OUT_BLOCK_W-1:0] o_out_wr_block   [NUM_PIPES],
+    output block_t                      o_out_wr_data    [NUM_PIPES],
     output logic      [  NUM_PIPES-1:0] o_out_done_valid,
-    output out_done_t                   o_out_done      [NUM_PIPES],
+    output out_done_t                   o_out_done       [NUM_PIPES],
     // destination mapping
     input  logic                        i_dst_req_valid,
     output logic                        o_dst_req_ready,
-    input  queue_t                      i_dst_req_queue,
-    input  job_t                        i_dst_req_job,
-    input  logic      [  OUT_LEN_W-1:0] i_dst_req_bytes,
+    input  dst_req_t                    i_dst_req,
+    output logic      [ MAX_QUEUES-1:0] o_dst_queue_ready,
     output logic                        o_dst_seg_valid,
     input  logic                        i_dst_seg_ready,
     output dst_seg_t                    o_dst_seg,
@@ -51,6 +50,7 @@ module vb_dma_tb_write
   localparam int unsigned WRITE_TAG_W = $clog2(DATA_WRITE_TAGS);
 
   typedef class record_item;
+  typedef class segment_item;
 
   class job_item;
     int unsigned id;
@@ -84,6 +84,16 @@ module vb_dma_tb_write
     status_e           resp_error;
   endclass
 
+  // a request inside the mapper, parked before one of its segments
+  class request_item;
+    record_item  record;
+    int unsigned queue;
+    segment_item segments   [$];
+    int unsigned park_at;
+    longint      park_until;
+    bit          parked;
+  endclass
+
   class segment_item;
     record_item  record;
     u64_t        addr;
@@ -102,7 +112,9 @@ module vb_dma_tb_write
   job_item     jobs_by_id         [       MAX_JOBS];
   job_item     pipe_jobs          [      NUM_PIPES] [        $];
   int unsigned free_jobs          [              $];
-  segment_item segments_to_send   [              $];
+  request_item requests_open      [              $];
+  bit          queue_held         [     MAX_QUEUES];
+  longint      queue_free_at      [     MAX_QUEUES];
   segment_item segment_driven;
   bit          segment_fired;
   segment_item segment_by_line    [          u64_t];
@@ -154,7 +166,11 @@ module vb_dma_tb_write
     for (int t = 0; t < NUM_TENANTS; t++) begin
       tenant_records[t] = 0;
     end
-    segments_to_send.delete();
+    requests_open.delete();
+    for (int q = 0; q < MAX_QUEUES; q++) begin
+      queue_held[q] = 1'b0;
+      queue_free_at[q] = 0;
+    end
     segment_by_line.delete();
     segment_driven = null;
     segment_fired = 1'b0;
@@ -177,6 +193,7 @@ module vb_dma_tb_write
       o_out_done[p] = '0;
     end
     o_dst_req_ready = 1'b0;
+    o_dst_queue_ready = '0;
     o_dst_seg_valid = 1'b0;
     o_dst_seg = '0;
   endfunction
@@ -359,7 +376,7 @@ module vb_dma_tb_write
     return start;
   endfunction
 
-  function automatic void make_segments(input record_item r);
+  function automatic void make_segments(input record_item r, input request_item q);
     segment_item s;
     int unsigned remaining;
     int unsigned offset;
@@ -375,7 +392,7 @@ module vb_dma_tb_write
         s.len = pick(4);
         s.addr = 64'(next_random(rng));
         s.last = chance(50);
-        segments_to_send.push_back(s);
+        q.segments.push_back(s);
         return;
       end
       s.len  = (aligned_only || chance(40)) ? remaining : 1 + pick(remaining);
@@ -389,40 +406,112 @@ module vb_dma_tb_write
       remaining -= s.len;
       offset += s.len;
       s.last = remaining == 0;
-      segments_to_send.push_back(s);
+      q.segments.push_back(s);
     end
   endfunction
 
-  // descriptor engine side: match the request with the oldest writing record
+  // Descriptor engine side: the request names its output slot, whose record
+  // must be the oldest writing record of the job not yet requested.
   function automatic void observe_dst_request();
-    job_item    j;
-    record_item r;
+    job_item     j;
+    record_item  r;
+    record_item  oldest;
+    request_item q;
     if (!(i_dst_req_valid && o_dst_req_ready)) begin
       return;
     end
-    j = jobs_by_id[i_dst_req_job];
-    check(j != null, $sformatf("destination request for idle job %0d", i_dst_req_job));
+    check(o_dst_queue_ready[i_dst_req.queue], $sformatf(
+          "destination request of queue %0d, which is not ready", i_dst_req.queue));
+    j = jobs_by_id[i_dst_req.job];
+    check(j != null, $sformatf("destination request for idle job %0d", i_dst_req.job));
     if (j == null) begin
       return;
     end
-    check(i_dst_req_queue == queue_t'(j.queue), "destination request queue");
+    check(i_dst_req.queue == queue_t'(j.queue), "destination request queue");
     r = null;
+    if (int'(i_dst_req.slot.pipe) < NUM_PIPES && int'(i_dst_req.slot.index) < OUT_SLOTS) begin
+      r = out_owner[i_dst_req.slot.pipe][i_dst_req.slot.index];
+    end
+    oldest = null;
     foreach (j.unretired[i]) begin
       if (record_writes(j.unretired[i]) && !j.unretired[i].requested) begin
-        r = j.unretired[i];
+        oldest = j.unretired[i];
         break;
       end
     end
-    check(r != null, $sformatf(
-          "destination request for job %0d with nothing to write", i_dst_req_job));
-    if (r == null) begin
+    check(r != null && r == oldest, $sformatf(
+          "destination request for job %0d names slot %0d of pipe %0d out of order",
+          i_dst_req.job,
+          i_dst_req.slot.index,
+          i_dst_req.slot.pipe
+          ));
+    if (r == null || r != oldest) begin
       return;
     end
-    check(int'(i_dst_req_bytes) == r.bytes, $sformatf(
-          "record %0d requests %0d of %0d bytes", r.serial, i_dst_req_bytes, r.bytes));
+    check(int'(i_dst_req.bytes) == r.bytes, $sformatf(
+          "record %0d requests %0d of %0d bytes", r.serial, i_dst_req.bytes, r.bytes));
     r.requested = 1'b1;
     records_requested++;
-    make_segments(r);
+    foreach (requests_open[i]) begin
+      if (requests_open[i].parked) begin
+        requests_past_park++;
+        break;
+      end
+    end
+    q = new();
+    q.record = r;
+    q.queue = j.queue;
+    make_segments(r, q);
+    q.park_at = (chance(dst_park_pct) && q.segments.size() != 0) ? pick(q.segments.size()) :
+        q.segments.size();
+    q.parked = 1'b0;
+    requests_open.push_back(q);
+    queue_held[q.queue] = 1'b1;
+  endfunction
+
+  // A request parks before one of its segments as if its element were being
+  // read, while the segments of the other requests go on.
+  function automatic void choose_segment();
+    request_item ready[$];
+    request_item q;
+    foreach (requests_open[i]) begin
+      q = requests_open[i];
+      if (q.parked && cycle >= q.park_until) begin
+        q.parked  = 1'b0;
+        q.park_at = q.segments.size();
+      end
+      if (!q.parked && q.park_at == 0 && q.segments.size() != 0) begin
+        q.parked = 1'b1;
+        q.park_until = cycle + 40 + longint'(pick(400));
+        parks_made++;
+      end
+      if (!q.parked) begin
+        ready.push_back(q);
+      end
+    end
+    if (ready.size() == 0) begin
+      return;
+    end
+    q = dst_interleave ? ready[pick(ready.size())] : ready[0];
+    segment_driven = q.segments.pop_front();
+    if (q.park_at != 0) begin
+      q.park_at--;
+    end
+    if (q.segments.size() == 0) begin
+      foreach (requests_open[i]) begin
+        if (requests_open[i] == q) begin
+          requests_open.delete(i);
+          break;
+        end
+      end
+    end
+  endfunction
+
+  // A queue is ready again a cycle or more after its last segment is taken.
+  function automatic void drive_queue_ready();
+    for (int q = 0; q < MAX_QUEUES; q++) begin
+      o_dst_queue_ready[q] = !queue_held[q] && cycle >= queue_free_at[q];
+    end
   endfunction
 
   function automatic void accept_segment(input segment_item s);
@@ -432,6 +521,10 @@ module vb_dma_tb_write
     if (trace) begin
       $display("%0d segment record %0d job %0d addr %h len %0d offset %0d last %0d error %0d",
                cycle, r.serial, r.job.id, s.addr, s.len, s.offset, s.last, s.error);
+    end
+    if (s.error || s.last) begin
+      queue_held[r.job.queue] = 1'b0;
+      queue_free_at[r.job.queue] = cycle + longint'(pick(3));
     end
     if (s.error) begin
       if (r.seg_error == ST_OK) begin
@@ -455,18 +548,22 @@ module vb_dma_tb_write
 
   // segments are held until taken
   function automatic void drive_segments();
-    o_dst_req_ready = chance(dst_req_ready_pct);
-    observe_dst_request();
     if (segment_fired) begin
       accept_segment(segment_driven);
       segment_driven = null;
       segment_fired  = 1'b0;
     end
-    if (segment_driven == null && segments_to_send.size() != 0 && chance(dst_seg_valid_pct)) begin
-      segment_driven = segments_to_send.pop_front();
+    // the ready bits are registered, so a request taken now shows next cycle
+    o_dst_req_ready = chance(dst_req_ready_pct);
+    drive_queue_ready();
+    observe_dst_request();
+    if (segment_driven == null && chance(dst_seg_valid_pct)) begin
+      choose_segment();
     end
     o_dst_seg_valid = segment_driven != null;
     if (segment_driven != null) begin
+      o_dst_seg.slot.pipe = pipe_t'(segment_driven.record.pipe);
+      o_dst_seg.slot.index = out_t'(segment_driven.record.slot);
       o_dst_seg.addr = segment_driven.addr;
       o_dst_seg.len = OUT_LEN_W'(segment_driven.len);
       o_dst_seg.last = segment_driven.last;
@@ -624,14 +721,16 @@ module vb_dma_tb_write
     o_out_claim = NUM_PIPES'(next_random(noise_rng));
     o_out_wr_valid = NUM_PIPES'(next_random(noise_rng));
     o_out_done_valid = NUM_PIPES'(next_random(noise_rng));
+    // slots and blocks past the buffer too, which the RAMs must not take
     for (int p = 0; p < NUM_PIPES; p++) begin
-      o_out_wr_slot[p] = out_t'(next_random(noise_rng) % OUT_SLOTS);
-      o_out_wr_block[p] = OUT_BLOCK_W'(next_random(noise_rng) % OUT_SLOT_BLOCKS);
+      o_out_wr_slot[p] = out_t'(next_random(noise_rng));
+      o_out_wr_block[p] = OUT_BLOCK_W'(next_random(noise_rng));
       o_out_wr_data[p] = {4{next_random(noise_rng)}};
       o_out_done[p] = $bits(out_done_t)'({2{next_random(noise_rng)}});
       o_out_done[p].slot = out_t'(next_random(noise_rng) % OUT_SLOTS);
     end
     o_dst_req_ready = next_random(noise_rng) % 2 == 0;
+    o_dst_queue_ready = MAX_QUEUES'({next_random(noise_rng)});
     o_dst_seg_valid = next_random(noise_rng) % 2 == 0;
     o_dst_seg = $bits(dst_seg_t)'({3{next_random(noise_rng)}});
   endfunction
