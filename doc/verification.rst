@@ -764,10 +764,10 @@ M009   vb_csr_log.sv:44              reset condition inverted        killed by c
 M010   vb_csr_queue.sv:152           timer stop to start             killed by csr_q64_s1
 M011   vb_err.sv:197                 log valid OR to AND             killed by err_q64_s1
 M012   vb_dma_free_list.sv:102       push count plus to minus        killed by dma_p2_mixed_s1
-M013   vb_dma_records.sv:89          oldest term dropped             killed by dma_p2_mixed_s1
+M013   vb_dma_records.sv:93          oldest term dropped             killed by dma_p2_mixed_s1
 M014   vb_dma_ram_fifo.sv:68         in-flight test inverted         killed by dma_p2_mixed_s1
 M015   vb_dma_free_list.sv:77        base offset plus to minus       equivalent, ``M015.eqy``
-M016   vb_dma_wr_ctrl.sv:354         response hit AND to OR          killed by dma_p2_mixed_s1
+M016   vb_dma_wr_ctrl.sv:379         response hit AND to OR          killed by dma_p2_mixed_s1
 M017   vb_mode_post.sv:119           write valid cleared to set      killed by mode_mixed_s1
 M018   vb_mode.sv:387                tenant compare == to !=         killed by mode_mixed_s1
 M021   vb_mode_dispatch.sv:363       slot merge OR to AND            killed by mode_mixed_s1
@@ -790,7 +790,7 @@ M038   vb_mode_tweak.sv:146          engine busy != to ==            killed by m
 M039   vb_inline_land.sv:65          free part test inverted         killed by inline_s1
 M040   vb_inline.sv:202              no-cap compare == to !=         killed by inline_s1
 M041   vb_inline.sv:199              frame error != to ==            killed by inline_s1
-M042   vb_top.sv:630                 read owner inversion dropped    killed by tb_ecb_one_s1
+M042   vb_top.sv:661                 read owner inversion dropped    killed by tb_ecb_one_s1
 =====  ============================  ==============================  ====================================
 
 ``M006.sby`` holds ``vb_keystore`` at 4 key slots and two pipes. Besides the

@@ -131,7 +131,8 @@ Figures at 533 MHz. Each row names the target that measured it.
 | SM4 pipe, slow corner | +447 ps slack, 46,916 cells | met | `make synth UNIT=vb_sm4_pipe` |
 | Round-key cache, 16 entries, two pipes | +129 ps slack, 98,381 cells | met, cells over the 60,000 planned | `make synth UNIT=vb_keycache FILELIST="rtl/common/common.f rtl/sm4/sm4.f rtl/keycache/keycache.f"` |
 | GHASH unit | +677 ps slack, 39,395 cells | met | `make synth UNIT=vb_ghash` |
-| Write engine take | -10,380 ps slack, 64,831 cells, missed | met | `make synth UNIT=vb_dma_wr_take FILELIST='rtl/common/common.f rtl/dma/dma.f'` |
+| Write engine take | +570.3 ps slack, 55,260 cells | met | `make synth UNIT=vb_dma_wr_take` |
+| Write engine record table, 160 entries | +525.2 ps slack, 53,784 cells | met | `make synth UNIT=vb_dma_records` |
 | Default whole build, hierarchy kept, tree before the inline port and the write engine change | 1,396,065 cells, -641.0 ps worst slack in vb_sched, missed | met | `make synth UNIT=vb_top HIERARCHY=1` |
 | Small whole build, same tree | 536,074 cells, -348.8 ps in vb_sched, missed | met | `make synth UNIT=vb_top HIERARCHY=1 SYNTH_NAME=vb_top_small PARAMS="..."` (see Layout) |
 | Register block, 64 queues, synthesis step of the flow | 122,439 cells | none | `make pnr UNIT=vb_csr PNR_STAGE=synth VERILOG_TOP_PARAMS="NUM_QUEUES 64"` |
@@ -300,12 +301,11 @@ this check has not passed yet.
 | Issue | Reason |
 |---|---|
 | The isolation latency target is missed at most seeds (tb_measure_isolation_ecb, tb_measure_isolation_gcm, tb_measure_isolation_gcm_xts) | With 63 queues of ECB and CTR the 64-byte ECB job from an idle queue takes 1,700 cycles and the GCM job 1,757 at seed 1, against 1,500. Before the inline port was merged the same seed gave 1,498 and 1,266. The port does not slow host jobs: at time zero every RAM model draws its random contents from the random stream the testbench also uses for bus delays, memory stalls and read return order, and the RAMs the port adds shift every later draw. The base design with 1,596 extra draws at time zero gives the merged figures to the cycle. Over 14 seeds the ECB job misses 1,500 cycles at 11 seeds with the port and 12 without it (1,142 to 2,691 cycles with the port), so the earlier pass was a low draw. The RAM contents should get their own random source and the target should be judged over several seeds. |
-| Seeds 8 and 11 of tb_measure_isolation_ecb stop on a RAM assertion at the end of reset | `a_write_range` of an output buffer bank RAM of pipe 1 in vb_dma fires at time 2,000 with and without the inline port, a write enable that is not held low while reset starts from random values. The inline port fixed the same fault in the mode unit and GHASH RAMs. Seed 1, which the suite runs, does not hit it. |
 | The fairness target is missed (tb_measure_fair, tb_measure_fair_w8) | The tenant of 16-byte jobs gets 64.9% less than its share over the span at weight 1 and 98.5% less at weight 8. The job table is filled by the rings of 4 KiB jobs, so the 16-byte queues fetch about one descriptor at a time. A change that bounds each queue's fetched work in bytes (8 KiB), gives queues with few entries the next free entry, raises the control read tags to 32 and replaces the early turn by an express grant for an idle queue was designed and reviewed, and passes the scheduler, descriptor and register block unit tests, but had not run at the top level, so it is not in this tree. |
 | The inline port's share is missed (tb_measure_inline_fair) | The port at weight 4 beside four backlogged tenants weighted 1, 2, 4 and 8 gets 78.4% less than its share over the span. Every sector and job matches the model. A sector's output waits for all its parts, and consecutive 4 KiB sectors overlap only partly (10.7 bytes per cycle alone). |
-| A tenant with slow destination SGL tables slows the others (tb_measure_slow_sgl) | The destination mapper serves one request at a time, so a request waiting 5 us for an SGL read holds the write engine for every queue. The other tenants lose 87.6% of their throughput. The non-blocking mapper and the matching write engine interface (segments matched by output slot, a take that follows `o_dst_queue_ready`) are specified in `doc/architecture.rst` but not built. |
+| A tenant with slow destination SGL tables slows the others (tb_measure_slow_sgl) | The destination mapper in vb_desc serves one request at a time, so a request waiting 5 us for an SGL read holds the write engine for every queue. The other tenants lost 87.6% of their throughput before the write engine change and this case has not been run since. The write engine side of the non-blocking interface is built (segments matched by output slot, a take that follows `o_dst_queue_ready`, one request per queue), and vb_dma_dst_order fits the present mapper to it. The non-blocking mapper is not built. |
+| lint and elab report the output slot of the destination segments in vb_desc | The mapper in vb_desc does not drive the `slot` field that `dst_seg_t` gained with the non-blocking interface. Verilator reports the undriven bits of its segment register and elab finds them tied to X in the vb_desc and vb_top jobs. vb_dma_dst_order replaces the field, so simulation is not affected. |
 | A tenant with slow write responses slows the others (tb_measure_slow_write) | Retirement is now per queue and matched by write ID, which took the others' loss from 59.3% to 15.6% of throughput and their latency rise from 225% to 24.0%, against 10% and 20%. Write tags held 5 us by the slow tenant still leave fewer tags for the others. |
-| The write engine's take misses its clock | `make synth UNIT=vb_dma_wr_take` gives -10,380 ps at 1,875 ps. The take picks a queue that writes nothing, or a tenant among 16 and then a queue among 64, and updates its lists in one cycle. The pick must be registered and split over two or three stages. The retirement pick over 160 record entries (vb_dma_records) has not been synthesized alone. |
 | The scheduler and the dispatcher miss the clock in the whole builds | In the whole small build a path from a per-tenant count of vb_sched_count through the cap check and both picks fails by 348.8 ps (641.0 ps in the default build), and a path from the chunk lookup of vb_mode_chunks into vb_mode_dispatch by 74.6 ps. The proposed fixes (registered room flags computed from the next counts, a registered next chunk entry) are not made. These builds predate the inline port and the write engine change. |
 | No test resets a tenant while many of its records wait in the write engine's take, and the take's shares are not measured | tb_treset and tb_measure_treset run with the reset discard of the take, but neither queues many records of the tenant behind saturated writes, and no test compares the bytes taken per tenant with the weights. |
 | The ownership property does not include the inline port's slots | The formal and SVA ownership checks cover the round-key cache, the pipes, cache fills and tweak key reads. Inline sectors pin and read keys for the tenant latched at their first beat, which the inline unit test and tb_inline_free check, but the ownership harness does not drive inline chunks. |
