@@ -230,14 +230,8 @@ module vb_top
   out_done_t                    out_done           [NUM_PIPES];
   logic                         dst_req_valid;
   logic                         dst_req_ready;
-  queue_t                       dst_req_queue;
-  job_t                         dst_req_job;
-  logic        [ OUT_LEN_W-1:0] dst_req_bytes;
   dst_req_t                     dst_req;
-  // the write engine takes its requests in order and needs no per-queue ready
-  /* verilator lint_off UNUSEDSIGNAL */
   logic        [NUM_QUEUES-1:0] dst_queue_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                         dst_seg_valid;
   logic                         dst_seg_ready;
   dst_seg_t                     dst_seg;
@@ -403,13 +397,6 @@ module vb_top
       .o_log           (log_event)
   );
 
-  // Segments come back in request order, so the write engine sends no slot.
-  always_comb begin
-    dst_req = '0;
-    dst_req.queue = dst_req_queue;
-    dst_req.job = dst_req_job;
-    dst_req.bytes = dst_req_bytes;
-  end
 
   vb_desc #(
       .NUM_QUEUES(NUM_QUEUES),
@@ -736,7 +723,8 @@ module vb_top
   end
 
   vb_dma #(
-      .NUM_PIPES(NUM_PIPES)
+      .NUM_QUEUES(NUM_QUEUES),
+      .NUM_PIPES (NUM_PIPES)
   ) u_dma (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -805,9 +793,8 @@ module vb_top
       .i_treset_active  (treset_active),
       .o_dst_req_valid  (dst_req_valid),
       .i_dst_req_ready  (dst_req_ready),
-      .o_dst_req_queue  (dst_req_queue),
-      .o_dst_req_job    (dst_req_job),
-      .o_dst_req_bytes  (dst_req_bytes),
+      .o_dst_req        (dst_req),
+      .i_dst_queue_ready(dst_queue_ready),
       .i_dst_seg_valid  (dst_seg_valid),
       .o_dst_seg_ready  (dst_seg_ready),
       .i_dst_seg        (dst_seg),
