@@ -324,9 +324,15 @@ synth:
 
 # pnr: the stock flow, outside the tree, unit by unit and the small whole build
 # The SM4 pipe has no size parameter and is laid out as its round stage. The
-# mode unit stays past 40,000 cells at 16 queues and is laid out by its parts.
+# mode, descriptor and memory units stay past 40,000 cells at the sizes of the
+# small build and are laid out by their parts. The write control of vb_dma is
+# laid out as its take and record parts only.
 PNR_PARTS_vb_sm4_pipe := vb_sm4_round
-PNR_PARTS_vb_mode := vb_mode_pre vb_mode_dispatch vb_mode_chunks vb_mode_post vb_mode_tweak vb_mode_gcm
+PNR_PARTS_vb_mode := vb_mode_post vb_mode_dispatch vb_mode_chunks vb_mode_tweak vb_mode_pre vb_mode_gcm
+PNR_PARTS_vb_desc := vb_desc_admit vb_desc_store vb_desc_fetch vb_desc_ctrl_rd vb_desc_offer vb_desc_cmpl \
+  vb_desc_dst vb_desc_cut vb_desc_jobs
+PNR_PARTS_vb_dma := vb_dma_out_buf vb_dma_axi_wr vb_dma_land_buf vb_dma_wr_data vb_dma_rd vb_dma_wr_take \
+  vb_dma_records
 PNR_UNITS ?= $(foreach t,$(foreach u,$(filter-out common top,$(PRESENT_UNITS)),$(call unit_tops,$(u))),$(or $(PNR_PARTS_$(t)),$(t)))
 PNR_DIR := $(BUILD)/pnr
 ORFS = $(MAKE) -f $(FLOW_HOME)/Makefile REPO=$(CURDIR)
