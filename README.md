@@ -133,9 +133,9 @@ Figures at 533 MHz. Each row names the target that measured it.
 | GHASH unit | +677 ps slack, 39,395 cells | met | `make synth UNIT=vb_ghash` |
 | Write engine take | -10,380 ps slack, 64,831 cells, missed | met | `make synth UNIT=vb_dma_wr_take FILELIST='rtl/common/common.f rtl/dma/dma.f'` |
 | Default whole build, hierarchy kept, tree before the inline port and the write engine change | 1,396,065 cells, -641.0 ps worst slack in vb_sched, missed | met | `make synth UNIT=vb_top HIERARCHY=1` |
-| Small whole build, same tree | 536,074 cells, -348.8 ps in vb_sched, missed | met | `make synth UNIT=vb_top HIERARCHY=1 SYNTH_NAME=vb_top_small PARAMS="..."` (see Layout) |
+| Small whole build, hierarchy kept | 643,892 cells, -12,172.7 ps in the write engine take, missed | met | `make synth UNIT=vb_top HIERARCHY=1 SYNTH_NAME=vb_top_small PARAMS="..."` (see Layout) |
 | Register block, 64 queues, synthesis step of the flow | 122,439 cells | none | `make pnr UNIT=vb_csr PNR_STAGE=synth VERILOG_TOP_PARAMS="NUM_QUEUES 64"` |
-| Small whole build as gates in Icarus, from X through reset | 26 control outputs known in the 64 cycles after reset | every control output known | `make gls` |
+| Small whole build as gates in Icarus, from X through reset, tree before the inline port | 26 control outputs known in the 64 cycles after reset | every control output known | `make gls` |
 | Layouts of vb_sm4_round, vb_sm4_iter and vb_err, both corners | no negative slack, DRC 0, no unrouted net (table under Layout) | no violation | `make pnr UNIT=...`, `make pnr-report` |
 | Key store proof, 4 slots: no slot written while a job or a tweak request references it, key material only for the slot's owner | unbounded (abc pdr), passes | | `make formal` |
 | Ownership proof, round-key cache and pipe, 2, 4 and 8 entries, with cache fills and tweak key reads for the slot's owner | k-induction at depth 3, passes | | `make formal` |
@@ -170,57 +170,82 @@ negative slack.
 | vb_sm4_round | 1,784 | +475.2 | +5.3 | +1,045.2 | +46.9 | 0 | 0 | 23 min | pass |
 | vb_sm4_iter | 4,997 | +584.9 | +8.6 | +1,242.8 | +47.9 | 0 | 0 | 97 min | pass |
 | vb_err | 6,956 | +767.2 | +21.7 | +943.4 | +47.7 | 0 | 0 | 43 min | pass |
-| vb_csr, 8 queues | 26,667 | | | | | | | | in detailed routing when the figures were taken |
+| vb_csr, 8 queues, 120 by 120 µm | 26,667 | | | | | | | 81 min | stopped in detailed routing, fail |
 
 Slacks are in ps and cells are the count after synthesis. The flow time is
 the sum of the stage times on a machine shared with other jobs (load average
-above 20 on 8 cores), with `NUM_CORES=4`.
+above 20 on 8 cores), with `NUM_CORES=4`. The three passing runs are of the
+tree before the inline port and the key, write engine and register block
+changes were merged, except vb_err, which has its reduced ports.
+
+The first run of vb_csr was stopped after 60 minutes of detailed routing,
+70% through the first pass with 3,335 violations and 9.6 GB resident. Global
+routing had no overflow and the cells took 27% of the core, but the 2,895 pins
+filled every second M4 or M5 track along most of each edge (104 pins in every
+10 µm), and routing slowed where they enter the core. vb_csr is now laid out
+on a 180 by 180 µm die with its pins four tracks apart and a placement density
+of 0.45.
 
 Only part of `make pnr` has been run. The units are taken one at a time,
-smallest expected first. vb_sm4_round, vb_sm4_iter and vb_err completed and
-pass, and vb_csr (8 queues) was in detailed routing when these figures were
-taken. vb_keycache (4 cache entries), vb_ghash and vb_keystore are queued
-behind it and had not started. The layouts were run on the tree before the
-inline port and the key, write engine and register block changes were merged,
-except vb_err, which has its reduced ports. vb_dma, vb_sched, vb_desc and the six parts of vb_mode
-have not been run, because their counts at the default sizes are not known
-from the flow and in the small whole build below vb_dma, vb_desc and vb_mode
-are far past 40,000 cells, so their reduced sizes or parts must be chosen
-first. The small whole build (536,074 cells with the hierarchy kept) has not
-been run.
+smallest expected first. When these figures were taken, vb_keycache (4 cache
+entries) was in global routing, and vb_keystore, vb_ghash and vb_csr were
+queued behind it, followed by the parts below from the smallest to the
+largest. None of them had completed. The small whole build has not been run.
 
 A unit of up to 40,000 cells is laid out whole at its default size. The larger
-units are laid out at a reduced size or by their parts. The default-size counts
-of vb_keycache, vb_mode and vb_sm4_pipe are from `make synth`, and the others
-from the synthesis step of `make pnr`.
+units are laid out at the sizes of the small whole build or by their parts at
+those sizes. The counts in the small build are from `make synth` with the
+hierarchy kept (below), which are above those of a flat synthesis. The
+default-size counts of vb_keycache, vb_mode and vb_sm4_pipe are from
+`make synth`, and that of vb_csr from the synthesis step of `make pnr`.
 
-| Unit | Cells at the default size | Laid out as |
-|---|---|---|
-| vb_csr | 122,439 | NUM_QUEUES 8 |
-| vb_keycache | 98,381 | CACHE_ENTRIES 4, 31,362 cells |
-| vb_mode | 138,336 with the GCM stage and before the tweak unit, and 57,301 at 16 queues and 4 cache entries before either was added | its parts vb_mode_pre, vb_mode_dispatch, vb_mode_chunks, vb_mode_post, vb_mode_tweak and vb_mode_gcm |
-| vb_sm4_pipe | 46,916 | its round stage vb_sm4_round, of which the pipe holds 32 |
-| vb_top, small build | 536,074 with the hierarchy kept (below) | NUM_QUEUES 8, NUM_KEY_SLOTS 64, NUM_PIPES 1, NUM_JOBS 64, CACHE_ENTRIES 4 |
+| Unit | Cells at the default size | Laid out as | Cells in the small build |
+|---|---|---|---|
+| vb_csr | 122,439 | NUM_QUEUES 8 | 33,041 |
+| vb_keycache | 98,381 | CACHE_ENTRIES 4 | 28,765 |
+| vb_sched | not measured | NUM_QUEUES 8, NUM_PIPES 1 | 13,921 |
+| vb_inline | 22,793 (no size parameter) | whole | 22,793 |
+| vb_desc | not measured | its parts at NUM_QUEUES 8 and NUM_JOBS 64 | 140,678 |
+| vb_dma | not measured | its parts at NUM_PIPES 1 | 156,365 |
+| vb_mode | 138,336 with the GCM stage and before the tweak unit | its parts at 9 streams and 4 cache entries | 187,364 |
+| vb_sm4_pipe | 46,916 | its round stage vb_sm4_round, of which the pipe holds 32 | 49,175 |
+| vb_top, small build | 643,892 with the hierarchy kept | not run | 643,892 |
 
-The parts of vb_mode are not measured. vb_mode_gcm holds a GHASH unit
-(39,395 cells) and may itself need a smaller size. vb_sched, vb_desc, vb_dma and
-vb_keystore have no count at their default sizes from the flow, so whether they
-fit in 40,000 cells is open. In the small whole build below, vb_desc and vb_dma
-are well past it.
+| Part | Cells in the small build |
+|---|---|
+| vb_desc_admit, vb_desc_store, vb_desc_fetch | 216, 3,032, 6,688 |
+| vb_desc_ctrl_rd, vb_desc_offer, vb_desc_cmpl | 12,733, 14,620, 18,643 |
+| vb_desc_dst, vb_desc_cut, vb_desc_jobs | 22,853, 29,495, 31,834 |
+| vb_dma_out_buf, vb_dma_axi_wr, vb_dma_land_buf | 3,885, 5,022, 6,701 |
+| vb_dma_wr_data, vb_dma_rd | 9,590, 10,043 |
+| vb_dma_wr_take, vb_dma_records | 33,546, 49,310 |
+| vb_mode_post, vb_mode_dispatch, vb_mode_chunks | 3,115, 13,485, 19,942 |
+| vb_mode_tweak, vb_mode_pre, vb_mode_gcm | 24,679, 40,599, 83,231 |
 
-The per-queue buses give several units far more pins than their logic needs
-room for. These units have a fixed die in which every pin finds a slot two
-tracks apart on M4 or M5, and the other units take their die from 40%
-utilization. vb_err now takes only the tenant of each queue, where it took the
-whole queue configuration and had 12,126 pins. The ports of vb_desc and
-vb_sched are unchanged.
+vb_dma_records, vb_mode_pre and vb_mode_gcm stay above 40,000 cells and are
+queued last. Most of vb_mode_gcm is its GHASH unit (65,834 cells), which is
+also laid out alone at its default size. The write control vb_dma_wr_ctrl
+(116,644 cells) is laid out only through its take and its records. Its
+remaining 33,788 cells, with its free lists and FIFOs, are not laid out.
+
+The per-queue buses give several units and parts far more pins than their
+logic needs room for. These have a fixed square die in which the pins sit four
+tracks apart on M4 or M5 with at most about 80% of the slots taken, and the
+core leaves room for the cells and RAM macros at about 35% utilization. vb_err
+passed with its pins two tracks apart and keeps that spacing. The other units
+take their die from 40% utilization. The dies of every part are in
+`syn/pnr/unit/config.mk`, and the largest are listed here.
 
 | Unit | Pins | Die |
 |---|---|---|
 | vb_err | 734 | 60 by 60 µm |
-| vb_csr at 8 queues | 2,895 | 120 by 120 µm |
-| vb_sched | 14,247 | 400 by 400 µm |
-| vb_desc | 17,745 | 490 by 490 µm |
+| vb_csr at 8 queues | 2,895 | 180 by 180 µm |
+| vb_sched at 8 queues | 2,723 | 170 by 170 µm |
+| vb_inline | 2,291 | 140 by 140 µm |
+| vb_desc_cmpl | 3,416 | 210 by 210 µm |
+| vb_desc_fetch | 2,882 | 180 by 180 µm |
+| vb_desc_jobs | 2,710 | 170 by 170 µm |
+| vb_desc_cut | 2,474 | 150 by 150 µm |
 
 Unloaded inputs are left without input delays because they have no path, and
 because OpenSTA keeps a separate tag for the delay of every input port and finds
@@ -244,30 +269,39 @@ Under a memory limit of 12 GB it reached the generic technology mapping of
 Yosys after 100 minutes and its mapping to ASAP7 cells after 125 minutes,
 with 3.1 GB resident, and was still running when these figures were taken.
 The small build (8 queues, 64 key slots, one pipe, 64 jobs, 4 cache entries,
-as laid out by `make pnr`) completed in 64 minutes with a
-peak of 0.96 GB (`make synth UNIT=vb_top HIERARCHY=1 SYNTH_NAME=vb_top_small
+as laid out by `make pnr`) completed in 60 minutes with a peak of 1.3 GB
+(`make synth UNIT=vb_top HIERARCHY=1 SYNTH_NAME=vb_top_small
 PARAMS="NUM_QUEUES=8 NUM_KEY_SLOTS=64 NUM_PIPES=1 NUM_JOBS=64 CACHE_ENTRIES=4"`,
-which `make gls` runs).
+which `make gls` runs). It has 643,892 cells and a worst setup slack of
+-12,172.7 ps. The 20 worst endpoints are all registers of the write engine's
+take (vb_dma_wr_take), on a path that starts at a register of vb_err and runs
+through the take's pick, as listed under known issues.
 
-| Unit in the small build | Cells | Worst setup slack, ps |
+The slacks by unit below are from the same build on the tree before the inline
+port and the write engine change (536,074 cells, worst -348.8 ps), and the cells
+are from the current tree.
+
+| Unit in the small build | Cells | Worst setup slack, earlier tree, ps |
 |---|---|---|
-| vb_mode | 178,291 | -74.6 (dispatcher), +226.5 (chunks), +748.1 (tweak), +882.2 (GCM) |
-| vb_desc | 140,515 | +162.8 |
-| vb_dma | 81,265 | +354.4 |
-| vb_sm4_pipe | 49,176 | +813.0 |
-| vb_csr | 34,594 | above +1,025 |
-| vb_keycache | 28,696 | +264.9 |
-| vb_sched | 13,540 | -348.8 |
-| vb_keystore | 6,900 | above +1,025 |
-| vb_err | 3,105 | +1,001.4 |
-| whole build | 536,074, of which 79,448 flip-flops | -348.8 |
+| vb_mode | 187,364 | -74.6 (dispatcher), +226.5 (chunks), +748.1 (tweak), +882.2 (GCM) |
+| vb_dma | 156,365 | +354.4 |
+| vb_desc | 140,678 | +162.8 |
+| vb_sm4_pipe | 49,175 | +813.0 |
+| vb_csr | 33,041 | above +1,025 |
+| vb_keycache | 28,765 | +264.9 |
+| vb_inline | 22,793 | not built then |
+| vb_sched | 13,921 | -348.8 |
+| vb_keystore | 7,364 | above +1,025 |
+| vb_err | 3,384 | +1,001.4 |
+| whole build | 643,892 | -12,172.7 on the current tree |
 
-The slack of each unit is that of its worst endpoint among the 20,000 worst of
-the build, so a unit with none among them is above +1,025 ps. 128 endpoints
-fail, 63 in vb_sched and 65 in the dispatcher of vb_mode.
+On the earlier tree the slack of each unit is that of its worst endpoint among
+the 20,000 worst of the build, so a unit with none among them is above
++1,025 ps. 128 endpoints failed, 63 in vb_sched and 65 in the dispatcher of
+vb_mode.
 
-The worst setup slack of the small build is -348.8 ps, on a path inside
-vb_sched: from a per-tenant count in vb_sched_count through the cap check,
+On the earlier tree the worst setup slack of the small build was -348.8 ps,
+on a path inside vb_sched: from a per-tenant count in vb_sched_count through the cap check,
 the queue eligibility, the queue pick of one tenant and the tenant pick, into
 the candidate register, 2,205 ps in about 50 cells with fanouts of at most 10.
 This is logic depth, not a boundary effect. The fix is proposed here and has not been made in vb_sched:
@@ -290,10 +324,25 @@ checks on the netlist with the ASAP7 cell models of the flow. Icarus starts the
 netlist from X, holds reset for 16 cycles with every input idle and checks
 that all 26 control outputs (every valid and ready of the host, key, memory
 and stream ports, `o_irq` and `o_err_irq`) are known in each of the 64 cycles
-after reset. This check passes. Verilator runs the top-level program
-`smoke_regs_small` (registers, key port and interrupts with no job) on the
-same netlist. Its build had not finished when these figures were taken, so
-this check has not passed yet.
+after reset. This check passed on the small build of the tree before the inline
+port. It was not rerun on the current
+netlist.
+
+Verilator runs the top-level program `smoke_regs_small` (registers, key port
+and interrupts with no job) on the same netlist. Its build does not fit in the
+memory of the machine, so this check has not passed. Verilator needs about
+16 kB per cell. The vb_csr netlist of the flow (26,667 cells) took 465 MB and
+58 s to verilate, and its C++ took 248 s to build at -Os and 67 s at -O0 with
+two jobs. The small build has 643,892 cells, about 10 GB. A hierarchical build
+was also tried, with each of the 64 modules of at least 2,000 cells of their
+own (537,888 cells in all) verilated as a block. Its first pass still
+elaborates the whole design, and it was killed at 5.8 GB when the machine ran
+out of memory. Each block run also reads the testbench, which instantiates
+vb_top, so the two block runs that had started had loaded the whole netlist
+(3.9 GB each) after 16 minutes. The test needs either about 12 GB free for one
+flat build, or a hierarchical build of the netlist alone as a library
+(`--lib-create`) that the testbench then links, so that no block run reads the
+testbench. Its first pass would still need about 6 GB.
 
 ## Known issues
 
@@ -313,5 +362,5 @@ this check has not passed yet.
 | Ten covergroup bins are missed | No case sends CBC or XTS jobs with lengths the mode rejects, an XTS job of one block or of zero length, a GCM job of exactly one chunk, or jobs of an unknown mode of most length classes. Each bin is listed as `cover:` in `dv/known_issues.txt`, so `make coverage` reports it and does not fail on it. |
 | Mutant M032 survives and is waived | It sets `last_write_valid_r` of vb_ghash in the first cycle after reset only, when the beat valid is still low, so the value is never written, compared or sent. No proof was written. |
 | The CI time targets are missed | lint and elab take about 4 minutes, the tests with coverage points 41 minutes and all five CI targets about an hour on 8 cores, against 10 and 30 minutes. The three top-level builds dominate, and the fairness and slow-tenant measurements each simulate for many minutes. No test was shortened. |
-| make pnr is only partly run | vb_sm4_round, vb_sm4_iter and vb_err pass. vb_csr at 8 queues was in the flow at the time of writing. vb_keycache, vb_ghash, vb_keystore, vb_dma, vb_sched, vb_desc, the parts of vb_mode, the inline unit and the small whole build have not been run. The Verilator gate-level test of the small build did not finish its build. |
+| make pnr is only partly run, and the Verilator gate-level test does not fit in memory | vb_sm4_round, vb_sm4_iter and vb_err pass. vb_csr at 8 queues stalled in detailed routing on a 120 by 120 µm die and is queued again on a 180 by 180 µm die with its pins four tracks apart. vb_keycache was in the flow at the time of writing, and vb_keystore, vb_ghash, vb_csr, vb_sched, vb_inline and the parts of vb_desc, vb_dma and vb_mode are queued and have not completed. The rest of vb_dma_wr_ctrl (33,788 cells) and the small whole build are not laid out. The Verilator build of the small build's netlist (643,892 cells) needs about 10 GB and was killed when the machine ran out of memory. |
 | The `measure` throughput figures vary between runs | They are from seed 1 and move with any change of the scheduler or the write engine. |
