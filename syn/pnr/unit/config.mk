@@ -5,8 +5,9 @@ endif
 # Units and parts with many pins for their logic get a fixed square die of
 # PNR_SIDE um, with the pins four tracks apart on M4 or M5 and at most about
 # 80% of the slots taken. At two tracks apart vb_csr (8 queues, 120 by 120 um)
-# filled every second track along most of each edge, and detailed routing made
-# no progress past 70% in an hour. vb_err passed at two tracks and keeps them.
+# filled every second track along most of each edge, and detailed routing was
+# 70% through its first pass after an hour. vb_err passed at two tracks and
+# keeps them.
 PNR_SIDE_vb_err := 60
 PNR_PIN_TRACKS_vb_err := 2
 PNR_SIDE_vb_csr := 180

@@ -182,9 +182,11 @@ The first run of vb_csr was stopped after 60 minutes of detailed routing,
 70% through the first pass with 3,335 violations and 9.6 GB resident. Global
 routing had no overflow and the cells took 27% of the core, but the 2,895 pins
 filled every second M4 or M5 track along most of each edge (104 pins in every
-10 µm), and routing slowed where they enter the core. vb_csr is now laid out
-on a 180 by 180 µm die with its pins four tracks apart and a placement density
-of 0.45.
+10 µm). Routing took 39 minutes from 40% to 50% of the first pass. The run was
+stopped before the router wrote its DRC report, so where the violations lie is
+not known, and the pin density is the likely cause. vb_csr is now laid out on a
+180 by 180 µm die with its pins four tracks apart and a placement density of
+0.45.
 
 Only part of `make pnr` has been run. The units are taken one at a time,
 smallest expected first. When these figures were taken, vb_keycache (4 cache
