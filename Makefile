@@ -38,12 +38,12 @@ ASAP7_CELLS := $(basename $(notdir $(ASAP7_MODELS)))
 comma := ,
 
 FORCE:
-.PHONY: FORCE help all lint elab test coverage coverage-report formal synth pnr pnr-report gls mutants mutants-prove clean
+.PHONY: FORCE help all lint elab test coverage coverage-report formal synth pnr pnr-report gls gls-reset mutants mutants-prove clean
 
 help:
 	@echo "make lint | elab | test [JOBS=n] | test-<unit> | coverage | coverage-report | formal"
 	@echo "make synth UNIT=<module> [FILELIST=<.f files>] [PARAMS='NAME=VALUE ...']"
-	@echo "make pnr [UNIT=<module>] [PNR_STAGE=<flow target>]   make pnr-report   make gls"
+	@echo "make pnr [UNIT=<module>] [PNR_STAGE=<flow target>]   make pnr-report   make gls | gls-reset"
 	@echo "make clean"
 	@echo "make mutants [IDS='M001 ...'], rows drawn with scripts/mutants.py draw"
 	@echo "make mutants-prove [IDS='M001 ...'], the equivalence proofs in dv/mutants"
@@ -377,11 +377,15 @@ gls:
 	@$(call logged,$(GLS_DIR)/test.log,timeout $(TEST_TIMEOUT) $(GLS_DIR)/obj/sim +verilator+seed+1 \
 	  +verilator+rand+reset+2 +program=$(GLS_PROGRAM) +test=gls_smoke_regs_small $(TB_PLUSARGS) && \
 	  grep -q "^TEST PASSED" $(GLS_DIR)/test.log)
+	@$(MAKE) gls-reset
+	@grep -h "TEST PASSED" $(GLS_DIR)/test.log $(GLS_DIR)/icarus.log
+
+# the Icarus check alone, on GLS_NETLIST or on the netlist make gls made
+gls-reset:
 	@$(call logged,$(GLS_DIR)/icarus.log,iverilog -g2012 -o $(GLS_DIR)/reset.vvp -s tb_gls_reset \
 	  syn/gls/tb_gls_reset.sv $(GLS_GATES) $(wildcard $(ASAP7_VERILOG)/*RVT*.v) \
 	  $(ASAP7_VERILOG)/empty.v $(ASAP7_MACRO_MODELS) && vvp -n $(GLS_DIR)/reset.vvp && \
 	  grep -q "^TEST PASSED" $(GLS_DIR)/icarus.log)
-	@grep -h "TEST PASSED" $(GLS_DIR)/test.log $(GLS_DIR)/icarus.log
 
 # mutants: deliberate faults from dv/mutants.tsv, each run in its own copy. A
 # row that its test leaves alive is then run through its proofs in dv/mutants.

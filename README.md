@@ -135,7 +135,7 @@ Figures at 533 MHz. Each row names the target that measured it.
 | Default whole build, hierarchy kept, tree before the inline port and the write engine change | 1,396,065 cells, -641.0 ps worst slack in vb_sched, missed | met | `make synth UNIT=vb_top HIERARCHY=1` |
 | Small whole build, hierarchy kept | 643,892 cells, -12,172.7 ps in the write engine take, missed | met | `make synth UNIT=vb_top HIERARCHY=1 SYNTH_NAME=vb_top_small PARAMS="..."` (see Layout) |
 | Register block, 64 queues, synthesis step of the flow | 122,439 cells | none | `make pnr UNIT=vb_csr PNR_STAGE=synth VERILOG_TOP_PARAMS="NUM_QUEUES 64"` |
-| Small whole build as gates in Icarus, from X through reset, tree before the inline port | 26 control outputs known in the 64 cycles after reset | every control output known | `make gls` |
+| Small whole build as gates in Icarus, from X through reset | 3 of 26 control outputs (the valids of the memory port) unknown from the ninth cycle after reset, missed | every control output known | `make gls` |
 | Layouts of vb_sm4_round, vb_sm4_iter and vb_err, both corners | no negative slack, DRC 0, no unrouted net (table under Layout) | no violation | `make pnr UNIT=...`, `make pnr-report` |
 | Key store proof, 4 slots: no slot written while a job or a tweak request references it, key material only for the slot's owner | unbounded (abc pdr), passes | | `make formal` |
 | Ownership proof, round-key cache and pipe, 2, 4 and 8 entries, with cache fills and tweak key reads for the slot's owner | k-induction at depth 3, passes | | `make formal` |
@@ -327,8 +327,18 @@ netlist from X, holds reset for 16 cycles with every input idle and checks
 that all 26 control outputs (every valid and ready of the host, key, memory
 and stream ports, `o_irq` and `o_err_irq`) are known in each of the 64 cycles
 after reset. This check passed on the small build of the tree before the inline
-port. It was not rerun on the current
-netlist.
+port. On the current netlist it fails: `o_m_awvalid`, `o_m_wvalid` and
+`o_m_arvalid` are unknown from the ninth cycle after reset on (163 unknown
+samples), and the other 23 outputs stay known. Icarus took 6.4 GB and 90 s to
+compile the netlist and 2.3 GB and 94 s to run it (`make gls-reset
+GLS_NETLIST=build/synth/vb_top_small/netlist.v`). A dump of vb_dma and its
+parts shows the first unknown value at the first clock edge after reset, in
+`held_valid_r` of vb_dma_wr_ctrl, which is loaded from `o_take_valid` of
+vb_dma_wr_take. From there it reaches the slot free list, the destination
+requests and the record counts of every tenant. Whether the take's valid
+depends on a register that is not reset, such as the tenant of a queue, or
+only on the pessimism of the cell models for an unknown select was not traced
+further.
 
 Verilator runs the top-level program `smoke_regs_small` (registers, key port
 and interrupts with no job) on the same netlist. Its build does not fit in the
@@ -364,5 +374,5 @@ testbench. Its first pass would still need about 6 GB.
 | Ten covergroup bins are missed | No case sends CBC or XTS jobs with lengths the mode rejects, an XTS job of one block or of zero length, a GCM job of exactly one chunk, or jobs of an unknown mode of most length classes. Each bin is listed as `cover:` in `dv/known_issues.txt`, so `make coverage` reports it and does not fail on it. |
 | Mutant M032 survives and is waived | It sets `last_write_valid_r` of vb_ghash in the first cycle after reset only, when the beat valid is still low, so the value is never written, compared or sent. No proof was written. |
 | The CI time targets are missed | lint and elab take about 4 minutes, the tests with coverage points 41 minutes and all five CI targets about an hour on 8 cores, against 10 and 30 minutes. The three top-level builds dominate, and the fairness and slow-tenant measurements each simulate for many minutes. No test was shortened. |
-| make pnr is only partly run, and the Verilator gate-level test does not fit in memory | vb_sm4_round, vb_sm4_iter and vb_err pass. vb_csr at 8 queues stalled in detailed routing on a 120 by 120 µm die and is queued again on a 180 by 180 µm die with its pins four tracks apart. vb_keycache was in the flow at the time of writing, and vb_keystore, vb_ghash, vb_csr, vb_sched, vb_inline and the parts of vb_desc, vb_dma and vb_mode are queued and have not completed. The rest of vb_dma_wr_ctrl (33,788 cells) and the small whole build are not laid out. The Verilator build of the small build's netlist (643,892 cells) needs about 10 GB and was killed when the machine ran out of memory. |
+| make pnr is only partly run, and the Verilator gate-level test does not fit in memory | vb_sm4_round, vb_sm4_iter and vb_err pass. vb_csr at 8 queues stalled in detailed routing on a 120 by 120 µm die and is queued again on a 180 by 180 µm die with its pins four tracks apart. vb_keycache was in the flow at the time of writing, and vb_keystore, vb_ghash, vb_csr, vb_sched, vb_inline and the parts of vb_desc, vb_dma and vb_mode are queued and have not completed. The rest of vb_dma_wr_ctrl (33,788 cells) and the small whole build are not laid out. The Verilator build of the small build's netlist (643,892 cells) needs about 10 GB and was killed when the machine ran out of memory. In the Icarus check of the current netlist the three valids of the memory port are unknown from the ninth cycle after reset, starting from the take's valid in vb_dma_wr_take. |
 | The `measure` throughput figures vary between runs | They are from seed 1 and move with any change of the scheduler or the write engine. |
