@@ -172,7 +172,8 @@ negative slack.
 | vb_err | 6,956 | +767.2 | +21.7 | +943.4 | +47.7 | 0 | 0 | 43 min | pass |
 | vb_csr, 8 queues, 120 by 120 µm | 26,667 | | | | | | | 81 min | stopped in detailed routing, fail |
 
-Slacks are in ps and cells are the count after synthesis. The flow time is
+Each row is from `make pnr-report` after `make pnr UNIT=<unit>`. Slacks are in
+ps and cells are the count after synthesis. The flow time is
 the sum of the stage times on a machine shared with other jobs (load average
 above 20 on 8 cores), with `NUM_CORES=4`. The three passing runs are of the
 tree before the inline port and the key, write engine and register block
@@ -190,7 +191,7 @@ not known, and the pin density is the likely cause. vb_csr is now laid out on a
 
 Only part of `make pnr` has been run. The units are taken one at a time,
 smallest expected first. When these figures were taken, vb_keycache (4 cache
-entries) was in global routing, and vb_keystore, vb_ghash and vb_csr were
+entries) was in detailed routing after 62 minutes of global routing, and vb_keystore, vb_ghash and vb_csr were
 queued behind it, followed by the parts below from the smallest to the
 largest. None of them had completed. The small whole build has not been run.
 
