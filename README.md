@@ -336,10 +336,16 @@ GLS_NETLIST=build/synth/vb_top_small/netlist.v`). A dump of vb_dma and its
 parts shows the first unknown value at the first clock edge after reset, in
 `held_valid_r` of vb_dma_wr_ctrl, which is loaded from `o_take_valid` of
 vb_dma_wr_take. From there it reaches the slot free list, the destination
-requests and the record counts of every tenant. Whether the take's valid
-depends on a register that is not reset, such as the tenant of a queue, or
-only on the pessimism of the cell models for an unknown select was not traced
-further.
+requests and the record counts of every tenant. In the take, bits of the
+per-tenant deficits (`deficit_r`), which the RTL clears in reset, stay unknown
+through the whole reset. The mapping folded the reset into the deficit update,
+and the next value of such a bit is an AO32 cell fed by both the register's
+own output and its inverse, which a simulation with X cannot resolve. Because
+the mapped logic is equivalent to the RTL for each value of the register, this
+is taken to be pessimism of the X simulation and not a fault of the design.
+No equivalence or X-propagation proof has been run to confirm it. A reset
+check that starts every register from random values instead of X would tell
+the two apart.
 
 Verilator runs the top-level program `smoke_regs_small` (registers, key port
 and interrupts with no job) on the same netlist. Its build does not fit in the
@@ -375,5 +381,5 @@ testbench. Its first pass would still need about 6 GB.
 | Ten covergroup bins are missed | No case sends CBC or XTS jobs with lengths the mode rejects, an XTS job of one block or of zero length, a GCM job of exactly one chunk, or jobs of an unknown mode of most length classes. Each bin is listed as `cover:` in `dv/known_issues.txt`, so `make coverage` reports it and does not fail on it. |
 | Mutant M032 survives and is waived | It sets `last_write_valid_r` of vb_ghash in the first cycle after reset only, when the beat valid is still low, so the value is never written, compared or sent. No proof was written. |
 | The CI time targets are missed | lint and elab take about 4 minutes, the tests with coverage points 41 minutes and all five CI targets about an hour on 8 cores, against 10 and 30 minutes. The three top-level builds dominate, and the fairness and slow-tenant measurements each simulate for many minutes. No test was shortened. |
-| make pnr is only partly run, and the Verilator gate-level test does not fit in memory | vb_sm4_round, vb_sm4_iter and vb_err pass. vb_csr at 8 queues stalled in detailed routing on a 120 by 120 µm die and is queued again on a 180 by 180 µm die with its pins four tracks apart. vb_keycache was in the flow at the time of writing, and vb_keystore, vb_ghash, vb_csr, vb_sched, vb_inline and the parts of vb_desc, vb_dma and vb_mode are queued and have not completed. The rest of vb_dma_wr_ctrl (33,788 cells) and the small whole build are not laid out. The Verilator build of the small build's netlist (643,892 cells) needs about 10 GB and was killed when the machine ran out of memory. In the Icarus check of the current netlist the three valids of the memory port are unknown from the ninth cycle after reset, starting from the take's valid in vb_dma_wr_take. |
+| make pnr is only partly run, and the Verilator gate-level test does not fit in memory | vb_sm4_round, vb_sm4_iter and vb_err pass. vb_csr at 8 queues stalled in detailed routing on a 120 by 120 µm die and is queued again on a 180 by 180 µm die with its pins four tracks apart. vb_keycache was in the flow at the time of writing, and vb_keystore, vb_ghash, vb_csr, vb_sched, vb_inline and the parts of vb_desc, vb_dma and vb_mode are queued and have not completed. The rest of vb_dma_wr_ctrl (33,788 cells) and the small whole build are not laid out. The Verilator build of the small build's netlist (643,892 cells) needs about 10 GB and was killed when the machine ran out of memory. In the Icarus check of the current netlist the three valids of the memory port are unknown from the ninth cycle after reset, starting from deficit bits of vb_dma_wr_take whose mapped reset logic X simulation cannot resolve. |
 | The `measure` throughput figures vary between runs | They are from seed 1 and move with any change of the scheduler or the write engine. |
