@@ -340,9 +340,10 @@ requests and the record counts of every tenant. In the take, bits of the
 per-tenant deficits (`deficit_r`), which the RTL clears in reset, stay unknown
 through the whole reset. The mapping folded the reset into the deficit update,
 and the next value of such a bit is an AO32 cell fed by both the register's
-own output and its inverse, which a simulation with X cannot resolve. Because
-the mapped logic is equivalent to the RTL for each value of the register, this
-is taken to be pessimism of the X simulation and not a fault of the design.
+own output and its inverse, which a simulation with X cannot resolve. If the
+mapping is correct, the logic clears the bit for either value of the register,
+so this is taken to be pessimism of the X simulation and not a fault of the
+design.
 No equivalence or X-propagation proof has been run to confirm it. A reset
 check that starts every register from random values instead of X would tell
 the two apart.
