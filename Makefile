@@ -38,12 +38,12 @@ ASAP7_CELLS := $(basename $(notdir $(ASAP7_MODELS)))
 comma := ,
 
 FORCE:
-.PHONY: FORCE help all lint elab test coverage coverage-report formal synth pnr pnr-report gls mutants mutants-prove clean
+.PHONY: FORCE help all lint elab test coverage coverage-report formal synth pnr pnr-report gls gls-reset mutants mutants-prove clean
 
 help:
 	@echo "make lint | elab | test [JOBS=n] | test-<unit> | coverage | coverage-report | formal"
 	@echo "make synth UNIT=<module> [FILELIST=<.f files>] [PARAMS='NAME=VALUE ...']"
-	@echo "make pnr [UNIT=<module>] [PNR_STAGE=<flow target>]   make pnr-report   make gls"
+	@echo "make pnr [UNIT=<module>] [PNR_STAGE=<flow target>]   make pnr-report   make gls | gls-reset"
 	@echo "make clean"
 	@echo "make mutants [IDS='M001 ...'], rows drawn with scripts/mutants.py draw"
 	@echo "make mutants-prove [IDS='M001 ...'], the equivalence proofs in dv/mutants"
@@ -324,9 +324,15 @@ synth:
 
 # pnr: the stock flow, outside the tree, unit by unit and the small whole build
 # The SM4 pipe has no size parameter and is laid out as its round stage. The
-# mode unit stays past 40,000 cells at 16 queues and is laid out by its parts.
+# mode, descriptor and memory units stay past 40,000 cells at the sizes of the
+# small build and are laid out by their parts. The write control of vb_dma is
+# laid out as its take and record parts only.
 PNR_PARTS_vb_sm4_pipe := vb_sm4_round
-PNR_PARTS_vb_mode := vb_mode_pre vb_mode_dispatch vb_mode_chunks vb_mode_post vb_mode_tweak vb_mode_gcm
+PNR_PARTS_vb_mode := vb_mode_post vb_mode_dispatch vb_mode_chunks vb_mode_tweak vb_mode_pre vb_mode_gcm
+PNR_PARTS_vb_desc := vb_desc_admit vb_desc_store vb_desc_fetch vb_desc_ctrl_rd vb_desc_offer vb_desc_cmpl \
+  vb_desc_dst vb_desc_cut vb_desc_jobs
+PNR_PARTS_vb_dma := vb_dma_out_buf vb_dma_axi_wr vb_dma_land_buf vb_dma_wr_data vb_dma_rd vb_dma_wr_take \
+  vb_dma_records
 PNR_UNITS ?= $(foreach t,$(foreach u,$(filter-out common top,$(PRESENT_UNITS)),$(call unit_tops,$(u))),$(or $(PNR_PARTS_$(t)),$(t)))
 PNR_DIR := $(BUILD)/pnr
 ORFS = $(MAKE) -f $(FLOW_HOME)/Makefile REPO=$(CURDIR)
@@ -371,11 +377,15 @@ gls:
 	@$(call logged,$(GLS_DIR)/test.log,timeout $(TEST_TIMEOUT) $(GLS_DIR)/obj/sim +verilator+seed+1 \
 	  +verilator+rand+reset+2 +program=$(GLS_PROGRAM) +test=gls_smoke_regs_small $(TB_PLUSARGS) && \
 	  grep -q "^TEST PASSED" $(GLS_DIR)/test.log)
+	@$(MAKE) gls-reset
+	@grep -h "TEST PASSED" $(GLS_DIR)/test.log $(GLS_DIR)/icarus.log
+
+# the Icarus check alone, on GLS_NETLIST or on the netlist make gls made
+gls-reset:
 	@$(call logged,$(GLS_DIR)/icarus.log,iverilog -g2012 -o $(GLS_DIR)/reset.vvp -s tb_gls_reset \
 	  syn/gls/tb_gls_reset.sv $(GLS_GATES) $(wildcard $(ASAP7_VERILOG)/*RVT*.v) \
 	  $(ASAP7_VERILOG)/empty.v $(ASAP7_MACRO_MODELS) && vvp -n $(GLS_DIR)/reset.vvp && \
 	  grep -q "^TEST PASSED" $(GLS_DIR)/icarus.log)
-	@grep -h "TEST PASSED" $(GLS_DIR)/test.log $(GLS_DIR)/icarus.log
 
 # mutants: deliberate faults from dv/mutants.tsv, each run in its own copy. A
 # row that its test leaves alive is then run through its proofs in dv/mutants.
