@@ -42,6 +42,10 @@ module vb_mode_chunks
   land_t                           head_nxt        [NUM_STREAMS];
   land_t                           tail_r          [NUM_STREAMS];
   land_t                           tail_nxt        [NUM_STREAMS];
+  logic          [NUM_STREAMS-1:0] single_r;
+  logic          [NUM_STREAMS-1:0] single_nxt;
+  land_t                           second_r        [NUM_STREAMS];
+  land_t                           second_nxt      [NUM_STREAMS];
   logic          [NUM_STREAMS-1:0] head_landed_r;
   logic          [NUM_STREAMS-1:0] head_landed_nxt;
   status_e                         head_status_r   [NUM_STREAMS];
@@ -78,8 +82,10 @@ module vb_mode_chunks
   assign accept_to_empty = i_accept_valid && !list_valid_r[accept_index];
 
   // successor of a popped head
+  // The second entry of every list is kept in a register, so the head load
+  // reads one table row after the stream select and not two, for timing.
   assign pop_head = head_r[pop_stream_r];
-  assign pop_single = tail_r[pop_stream_r] == pop_head;
+  assign pop_single = single_r[pop_stream_r];
   assign pop_append = i_accept_valid && (accept_index == pop_stream_r);
   assign next_exists = pop_valid_r && (!pop_single || pop_append);
 
@@ -89,7 +95,7 @@ module vb_mode_chunks
       next_landed = accept_landed;
       next_status = accept_status;
     end else begin
-      next_land   = next_r[pop_head];
+      next_land   = second_r[pop_stream_r];
       next_landed = landed_r[next_land];
       next_status = land_status_r[next_land];
       if (i_land_valid && (i_land_slot == next_land)) begin
@@ -117,6 +123,7 @@ module vb_mode_chunks
     list_valid_nxt = list_valid_r;
     head_nxt = head_r;
     tail_nxt = tail_r;
+    second_nxt = second_r;
     head_landed_nxt = head_landed_r;
     head_status_nxt = head_status_r;
 
@@ -135,10 +142,15 @@ module vb_mode_chunks
       head_nxt[pop_stream_r] = next_land;
       head_landed_nxt[pop_stream_r] = next_landed;
       head_status_nxt[pop_stream_r] = next_status;
+      second_nxt[pop_stream_r] = (next_land == tail_r[pop_stream_r]) ? i_accept_land :
+          next_r[next_land];
     end
 
     if (i_accept_valid) begin
       tail_nxt[accept_index] = i_accept_land;
+      if (single_r[accept_index] && !(pop_valid_r && accept_index == pop_stream_r)) begin
+        second_nxt[accept_index] = i_accept_land;
+      end
       if (accept_to_empty) begin
         list_valid_nxt[accept_index] = 1'b1;
         head_nxt[accept_index] = i_accept_land;
@@ -146,21 +158,29 @@ module vb_mode_chunks
         head_status_nxt[accept_index] = accept_status;
       end
     end
+
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      single_nxt[s] = list_valid_nxt[s] && (head_nxt[s] == tail_nxt[s]);
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       list_valid_r  <= '0;
+      single_r      <= '0;
       head_landed_r <= '0;
       pop_valid_r   <= 1'b0;
       pop_stream_r  <= '0;
       for (int s = 0; s < NUM_STREAMS; s++) begin
         head_r[s] <= '0;
         tail_r[s] <= '0;
+        second_r[s] <= '0;
         head_status_r[s] <= ST_OK;
       end
     end else begin
       list_valid_r <= list_valid_nxt;
+      single_r <= single_nxt;
+      second_r <= second_nxt;
       head_r <= head_nxt;
       tail_r <= tail_nxt;
       head_landed_r <= head_landed_nxt;
@@ -228,6 +248,12 @@ module vb_mode_chunks
   a_no_pop_back_to_back :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pop_valid_r |-> !(i_pop_valid && (i_pop_stream == pop_stream_r)));
+  a_single_list :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pop_valid_r |-> pop_single == (tail_r[pop_stream_r] == pop_head));
+  a_second_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pop_valid_r && !pop_single |-> second_r[pop_stream_r] == next_r[pop_head]);
   a_loads_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_load_new.valid && o_load_next.valid |-> o_load_new.stream != o_load_next.stream);
