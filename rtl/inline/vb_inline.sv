@@ -76,6 +76,7 @@ module vb_inline
 
   localparam int unsigned RECORD_COUNT_W = RECORD_W + 1;
   localparam int unsigned RING_COUNT_W = RING_W + 1;
+  localparam int unsigned SPACE_COUNT_W = OUT_PART_W + 1;
   localparam int unsigned ADM_LATENCY = 2;
 
   typedef logic [RECORDS-1:0] record_vec_t;
@@ -160,11 +161,13 @@ module vb_inline
   logic                              entry_pop;
   logic                              entry_drop;
   logic                              offer_ok;
-  logic         [               1:0] offer_hold_r;
   ring_t                             ring_tail_r;
   logic         [  RING_COUNT_W-1:0] ring_count_r;
   record_t                           ring_record_r     [ RING_SLOTS];
-  logic                              ring_free;
+  out_part_t                         ring_part_r       [ RING_SLOTS];
+  out_part_t                         space_tail_r;
+  logic         [ SPACE_COUNT_W-1:0] space_count_r;
+  logic                              space_free;
 
   // chunk record
   logic                              chunk_valid_r;
@@ -343,30 +346,40 @@ module vb_inline
   assign entry_drop = entry_valid && (rec_status_r[entry_head.record] != ST_OK);
   assign entry_pop = entry_drop || i_grant_valid;
 
-  // After a grant the offer rests two cycles, as a queue's does.
-  assign o_offer_valid = offer_ok && (offer_hold_r == '0) &&
-      (ring_count_r < RING_COUNT_W'(RING_SLOTS)) && !o_discard;
+  // The offer stays up through the scheduler's rest after a grant, because a
+  // client that drops its offer loses its credit and the rest of its turn.
+  assign o_offer_valid = offer_ok && (ring_count_r < RING_COUNT_W'(RING_SLOTS)) &&
+      (space_count_r < SPACE_COUNT_W'(OUT_PARTS)) && !o_discard;
   assign o_offer_slot = rec_slot_r[entry_head.record];
   assign o_offer_tenant = rec_tenant_r[entry_head.record];
   assign o_discard = i_treset_active[i_inline_tenant];
 
+  // output slots and output parts
+  // A slot number goes back to the ring at the hand-over of its part, and the
+  // part of the output RAM it named is kept until the part has been sent. The
+  // RAM holds two 4 KiB sectors, so the next sector runs while one waits.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      offer_hold_r <= '0;
-      ring_tail_r  <= '0;
-      ring_count_r <= '0;
+      ring_tail_r   <= '0;
+      ring_count_r  <= '0;
+      space_tail_r  <= '0;
+      space_count_r <= '0;
     end else begin
-      offer_hold_r <= {offer_hold_r[0], i_grant_valid};
       if (i_grant_valid) begin
-        ring_tail_r <= ring_tail_r + 1'b1;
+        ring_tail_r  <= ring_tail_r + 1'b1;
+        space_tail_r <= space_tail_r + 1'b1;
       end
-      ring_count_r <= ring_count_r + RING_COUNT_W'(i_grant_valid) - RING_COUNT_W'(ring_free);
+      ring_count_r <= ring_count_r + RING_COUNT_W'(i_grant_valid) -
+          RING_COUNT_W'(i_out_done_valid);
+      space_count_r <= space_count_r + SPACE_COUNT_W'(i_grant_valid) -
+          SPACE_COUNT_W'(space_free);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_grant_valid) begin
       ring_record_r[ring_tail_r] <= entry_head.record;
+      ring_part_r[ring_tail_r]   <= space_tail_r;
     end
   end
 
@@ -571,7 +584,7 @@ module vb_inline
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_wr_valid   (i_out_wr_valid),
-      .i_wr_slot    (ring_t'(i_out_wr_slot - out_t'(OUT_SLOTS))),
+      .i_wr_part    (ring_part_r[ring_t'(i_out_wr_slot - out_t'(OUT_SLOTS))]),
       .i_wr_block   (i_out_wr_block),
       .i_wr_data    (i_out_wr_data),
       .i_start_valid(start_valid),
@@ -579,7 +592,7 @@ module vb_inline
       .i_start_ok   (rec_status_r[rec_emit_r] == ST_OK),
       .i_start_4k   (rec_4k_r[rec_emit_r]),
       .i_start_parts(rec_ring_r[rec_emit_r]),
-      .o_ring_free  (ring_free),
+      .o_part_free  (space_free),
       .i_head_status(rec_status_r[rec_head_r]),
       .o_present    (present),
       .o_pop        (pop),
@@ -616,12 +629,28 @@ module vb_inline
   end
 
 `ifndef SYNTHESIS
+  ring_t ring_head_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ring_head_r <= '0;
+    end else if (i_out_done_valid) begin
+      ring_head_r <= ring_head_r + 1'b1;
+    end
+  end
+
   a_entry_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) entry_push |-> entry_ready);
   a_grant_offered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant_valid |-> o_offer_valid);
   a_ring_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(ring_count_r) <= RING_SLOTS);
+  a_space_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(space_count_r) <= OUT_PARTS && space_count_r >= SPACE_COUNT_W'(ring_count_r));
+  a_done_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_out_done_valid |-> done_ring == ring_head_r && ring_count_r != '0);
   a_done_mine :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_out_done_valid |-> 32'(i_out_done.slot) >= OUT_SLOTS);
@@ -652,6 +681,26 @@ module vb_inline
   ));
   a_quiet_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_in_tready && !o_out_tvalid);
+  // ownership of inline keys, the twin of the record lemma of the formal harness
+  a_pin_latched :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_grant_valid |-> o_offer_tenant == rec_tenant_r[entry_head.record] &&
+      o_offer_slot == rec_slot_r[entry_head.record] && rec_key_good_r[entry_head.record] &&
+      rec_key_live[entry_head.record]);
+  a_pin_as_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_grant_valid |-> $past(
+      o_offer_valid
+  ) && $past(
+      o_offer_slot
+  ) == o_offer_slot && $past(
+      o_offer_tenant
+  ) == o_offer_tenant);
+  a_chunk_latched :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_chunk_valid |-> o_chunk.tenant == rec_tenant_r[record_t'(o_chunk.job)] &&
+      o_chunk.key_slot == rec_slot_r[record_t'(o_chunk.job)] &&
+      rec_key_live[record_t'(o_chunk.job)]);
   a_output_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       start_valid && start_ready |-> rec_emit_r != rec_head_r || rec_count_r != '0);

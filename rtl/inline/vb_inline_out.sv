@@ -6,7 +6,7 @@ module vb_inline_out
     input  logic                          i_rst_n,
     // results of pipe 0 for the port's output slots
     input  logic                          i_wr_valid,
-    input  ring_t                         i_wr_slot,
+    input  out_part_t                     i_wr_part,
     input  logic        [OUT_BLOCK_W-1:0] i_wr_block,
     input  block_t                        i_wr_data,
     // next sector to send
@@ -15,7 +15,7 @@ module vb_inline_out
     input  logic                          i_start_ok,
     input  logic                          i_start_4k,
     input  part_count_t                   i_start_parts,
-    output logic                          o_ring_free,
+    output logic                          o_part_free,
     // status of the oldest record, whose beats are at the port
     input  status_e                       i_head_status,
     output logic                          o_present,
@@ -30,7 +30,7 @@ module vb_inline_out
 
   localparam int unsigned FIFO_DEPTH = 4;
   localparam int unsigned COUNT_W = $clog2(FIFO_DEPTH + 1);
-  localparam int unsigned BANK_DEPTH = RING_SLOTS * PART_BEATS;
+  localparam int unsigned BANK_DEPTH = OUT_PARTS * PART_BEATS;
   localparam int unsigned BANK_ADDR_W = $clog2(BANK_DEPTH);
 
   // walk over the beats of one sector
@@ -39,7 +39,7 @@ module vb_inline_out
   logic                           walk_4k_r;
   part_count_t                    walk_parts_r;
   sector_beat_t                   walk_beat_r;
-  ring_t                          ring_head_r;
+  out_part_t                      part_head_r;
   logic                           walk_step;
   logic                           walk_end;
   logic                           part_end;
@@ -67,7 +67,7 @@ module vb_inline_out
   assign walk_end = walk_beat_r == sector_last_beat(walk_4k_r);
   assign part_end = walk_beat_r[PART_BEAT_W-1:0] == '1;
   assign walk_part = part_count_t'(walk_beat_r >> PART_BEAT_W);
-  assign o_ring_free = walk_step && part_end && (walk_part < walk_parts_r);
+  assign o_part_free = walk_step && part_end && (walk_part < walk_parts_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -76,7 +76,7 @@ module vb_inline_out
       walk_4k_r <= 1'b0;
       walk_parts_r <= '0;
       walk_beat_r <= '0;
-      ring_head_r <= '0;
+      part_head_r <= '0;
     end else begin
       if (i_start_valid && o_start_ready) begin
         walk_r <= 1'b1;
@@ -90,15 +90,15 @@ module vb_inline_out
           walk_r <= 1'b0;
         end
       end
-      if (o_ring_free) begin
-        ring_head_r <= ring_head_r + 1'b1;
+      if (o_part_free) begin
+        part_head_r <= part_head_r + 1'b1;
       end
     end
   end
 
   // output RAM, even and odd blocks of a beat in two banks
-  assign bank_waddr = {i_wr_slot, i_wr_block[PART_BEAT_W:1]};
-  assign bank_raddr = {ring_head_r, walk_beat_r[PART_BEAT_W-1:0]};
+  assign bank_waddr = {i_wr_part, i_wr_block[PART_BEAT_W:1]};
+  assign bank_raddr = {part_head_r, walk_beat_r[PART_BEAT_W-1:0]};
 
   for (genvar b = 0; b < BLOCKS_PER_BEAT; b++) begin : g_bank
     vb_ram_1r1w #(

@@ -15,6 +15,8 @@ package vb_inline_pkg;
   localparam int unsigned IN_PART_W = $clog2(IN_PARTS);
   localparam int unsigned RING_SLOTS = (1 << OUT_W) - OUT_SLOTS;
   localparam int unsigned RING_W = $clog2(RING_SLOTS);
+  localparam int unsigned OUT_PARTS = 2 * SECTOR_PARTS_4K;
+  localparam int unsigned OUT_PART_W = $clog2(OUT_PARTS);
   localparam int unsigned RECORDS = 16;
   localparam int unsigned RECORD_W = $clog2(RECORDS);
   localparam int unsigned OPEN_W = $clog2(IN_PARTS + 1);
@@ -22,6 +24,7 @@ package vb_inline_pkg;
 
   typedef logic [IN_PART_W-1:0] part_id_t;
   typedef logic [RING_W-1:0] ring_t;
+  typedef logic [OUT_PART_W-1:0] out_part_t;
   typedef logic [RECORD_W-1:0] record_t;
   typedef logic [PART_COUNT_W-1:0] part_count_t;
   typedef logic [SECTOR_BEAT_W-1:0] sector_beat_t;

@@ -191,8 +191,13 @@ module tb_vb_inline;
   end
 
   // scheduler: grants after a random delay, landing numbers from a free list
+  // Like vb_sched, it commits an offer it selected a cycle before and rests
+  // the port for the commit cycle and the two after a grant.
   int land_free_list[$];
   int grant_wait;
+  int grant_rest;
+  logic selected;
+  key_slot_t selected_slot;
   int retired;
   int granted;
 
@@ -301,14 +306,22 @@ module tb_vb_inline;
 
     // scheduler
     grant_valid = 1'b0;
-    if (offer_valid && land_free_list.size() != 0) begin
+    if (grant_rest > 0) grant_rest--;
+    if (selected && offer_valid && offer_slot == selected_slot &&
+        land_free_list.size() != 0) begin
+      grant_valid = 1'b1;
+      grant_land  = land_t'(land_free_list.pop_front());
+      grant_entry = entry_t'($urandom);
+      grant_wait  = $urandom_range(3);
+      grant_rest  = 3;
+      granted++;
+    end
+    selected = 1'b0;
+    if (!grant_valid && offer_valid && grant_rest == 0 && land_free_list.size() != 0) begin
       if (grant_wait > 0) grant_wait--;
       else begin
-        grant_valid = 1'b1;
-        grant_land  = land_t'(land_free_list.pop_front());
-        grant_entry = entry_t'($urandom);
-        grant_wait  = $urandom_range(3);
-        granted++;
+        selected = 1'b1;
+        selected_slot = offer_slot;
       end
     end
   endtask
@@ -501,6 +514,10 @@ module tb_vb_inline;
     grant_valid = 1'b0;
     grant_land = '0;
     grant_entry = '0;
+    grant_wait = 0;
+    grant_rest = 0;
+    selected = 1'b0;
+    selected_slot = '0;
     dma_land_valid = 1'b0;
     land_rd_valid = 1'b0;
     land_rd_slot = '0;
