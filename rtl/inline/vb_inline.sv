@@ -369,10 +369,8 @@ module vb_inline
         ring_tail_r  <= ring_tail_r + 1'b1;
         space_tail_r <= space_tail_r + 1'b1;
       end
-      ring_count_r <= ring_count_r + RING_COUNT_W'(i_grant_valid) -
-          RING_COUNT_W'(i_out_done_valid);
-      space_count_r <= space_count_r + SPACE_COUNT_W'(i_grant_valid) -
-          SPACE_COUNT_W'(space_free);
+      ring_count_r <= ring_count_r + RING_COUNT_W'(i_grant_valid) - RING_COUNT_W'(i_out_done_valid);
+      space_count_r <= space_count_r + SPACE_COUNT_W'(i_grant_valid) - SPACE_COUNT_W'(space_free);
     end
   end
 
@@ -584,7 +582,7 @@ module vb_inline
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_wr_valid   (i_out_wr_valid),
-      .i_wr_part    (ring_part_r[ring_t'(i_out_wr_slot - out_t'(OUT_SLOTS))]),
+      .i_wr_part    (ring_part_r[ring_t'(i_out_wr_slot-out_t'(OUT_SLOTS))]),
       .i_wr_block   (i_out_wr_block),
       .i_wr_data    (i_out_wr_data),
       .i_start_valid(start_valid),
@@ -688,8 +686,7 @@ module vb_inline
       o_offer_slot == rec_slot_r[entry_head.record] && rec_key_good_r[entry_head.record] &&
       rec_key_live[entry_head.record]);
   a_pin_as_offered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_grant_valid |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant_valid |-> $past(
       o_offer_valid
   ) && $past(
       o_offer_slot

@@ -307,8 +307,7 @@ module tb_vb_inline;
     // scheduler
     grant_valid = 1'b0;
     if (grant_rest > 0) grant_rest--;
-    if (selected && offer_valid && offer_slot == selected_slot &&
-        land_free_list.size() != 0) begin
+    if (selected && offer_valid && offer_slot == selected_slot && land_free_list.size() != 0) begin
       grant_valid = 1'b1;
       grant_land  = land_t'(land_free_list.pop_front());
       grant_entry = entry_t'($urandom);
