@@ -860,7 +860,8 @@ Proof                   Property                            Size                
                         tweak key read, also one whose
                         chunk has ended, is for the
                         slot's owner outside the zero
-                        step
+                        step, for host chunks and for
+                        the parts of inline sectors
 ``order``               every block of a chunk enters the   2 queues, 4 landing slots,  k-induction at depth 1
                         pipe, is written and handed over    4 output slots, 2 cache     (and 3 by hand),
                         exactly once and in order within    entries, chunks up to 63    undecided, listed as a
@@ -882,6 +883,15 @@ the same owner check and settle step and proves that no read is refused, so
 the two proofs together cover the rule and its use. Its tweak requester holds
 one request at a time, and the request is answered in the cycle of its key
 read.
+
+The ownership harness also keeps two inline sector records. A sector is
+admitted when the slot is not being freed and its owner is the port's tenant
+of that cycle, which the harness changes at random. The parts of the sector
+then start as chunks that pin and read keys with the tenant latched at
+admission and never look at the slot's owner again. A record answers the free
+query as busy from its admission until its input has ended and none of its
+parts is left, and inline parts are not counted by the descriptor side's busy
+answer, so only the record keeps the slot's owner from changing under them.
 
 The scheduler harness puts queues 0 and 1 in tenant 0 and queue 2 in tenant
 1, so requests collide at both levels of the round robin. Every weight is
@@ -930,7 +940,9 @@ proof's own property runs there. The top-level builds carry related
 assertions of the units themselves, which check parts of the properties from
 inside the unit: ``a_load_to_empty_slot``, ``a_zero_after_quiet`` and
 ``a_zero_no_admission`` of ``vb_keystore`` for the key store proof,
-``a_hit_same_tenant`` of ``vb_keycache`` for the ownership proof, and the
+``a_hit_same_tenant`` of ``vb_keycache`` and ``a_pin_latched``,
+``a_pin_as_offered`` and ``a_chunk_latched`` of ``vb_inline`` for the
+ownership proof, and the
 grant, pin and candidate assertions of ``vb_sched`` for the scheduler
 invariants. The order property and the service bound have nothing related in
 the top-level builds. The service bound is checked in simulation by the

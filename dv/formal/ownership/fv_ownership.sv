@@ -6,7 +6,9 @@ module fv_ownership
     parameter int unsigned KEY_SLOT_W    = 2,
     parameter int unsigned OWNER_W       = 1,
     parameter int unsigned HOLD_CYCLES   = 4,
+    parameter int unsigned SECTORS       = 2,
     localparam int unsigned HANDLE_W     = (HANDLES > 1) ? $clog2(HANDLES) : 1,
+    localparam int unsigned SECTOR_W     = (SECTORS > 1) ? $clog2(SECTORS) : 1,
     localparam int unsigned OWNERS       = 2 ** OWNER_W
 ) (
     input logic                   i_clk,
@@ -20,6 +22,16 @@ module fv_ownership
     input logic                   i_commit,
     input logic                   i_drop_valid,
     input logic [   HANDLE_W-1:0] i_drop_handle,
+    // inline sectors, their parts and the port's tenant
+    input logic [    OWNER_W-1:0] i_inline_tenant,
+    input logic                   i_sector_start,
+    input logic [   SECTOR_W-1:0] i_sector_index,
+    input logic [ KEY_SLOT_W-1:0] i_sector_slot,
+    input logic                   i_sector_end,
+    input logic [   SECTOR_W-1:0] i_sector_end_index,
+    input logic                   i_part_valid,
+    input logic [   SECTOR_W-1:0] i_part_sector,
+    input logic [   HANDLE_W-1:0] i_part_handle,
     // pipe input
     input logic                   i_issue_valid,
     input logic [   HANDLE_W-1:0] i_issue_handle,
@@ -51,6 +63,12 @@ module fv_ownership
     CHUNK_LAST
   } chunk_state_e;
 
+  typedef enum logic [1:0] {
+    SECTOR_IDLE,
+    SECTOR_OPEN,
+    SECTOR_ENDED
+  } sector_state_e;
+
   typedef enum logic [2:0] {
     FREE_IDLE,
     FREE_WAIT,
@@ -66,7 +84,20 @@ module fv_ownership
   logic         [  KEY_SLOT_W-1:0]   chunk_slot_r    [HANDLES];
   logic         [     OWNER_W-1:0]   chunk_owner_r   [HANDLES];
   entry_t                            chunk_entry_r   [HANDLES];
+  logic         [      HANDLES-1:0]  chunk_inline_r;
+  logic         [     SECTOR_W-1:0]  chunk_sector_r  [HANDLES];
   logic         [     OWNER_W-1:0]   owner_r         [KEY_SLOTS];
+
+  // inline sector records
+  sector_state_e                     sector_state_r  [SECTORS];
+  logic         [  KEY_SLOT_W-1:0]   sector_slot_r   [SECTORS];
+  logic         [     OWNER_W-1:0]   sector_owner_r  [SECTORS];
+  logic         [      SECTORS-1:0]  sector_parts;
+  logic                              sector_start;
+  logic                              sector_end;
+  logic                              part_start;
+  logic                              inline_match;
+  logic                              inline_busy_r;
 
   // key store model
   free_state_e                       free_state_r;
@@ -169,6 +200,7 @@ module fv_ownership
   logic                              lemma_order;
   logic                              lemma_fill;
   logic                              lemma_free;
+  logic         [      SECTORS-1:0]  lemma_sector;
 
   function automatic logic [INDEX_W-1:0] position(input entry_t entry);
     return INDEX_W'(entry);
@@ -180,6 +212,10 @@ module fv_ownership
 
   function automatic logic handle_in_range(input logic [HANDLE_W-1:0] handle);
     return 32'(handle) < HANDLES;
+  endfunction
+
+  function automatic logic sector_in_range(input logic [SECTOR_W-1:0] sector);
+    return 32'(sector) < SECTORS;
   endfunction
 
   // two tenants of the owner map with arbitrary caps
@@ -207,6 +243,69 @@ module fv_ownership
   assign drop = i_drop_valid && handle_in_range(i_drop_handle) &&
       chunk_state_r[i_drop_handle] == CHUNK_WANT && !(commit && i_req_handle == i_drop_handle);
 
+  // An inline sector is admitted on its first beat when the key check of the
+  // slot passes for the port's tenant of that moment. Its parts then start as
+  // chunks with that latched tenant and never look at the slot's owner again.
+  assign sector_start = i_sector_start && sector_in_range(i_sector_index) &&
+      sector_state_r[i_sector_index] == SECTOR_IDLE &&
+      !((free_state_r != FREE_IDLE) && (free_slot_r == i_sector_slot)) &&
+      owner_r[i_sector_slot] == i_inline_tenant;
+  assign sector_end = i_sector_end && sector_in_range(i_sector_end_index) &&
+      sector_state_r[i_sector_end_index] == SECTOR_OPEN;
+  assign part_start = i_part_valid && sector_in_range(i_part_sector) &&
+      handle_in_range(i_part_handle) && sector_state_r[i_part_sector] == SECTOR_OPEN &&
+      chunk_state_r[i_part_handle] == CHUNK_IDLE && !(start && i_start_handle == i_part_handle);
+
+  always_comb begin
+    for (int r = 0; r < SECTORS; r++) begin
+      sector_parts[r] = 1'b0;
+      for (int c = 0; c < HANDLES; c++) begin
+        if (chunk_state_r[c] != CHUNK_IDLE && chunk_inline_r[c] &&
+            chunk_sector_r[c] == SECTOR_W'(r)) begin
+          sector_parts[r] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // A record holds its slot against a free until its input has ended and no
+  // part of it is left, as the port's busy answer does.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int r = 0; r < SECTORS; r++) begin
+        sector_state_r[r] <= SECTOR_IDLE;
+      end
+    end else begin
+      for (int r = 0; r < SECTORS; r++) begin
+        if (sector_state_r[r] == SECTOR_ENDED && !sector_parts[r]) begin
+          sector_state_r[r] <= SECTOR_IDLE;
+        end
+        if (sector_end && i_sector_end_index == SECTOR_W'(r)) begin
+          sector_state_r[r] <= SECTOR_ENDED;
+        end
+        if (sector_start && i_sector_index == SECTOR_W'(r)) begin
+          sector_state_r[r] <= SECTOR_OPEN;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (sector_start) begin
+      sector_slot_r[i_sector_index]  <= i_sector_slot;
+      sector_owner_r[i_sector_index] <= i_inline_tenant;
+    end
+  end
+
+  always_comb begin
+    inline_match = 1'b0;
+    for (int r = 0; r < SECTORS; r++) begin
+      if (sector_state_r[r] != SECTOR_IDLE && sector_slot_r[r] == free_slot_r) begin
+        inline_match = 1'b1;
+      end
+    end
+  end
+
   assign issue = i_issue_valid && handle_in_range(i_issue_handle) &&
       chunk_state_r[i_issue_handle] == CHUNK_PINNED && in_range(chunk_entry_r[i_issue_handle]) &&
       entry_ready[position(chunk_entry_r[i_issue_handle])];
@@ -221,7 +320,8 @@ module fv_ownership
       end
     end else begin
       for (int c = 0; c < HANDLES; c++) begin
-        if (start && i_start_handle == HANDLE_W'(c)) begin
+        if ((start && i_start_handle == HANDLE_W'(c)) ||
+            (part_start && i_part_handle == HANDLE_W'(c))) begin
           chunk_state_r[c] <= CHUNK_WANT;
         end
         if (commit && i_req_handle == HANDLE_W'(c)) begin
@@ -243,8 +343,15 @@ module fv_ownership
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < HANDLES; c++) begin
       if (start && i_start_handle == HANDLE_W'(c)) begin
-        chunk_slot_r[c]  <= i_start_slot;
-        chunk_owner_r[c] <= owner_r[i_start_slot];
+        chunk_slot_r[c]   <= i_start_slot;
+        chunk_owner_r[c]  <= owner_r[i_start_slot];
+        chunk_inline_r[c] <= 1'b0;
+      end
+      if (part_start && i_part_handle == HANDLE_W'(c)) begin
+        chunk_slot_r[c]   <= sector_slot_r[i_part_sector];
+        chunk_owner_r[c]  <= sector_owner_r[i_part_sector];
+        chunk_inline_r[c] <= 1'b1;
+        chunk_sector_r[c] <= i_part_sector;
       end
       if (commit && i_req_handle == HANDLE_W'(c)) begin
         chunk_entry_r[c] <= pin_entry;
@@ -259,10 +366,12 @@ module fv_ownership
   assign inval_slot = key_slot_t'(free_slot_r);
   assign free_done = (free_state_r == FREE_INVAL) && inval_done;
 
+  // Host chunks are held by the descriptor side's busy answer, inline parts
+  // only by their sector record.
   always_comb begin
     desc_match = 1'b0;
     for (int c = 0; c < HANDLES; c++) begin
-      if (chunk_state_r[c] != CHUNK_IDLE && chunk_slot_r[c] == free_slot_r) begin
+      if (chunk_state_r[c] != CHUNK_IDLE && !chunk_inline_r[c] && chunk_slot_r[c] == free_slot_r) begin
         desc_match = 1'b1;
       end
     end
@@ -274,6 +383,7 @@ module fv_ownership
       free_count_r <= 1'b0;
       quiet_r <= 1'b0;
       desc_busy_r <= 1'b0;
+      inline_busy_r <= 1'b0;
       settle_r <= 1'b0;
       inval_valid <= 1'b0;
       for (int s = 0; s < KEY_SLOTS; s++) begin
@@ -281,6 +391,7 @@ module fv_ownership
       end
     end else begin
       desc_busy_r <= free_query_valid && desc_match;
+      inline_busy_r <= free_query_valid && inline_match;
       quiet_r <= 1'b0;
       unique case (free_state_r)
         FREE_IDLE: begin
@@ -298,8 +409,8 @@ module fv_ownership
           end
         end
         FREE_QUERY: begin
-          quiet_r <= !(desc_busy_r || free_busy);
-          if (quiet_r && !(desc_busy_r || free_busy)) begin
+          quiet_r <= !(desc_busy_r || inline_busy_r || free_busy);
+          if (quiet_r && !(desc_busy_r || inline_busy_r || free_busy)) begin
             free_state_r <= FREE_SETTLE;
             settle_r <= tw_pending_r && !tw_read;
           end
@@ -548,7 +659,12 @@ module fv_ownership
 
     // a chunk keys on the slot's owner, and a pinned chunk's entry holds its slot
     for (int c = 0; c < HANDLES; c++) begin
-      lemma_chunk[c] = (chunk_state_r[c] == CHUNK_IDLE ||
+      lemma_chunk[c] = (chunk_state_r[c] == CHUNK_IDLE || !chunk_inline_r[c] ||
+                        (sector_in_range(chunk_sector_r[c]) &&
+                         sector_state_r[chunk_sector_r[c]] != SECTOR_IDLE &&
+                         chunk_slot_r[c] == sector_slot_r[chunk_sector_r[c]] &&
+                         chunk_owner_r[c] == sector_owner_r[chunk_sector_r[c]])) &&
+          (chunk_state_r[c] == CHUNK_IDLE ||
                         chunk_owner_r[c] == owner_r[chunk_slot_r[c]]) &&
           (!active(chunk_state_r[c]) ||
            (in_range(chunk_entry_r[c]) && entry_valid[position(chunk_entry_r[c])] &&
@@ -616,6 +732,9 @@ module fv_ownership
     for (int c = 0; c < HANDLES; c++) begin
       if (chunk_state_r[c] != CHUNK_IDLE && chunk_slot_r[c] == free_slot_r) clean = 1'b0;
     end
+    for (int r = 0; r < SECTORS; r++) begin
+      if (sector_state_r[r] != SECTOR_IDLE && sector_slot_r[r] == free_slot_r) clean = 1'b0;
+    end
     for (int e = 0; e < CACHE_ENTRIES; e++) begin
       if (entry_valid[e] && entry_tag[e] == key_slot_t'(free_slot_r) &&
           (entry_pins[e] != '0 || entry_pending[e] || entry_filling[e])) begin
@@ -628,9 +747,11 @@ module fv_ownership
                                        FREE_DRAIN, FREE_INVAL}) &&
         (!quiet_r || (query_prev_r && free_state_r inside {FREE_QUERY, FREE_SETTLE})) &&
         (!settle_r || free_state_r == FREE_SETTLE) && entry_refused == '0 &&
+        (!inline_busy_r || query_prev_r) &&
         (!(cache_inval_pending || cache_inval_done) || free_state_r == FREE_INVAL) &&
         (inval_valid == (free_state_r == FREE_INVAL));
-    if ((free_state_r == FREE_QUERY && query_prev_r && !desc_busy_r && !free_busy) ||
+    if ((free_state_r == FREE_QUERY && query_prev_r && !desc_busy_r && !inline_busy_r &&
+         !free_busy) ||
         free_state_r inside {FREE_SETTLE, FREE_ZERO, FREE_DRAIN, FREE_INVAL}) begin
       lemma_free = lemma_free && clean;
     end
@@ -640,6 +761,15 @@ module fv_ownership
         if (cache_inval_pending && !(entry_zero[e] && !entry_pending[e])) lemma_free = 1'b0;
         if (cache_inval_done) lemma_free = 1'b0;
       end
+    end
+  end
+
+  // a record keys on the owner of its slot while it holds the slot
+  always_comb begin
+    for (int r = 0; r < SECTORS; r++) begin
+      lemma_sector[r] = sector_state_r[r] == SECTOR_IDLE ||
+          (sector_state_r[r] inside {SECTOR_OPEN, SECTOR_ENDED} &&
+           sector_owner_r[r] == owner_r[sector_slot_r[r]]);
     end
   end
 
@@ -681,6 +811,7 @@ module fv_ownership
       a_lemma_order : assert (lemma_order);
       a_lemma_fill : assert (lemma_fill);
       a_lemma_free : assert (lemma_free);
+      a_lemma_sector : assert (lemma_sector == '1);
     end
   end
 `else
@@ -706,6 +837,8 @@ module fv_ownership
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lemma_fill);
   a_lemma_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lemma_free);
+  a_lemma_sector :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lemma_sector == '1);
 `endif
 
 endmodule

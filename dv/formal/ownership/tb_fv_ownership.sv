@@ -6,10 +6,12 @@ module tb_fv_ownership;
   parameter int unsigned KEY_SLOT_W = 2;
   parameter int unsigned OWNER_W = 1;
   parameter int unsigned HOLD_CYCLES = 4;
+  parameter int unsigned SECTORS = 2;
   parameter int unsigned CYCLES = 200000;
 
   localparam int unsigned HANDLE_W = (HANDLES > 1) ? $clog2(HANDLES) : 1;
   localparam int unsigned OWNERS = 2 ** OWNER_W;
+  localparam int unsigned SECTOR_W = (SECTORS > 1) ? $clog2(SECTORS) : 1;
 
   logic                   clk;
   logic                   rst_n;
@@ -21,6 +23,15 @@ module tb_fv_ownership;
   logic                   commit;
   logic                   drop_valid;
   logic [   HANDLE_W-1:0] drop_handle;
+  logic [    OWNER_W-1:0] inline_tenant;
+  logic                   sector_start;
+  logic [   SECTOR_W-1:0] sector_index;
+  logic [ KEY_SLOT_W-1:0] sector_slot;
+  logic                   sector_end;
+  logic [   SECTOR_W-1:0] sector_end_index;
+  logic                   part_valid;
+  logic [   SECTOR_W-1:0] part_sector;
+  logic [   HANDLE_W-1:0] part_handle;
   logic                   issue_valid;
   logic [   HANDLE_W-1:0] issue_handle;
   logic                   issue_last;
@@ -45,13 +56,18 @@ module tb_fv_ownership;
   longint unsigned        owner_changes;
   longint unsigned        tweak_reads;
   longint unsigned        stale_tweak_reads;
+  longint unsigned        inline_commits;
+  longint unsigned        inline_exits;
+  longint unsigned        latched_commits;
+  longint unsigned        sector_frees;
 
   fv_ownership #(
       .CACHE_ENTRIES(CACHE_ENTRIES),
       .HANDLES      (HANDLES),
       .KEY_SLOT_W   (KEY_SLOT_W),
       .OWNER_W      (OWNER_W),
-      .HOLD_CYCLES  (HOLD_CYCLES)
+      .HOLD_CYCLES  (HOLD_CYCLES),
+      .SECTORS      (SECTORS)
   ) u_harness (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
@@ -63,6 +79,15 @@ module tb_fv_ownership;
       .i_commit        (commit),
       .i_drop_valid    (drop_valid),
       .i_drop_handle   (drop_handle),
+      .i_inline_tenant (inline_tenant),
+      .i_sector_start  (sector_start),
+      .i_sector_index  (sector_index),
+      .i_sector_slot   (sector_slot),
+      .i_sector_end    (sector_end),
+      .i_sector_end_index(sector_end_index),
+      .i_part_valid    (part_valid),
+      .i_part_sector   (part_sector),
+      .i_part_handle   (part_handle),
       .i_issue_valid   (issue_valid),
       .i_issue_handle  (issue_handle),
       .i_issue_last    (issue_last),
@@ -99,6 +124,17 @@ module tb_fv_ownership;
     commit = chance(80);
     drop_valid = chance(2);
     drop_handle = HANDLE_W'($urandom);
+    if (chance(2)) begin
+      inline_tenant = OWNER_W'($urandom);
+    end
+    sector_start = chance(10);
+    sector_index = SECTOR_W'($urandom);
+    sector_slot = KEY_SLOT_W'($urandom);
+    sector_end = chance(5);
+    sector_end_index = SECTOR_W'($urandom);
+    part_valid = chance(30);
+    part_sector = SECTOR_W'($urandom);
+    part_handle = HANDLE_W'($urandom);
     issue_valid = chance(60);
     issue_handle = HANDLE_W'($urandom);
     issue_last = chance(15);
@@ -120,6 +156,7 @@ module tb_fv_ownership;
 
   initial begin
     rst_n = 1'b0;
+    inline_tenant = '0;
     for (int t = 0; t < OWNERS; t++) begin
       cap[t] = '0;
     end
@@ -133,6 +170,10 @@ module tb_fv_ownership;
     owner_changes = 0;
     tweak_reads = 0;
     stale_tweak_reads = 0;
+    inline_commits = 0;
+    inline_exits = 0;
+    latched_commits = 0;
+    sector_frees = 0;
     repeat (4) @(posedge clk);
     #0.5 rst_n = 1'b1;
     for (int unsigned c = 0; c < CYCLES; c++) begin
@@ -142,9 +183,12 @@ module tb_fv_ownership;
     $display("exits %0d reads %0d commits %0d misses %0d reserves %0d frees %0d owner changes %0d",
              exits, reads, commits, misses, reserves, frees, owner_changes);
     $display("tweak key reads %0d, of a chunk that had ended %0d", tweak_reads, stale_tweak_reads);
+    $display("inline pins %0d, after a tenant change %0d, inline exits %0d, free queries held by a sector %0d",
+             inline_commits, latched_commits, inline_exits, sector_frees);
     if (exits < CYCLES / 20 || commits < CYCLES / 100 || misses < CYCLES / 1000 ||
         reserves == 0 || frees < CYCLES / 2000 || owner_changes == 0 ||
-        stale_tweak_reads == 0) begin
+        stale_tweak_reads == 0 || inline_commits < CYCLES / 1000 || latched_commits == 0 ||
+        inline_exits == 0 || sector_frees == 0) begin
       $fatal(1, "stimulus did not reach the checked cases");
     end
     $display("TEST PASSED");
@@ -158,7 +202,15 @@ module tb_fv_ownership;
       for (int k = 0; k < SM4_PIPE_LATENCY - 1; k++) begin
         if (u_harness.stage[k].valid) reads++;
       end
-      if (u_harness.commit) commits++;
+      if (u_harness.commit) begin
+        commits++;
+        if (u_harness.chunk_inline_r[u_harness.i_req_handle]) begin
+          inline_commits++;
+          if (u_harness.pin_req_tenant != tenant_t'(inline_tenant)) latched_commits++;
+        end
+      end
+      if (u_harness.exit_last && u_harness.chunk_inline_r[u_harness.exit_handle]) inline_exits++;
+      if (u_harness.inline_busy_r) sector_frees++;
       if (u_harness.tw_read) begin
         tweak_reads++;
         if (!u_harness.tweak_handle_live_r) stale_tweak_reads++;
