@@ -87,7 +87,8 @@ Control write tag               8                             AW, B
 Cache entry pin                 one per granted chunk         grant, the chunk's last slot leaves the pipe
 Pipeline slot                   one per block in a pipe       dispatch, pipe exit
 Inline input part               8 x 256 bytes                 first beat of the part, landing release
-Inline output slot              16 x 256 bytes                grant, last output beat of the part
+Inline output slot number       16                            grant, hand-over of the part
+Inline output part              32 x 256 bytes                grant, last output beat of the part
 Inline sector record            16                            first input beat, last output beat
 ==============================  ============================  =====================================
 
@@ -672,12 +673,16 @@ the mode unit keeps its per-landing-slot state as it is.
   ring in grant order and passes the slot of each chunk in its chunk record.
   The dispatcher takes that slot for the inline stream instead of claiming one
   of the data mover, and writes and hand-overs of slots 48 and above go to the
-  port.
+  port. A slot number names one of the 32 parts of the port's output RAM
+  (8 KiB, two 4 KiB sectors), which is also taken in grant order. The number
+  returns to the ring at the hand-over of its part, because pipe 0 writes
+  nothing to it after that, while the output part is kept until its last beat
+  has been read for the output port.
 
-The ring is allocated before the grant, so an inline chunk in the mode unit
-never waits for output space. When the output port stalls, the ring fills,
-the port stops offering, its input parts fill, and ``o_in_tready`` drops,
-while pipe 0 keeps serving host queues.
+Both are taken at the grant, so an inline chunk in the mode unit never waits
+for output space. When the output port stalls, the output parts fill, the port
+stops offering, its input parts fill, and ``o_in_tready`` drops, while pipe 0
+keeps serving host queues.
 
 Input
 ~~~~~
@@ -699,9 +704,11 @@ Scheduling
 vb_sched has 17 level-one clients: the 16 tenants and the port. The port's
 client has its own deficit, quantum and weight (INLINE_CFG) and is skipped
 when it has no part to offer (``i_inline_offer_valid`` with the key slot and
-tenant of the part), no free output slot, no free landing slot of pipe 0, or
-its tenant is at a cap. Like a queue, the port rests for two cycles after a
-grant and waits for a retry period after a refused pin. A grant to the port
+tenant of the part), no free output slot or output part, no free landing slot
+of pipe 0, or its tenant is at a cap. Like a queue, it sits out the commit
+cycle and the two cycles after a grant, and waits for a retry period after a
+refused pin. The port keeps ``i_inline_offer_valid`` up during that rest,
+because the credit of a client whose offer drops is cleared. A grant to the port
 raises ``o_inline_grant`` in place of ``o_grant.valid``, and the landing
 number and cache entry are in ``o_grant``. vb_desc does not see it. One cycle later the port broadcasts the chunk record to the mode
 unit of pipe 0, in the cycle in which vb_desc is silent because there was no
