@@ -728,6 +728,35 @@ a sector aborted after its beats entered the FIFO but before its first beat
 was presented still leaves with zeros. A record is marked presented when its
 first beat is at the port, and from then on an abort leaves it alone.
 
+Throughput
+~~~~~~~~~~
+
+Two limits held the port below its share and below pipe 0. They follow from
+the RTL of the port's offer and of the scheduler's credit. The figures after
+the change come from counting, per cycle, the port's offer, the eligibility
+and credit of the inline client and the cause of every missing offer.
+
+- Lost credit. The port used to lower its offer for two cycles after every
+  grant, on top of the scheduler's own rest, and vb_sched clears the deficit
+  of a client whose offer drops while the deficit is positive. Every grant
+  therefore ended the port's turn, and the port moved one part per level-one
+  round where weight 4 allows eight. The offer now stays up through the rest.
+- Output space. The 16 output slot numbers covered one 4 KiB sector, and a
+  sector is sent only when all its parts are in, so the next sector could not
+  be granted until the previous one was being sent. Slot numbers now return
+  at hand-over, and the output RAM holds two sectors.
+
+With both changes the port alone moves 12.38 bytes per cycle (77.4 % of
+pipe 0, ``tb_measure_inline``, formerly 10.69). Its entry queue is then empty
+in 85 % of the cycles, and ``o_in_tready`` is high in 40 % of them although
+the source offers a beat in 99 %, so the eight input parts, which are held
+until pipe 0 has read them, are the next limit. Beside four backlogged tenants (``tb_measure_inline_fair``)
+the port gets 28.3 % less than its share over the span (formerly 78.4 %). In
+82 % of the cycles in which it offers a part, pipe 0 has no free landing slot,
+because host chunks hold all 64 during their memory reads. The host tenants
+are then served on pipe 1, level-one rounds end while the port waits, and the
+port can carry at most one quantum into the next round.
+
 Key interlock and tenant reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

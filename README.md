@@ -105,14 +105,14 @@ Figures at 533 MHz. Each row names the target that measured it.
 | SM4-XTS, 16 queues, 4 KiB sectors, 500 ns reads, 4 MiB | 118.3 Gb/s | 100 Gb/s | `make coverage` (CI test run), tb_measure_xts16 |
 | ECB, 16 queues of 4 KiB jobs, 500 ns reads, 1 MiB | 127.8 Gb/s | none | `make coverage` (CI test run), tb_measure_ecb16 |
 | CBC encryption, 32 queues of 4 KiB jobs, 500 ns reads, 1 MiB | 57.6 Gb/s | none | `make coverage` (CI test run), tb_measure_cbc32 |
-| Inline port alone, 4 KiB sectors, no output backpressure | 10.69 bytes per cycle (66.8% of pipe 0), 45.6 Gb/s | none | `make coverage` (CI test run), tb_measure_inline |
+| Inline port alone, 4 KiB sectors, no output backpressure | 12.38 bytes per cycle (77.4% of pipe 0), 52.8 Gb/s | none | `make test` (tb_measure_inline_s1), on the port's branch before the merge |
 | Payload read bandwidth, 500 ns reads, 16 reads per pipe | 27.8 bytes per cycle | 23.5 for 100 Gb/s | `make test` (dma_p2_bw_read_s1), before this tree |
 | Payload write bandwidth, 500 ns writes, 64 write tags | 0.968 beats per cycle (31.0 bytes per cycle) | 23.5 for 100 Gb/s | `make test-dma` (dma_p2_bw_write_s1) |
 | Tenant reset duration, min build | 355 cycles | 3,000 cycles | `make coverage` (CI test run), tb_treset_min |
 | Tenant reset duration, default build, 32 queues of all 16 tenants busy, 500 ns reads and writes | 730 cycles, other tenants' output unchanged | 3,000 cycles | `make coverage` (CI test run), tb_measure_treset |
 | Bytes per tenant, weights 1:2:4:8, 16-byte jobs at weight 1, 500 ns reads and writes, over the measured span | weight 1 -64.9%, weight 2 +9.5%, weight 4 +7.8%, weight 8 +1.8%, missed | within 5% of the share in every 256 KiB window | `make coverage` (CI test run), tb_measure_fair |
 | The same with the 16-byte jobs at weight 8 | weight 8 -98.5%, weight 1 +189.1%, weight 2 +191.2%, weight 4 +54.2%, missed | within 5% in every window | `make coverage` (CI test run), tb_measure_fair_w8 |
-| Inline port at weight 4 beside four tenants weighted 1, 2, 4 and 8 | the port 78.4% below its share over the span, missed | within 5% in every window | tb_measure_inline_fair, on the port's branch before the merge |
+| Inline port at weight 4 beside four tenants weighted 1, 2, 4 and 8 | the port 28.3% below its share over the span and 40.6% below in its worst window, the tenants weighted 1, 2 and 4 18.8%, 16.3% and 12.4% above theirs, missed | within 5% in every window | `make test` (tb_measure_inline_fair_s1), on the port's branch before the merge |
 | 64-byte GCM encryption from an idle queue, 63 queues of ECB and CTR, 500 ns reads and writes | 1,757 cycles, missed | 1,500 cycles | `make coverage` (CI test run), tb_measure_isolation_gcm |
 | The same job beside 63 queues of XTS, of GCM and of CBC encryption | 1,757, 1,438 and 1,177 cycles | 1,500 cycles | `make coverage` (CI test run), tb_measure_isolation_gcm_xts, _gcm, _cbc |
 | 64-byte ECB job, then 64-byte CTR job, from an idle queue, 63 queues of ECB and CTR | 1,700 and 1,409 cycles, ECB missed | 1,500 cycles (for GCM) | `make coverage` (CI test run), tb_measure_isolation_ecb |
@@ -302,11 +302,11 @@ this check has not passed yet.
 | The isolation latency target is missed at most seeds (tb_measure_isolation_ecb, tb_measure_isolation_gcm, tb_measure_isolation_gcm_xts) | With 63 queues of ECB and CTR the 64-byte ECB job from an idle queue takes 1,700 cycles and the GCM job 1,757 at seed 1, against 1,500. Before the inline port was merged the same seed gave 1,498 and 1,266. The port does not slow host jobs: at time zero every RAM model draws its random contents from the random stream the testbench also uses for bus delays, memory stalls and read return order, and the RAMs the port adds shift every later draw. The base design with 1,596 extra draws at time zero gives the merged figures to the cycle. Over 14 seeds the ECB job misses 1,500 cycles at 11 seeds with the port and 12 without it (1,142 to 2,691 cycles with the port), so the earlier pass was a low draw. The RAM contents should get their own random source and the target should be judged over several seeds. |
 | Seeds 8 and 11 of tb_measure_isolation_ecb stop on a RAM assertion at the end of reset | `a_write_range` of an output buffer bank RAM of pipe 1 in vb_dma fires at time 2,000 with and without the inline port, a write enable that is not held low while reset starts from random values. The inline port fixed the same fault in the mode unit and GHASH RAMs. Seed 1, which the suite runs, does not hit it. |
 | The fairness target is missed (tb_measure_fair, tb_measure_fair_w8) | The tenant of 16-byte jobs gets 64.9% less than its share over the span at weight 1 and 98.5% less at weight 8. The job table is filled by the rings of 4 KiB jobs, so the 16-byte queues fetch about one descriptor at a time. A change that bounds each queue's fetched work in bytes (8 KiB), gives queues with few entries the next free entry, raises the control read tags to 32 and replaces the early turn by an express grant for an idle queue was designed and reviewed, and passes the scheduler, descriptor and register block unit tests, but had not run at the top level, so it is not in this tree. |
-| The inline port's share is missed (tb_measure_inline_fair) | The port at weight 4 beside four backlogged tenants weighted 1, 2, 4 and 8 gets 78.4% less than its share over the span. Every sector and job matches the model. A sector's output waits for all its parts, and consecutive 4 KiB sectors overlap only partly (10.7 bytes per cycle alone). |
+| The inline port's share is missed (tb_measure_inline_fair) | The port at weight 4 beside four backlogged tenants weighted 1, 2, 4 and 8 gets 28.3% less than its share over the span. Every sector and job matches the model. In 82% of the cycles in which the port offers a part, pipe 0 has no free landing slot, because host chunks hold all 64 during their memory reads, while the host tenants are served on pipe 1. A few landing slots of pipe 0 kept back for the port in vb_dma and vb_sched would remove the wait. |
 | A tenant with slow destination SGL tables slows the others (tb_measure_slow_sgl) | The destination mapper serves one request at a time, so a request waiting 5 us for an SGL read holds the write engine for every queue. The other tenants lose 87.6% of their throughput. The non-blocking mapper and the matching write engine interface (segments matched by output slot, a take that follows `o_dst_queue_ready`) are specified in `doc/architecture.rst` but not built. |
 | A tenant with slow write responses slows the others (tb_measure_slow_write) | Retirement is now per queue and matched by write ID, which took the others' loss from 59.3% to 15.6% of throughput and their latency rise from 225% to 24.0%, against 10% and 20%. Write tags held 5 us by the slow tenant still leave fewer tags for the others. |
 | The write engine's take misses its clock | `make synth UNIT=vb_dma_wr_take` gives -10,380 ps at 1,875 ps. The take picks a queue that writes nothing, or a tenant among 16 and then a queue among 64, and updates its lists in one cycle. The pick must be registered and split over two or three stages. The retirement pick over 160 record entries (vb_dma_records) has not been synthesized alone. |
-| The scheduler and the dispatcher miss the clock in the whole builds | In the whole small build a path from a per-tenant count of vb_sched_count through the cap check and both picks fails by 348.8 ps (641.0 ps in the default build), and a path from the chunk lookup of vb_mode_chunks into vb_mode_dispatch by 74.6 ps. The proposed fixes (registered room flags computed from the next counts, a registered next chunk entry) are not made. These builds predate the inline port and the write engine change. |
+| The scheduler misses the clock in the whole builds | In the whole small build a path from a per-tenant count of vb_sched_count through the cap check and both picks fails by 348.8 ps (641.0 ps in the default build). The proposed fix (registered room flags computed from the next counts) is not made. These builds predate the inline port and the write engine change. A path from the chunk lookup of vb_mode_chunks into vb_mode_dispatch failed by 74.6 ps there. The second entry of every chunk list is now a register, and vb_mode of the small build's pipe 0 alone (8 queues, the inline stream) has +156.9 ps worst slack (`make synth UNIT=vb_mode PARAMS="NUM_QUEUES=8 INLINE=1"`), but the whole build has not been synthesized again. |
 | No test resets a tenant while many of its records wait in the write engine's take, and the take's shares are not measured | tb_treset and tb_measure_treset run with the reset discard of the take, but neither queues many records of the tenant behind saturated writes, and no test compares the bytes taken per tenant with the weights. |
 | The order proof is undecided and the service bound is proved to a depth only | The order proof (vb_mode, 2 queues, ECB, CBC and CTR chunks) fails its induction step at depth 1 and at depth 3, because the harness invariants still admit states that no run from reset reaches. It is listed as `formal:order/order` in `dv/known_issues.txt`, so `make formal` reports it as KNOWN. Even when closed it leaves out GCM, XTS and inline chunks, block data, queue discard and sizes above 2 queues. The service bound of 24 cycles is proved for the first 80 cycles after reset only: k-induction at depth 27 fails its step and abc pdr did not decide within 50 minutes. The order property and the service bound have no concurrent twin in the top-level builds. |
 | Ten covergroup bins are missed | No case sends CBC or XTS jobs with lengths the mode rejects, an XTS job of one block or of zero length, a GCM job of exactly one chunk, or jobs of an unknown mode of most length classes. Each bin is listed as `cover:` in `dv/known_issues.txt`, so `make coverage` reports it and does not fail on it. |
