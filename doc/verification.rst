@@ -86,8 +86,9 @@ Inline port testbench
 
 ``dv/unit/inline/tb_vb_inline.sv`` drives one ``vb_inline`` with 400 random
 sectors per run. Stand-ins take the place of the engine: the key check passes
-slots 0 to 7 of the port's tenant, the scheduler grants each offer after zero
-to three cycles, and pipe 0 reads each landed part and writes it back XORed
+slots 0 to 7 of the port's tenant, the scheduler selects an offer after zero
+to three cycles and commits it in the next cycle if the same part is still
+offered, then rests the port for three cycles as vb_sched does, and pipe 0 reads each landed part and writes it back XORed
 with a pattern of the LBA and the block number. Sectors have both sizes, 6 %
 end early and 6 % late, 10 % name a bad slot, the input pauses at random and
 the output stalls in 70 % of the cycles for 1,500 of every 5,000 cycles and in
