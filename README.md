@@ -306,7 +306,7 @@ this check has not passed yet.
 | A tenant with slow destination SGL tables slows the others (tb_measure_slow_sgl) | The destination mapper serves one request at a time, so a request waiting 5 us for an SGL read holds the write engine for every queue. The other tenants lose 87.6% of their throughput. The non-blocking mapper and the matching write engine interface (segments matched by output slot, a take that follows `o_dst_queue_ready`) are specified in `doc/architecture.rst` but not built. |
 | A tenant with slow write responses slows the others (tb_measure_slow_write) | Retirement is now per queue and matched by write ID, which took the others' loss from 59.3% to 15.6% of throughput and their latency rise from 225% to 24.0%, against 10% and 20%. Write tags held 5 us by the slow tenant still leave fewer tags for the others. |
 | The write engine's take misses its clock | `make synth UNIT=vb_dma_wr_take` gives -10,380 ps at 1,875 ps. The take picks a queue that writes nothing, or a tenant among 16 and then a queue among 64, and updates its lists in one cycle. The pick must be registered and split over two or three stages. The retirement pick over 160 record entries (vb_dma_records) has not been synthesized alone. |
-| The scheduler misses the clock in the whole builds | In the whole small build a path from a per-tenant count of vb_sched_count through the cap check and both picks fails by 348.8 ps (641.0 ps in the default build). The proposed fix (registered room flags computed from the next counts) is not made. These builds predate the inline port and the write engine change. A path from the chunk lookup of vb_mode_chunks into vb_mode_dispatch failed by 74.6 ps there. The second entry of every chunk list is now a register, and vb_mode of the small build's pipe 0 alone (8 queues, the inline stream) has +156.9 ps worst slack (`make synth UNIT=vb_mode PARAMS="NUM_QUEUES=8 INLINE=1"`), but the whole build has not been synthesized again. |
+| The scheduler misses the clock in the whole builds | In the whole small build a path from a per-tenant count of vb_sched_count through the cap check and both picks fails by 348.8 ps (641.0 ps in the default build). The proposed fix (registered room flags computed from the next counts) is not made. These builds predate the inline port and the write engine change. A path from the chunk lookup of vb_mode_chunks into vb_mode_dispatch failed by 74.6 ps there. The second entry of every chunk list is now a register, so the load after a pop reads one landing-slot table instead of two. This is not yet confirmed by synthesis: vb_mode of the small build's pipe 0 alone (8 queues, the inline stream, flattened) meets the clock both before and after the change (+223.9 ps and +156.9 ps worst slack, each on a path from an input port, `make synth UNIT=vb_mode PARAMS="NUM_QUEUES=8 INLINE=1"`), so it does not show the path, and the whole build has not been synthesized again. |
 | No test resets a tenant while many of its records wait in the write engine's take, and the take's shares are not measured | tb_treset and tb_measure_treset run with the reset discard of the take, but neither queues many records of the tenant behind saturated writes, and no test compares the bytes taken per tenant with the weights. |
 | The order proof is undecided and the service bound is proved to a depth only | The order proof (vb_mode, 2 queues, ECB, CBC and CTR chunks) fails its induction step at depth 1 and at depth 3, because the harness invariants still admit states that no run from reset reaches. It is listed as `formal:order/order` in `dv/known_issues.txt`, so `make formal` reports it as KNOWN. Even when closed it leaves out GCM, XTS and inline chunks, block data, queue discard and sizes above 2 queues. The service bound of 24 cycles is proved for the first 80 cycles after reset only: k-induction at depth 27 fails its step and abc pdr did not decide within 50 minutes. The order property and the service bound have no concurrent twin in the top-level builds. |
 | Ten covergroup bins are missed | No case sends CBC or XTS jobs with lengths the mode rejects, an XTS job of one block or of zero length, a GCM job of exactly one chunk, or jobs of an unknown mode of most length classes. Each bin is listed as `cover:` in `dv/known_issues.txt`, so `make coverage` reports it and does not fail on it. |
