@@ -87,7 +87,8 @@ Control write tag               8                             AW, B
 Cache entry pin                 one per granted chunk         grant, the chunk's last slot leaves the pipe
 Pipeline slot                   one per block in a pipe       dispatch, pipe exit
 Inline input part               8 x 256 bytes                 first beat of the part, landing release
-Inline output slot              16 x 256 bytes                grant, last output beat of the part
+Inline output slot number       16                            grant, hand-over of the part
+Inline output part              32 x 256 bytes                grant, last output beat of the part
 Inline sector record            16                            first input beat, last output beat
 ==============================  ============================  =====================================
 
@@ -804,12 +805,16 @@ the mode unit keeps its per-landing-slot state as it is.
   ring in grant order and passes the slot of each chunk in its chunk record.
   The dispatcher takes that slot for the inline stream instead of claiming one
   of the data mover, and writes and hand-overs of slots 48 and above go to the
-  port.
+  port. A slot number names one of the 32 parts of the port's output RAM
+  (8 KiB, two 4 KiB sectors), which is also taken in grant order. The number
+  returns to the ring at the hand-over of its part, because pipe 0 writes
+  nothing to it after that, while the output part is kept until its last beat
+  has been read for the output port.
 
-The ring is allocated before the grant, so an inline chunk in the mode unit
-never waits for output space. When the output port stalls, the ring fills,
-the port stops offering, its input parts fill, and ``o_in_tready`` drops,
-while pipe 0 keeps serving host queues.
+Both are taken at the grant, so an inline chunk in the mode unit never waits
+for output space. When the output port stalls, the output parts fill, the port
+stops offering, its input parts fill, and ``o_in_tready`` drops, while pipe 0
+keeps serving host queues.
 
 Input
 ~~~~~
@@ -831,9 +836,11 @@ Scheduling
 vb_sched has 17 level-one clients: the 16 tenants and the port. The port's
 client has its own deficit, quantum and weight (INLINE_CFG) and is skipped
 when it has no part to offer (``i_inline_offer_valid`` with the key slot and
-tenant of the part), no free output slot, no free landing slot of pipe 0, or
-its tenant is at a cap. Like a queue, the port rests for two cycles after a
-grant and waits for a retry period after a refused pin. A grant to the port
+tenant of the part), no free output slot or output part, no free landing slot
+of pipe 0, or its tenant is at a cap. Like a queue, it sits out the commit
+cycle and the two cycles after a grant, and waits for a retry period after a
+refused pin. The port keeps ``i_inline_offer_valid`` up during that rest,
+because the credit of a client whose offer drops is cleared. A grant to the port
 raises ``o_inline_grant`` in place of ``o_grant.valid``, and the landing
 number and cache entry are in ``o_grant``. vb_desc does not see it. One cycle later the port broadcasts the chunk record to the mode
 unit of pipe 0, in the cycle in which vb_desc is silent because there was no
@@ -852,6 +859,35 @@ beat, and the data and status at the port are taken from the record, so that
 a sector aborted after its beats entered the FIFO but before its first beat
 was presented still leaves with zeros. A record is marked presented when its
 first beat is at the port, and from then on an abort leaves it alone.
+
+Throughput
+~~~~~~~~~~
+
+Two limits held the port below its share and below pipe 0. They follow from
+the RTL of the port's offer and of the scheduler's credit. The figures after
+the change come from counting, per cycle, the port's offer, the eligibility
+and credit of the inline client and the cause of every missing offer.
+
+- Lost credit. The port used to lower its offer for two cycles after every
+  grant, on top of the scheduler's own rest, and vb_sched clears the deficit
+  of a client whose offer drops while the deficit is positive. Every grant
+  therefore ended the port's turn, and the port moved one part per level-one
+  round where weight 4 allows eight. The offer now stays up through the rest.
+- Output space. The 16 output slot numbers covered one 4 KiB sector, and a
+  sector is sent only when all its parts are in, so the next sector could not
+  be granted until the previous one was being sent. Slot numbers now return
+  at hand-over, and the output RAM holds two sectors.
+
+With both changes the port alone moves 12.38 bytes per cycle (77.4 % of
+pipe 0, ``tb_measure_inline``, formerly 10.69). Its entry queue is then empty
+in 85 % of the cycles, and ``o_in_tready`` is high in 40 % of them although
+the source offers a beat in 99 %, so the eight input parts, which are held
+until pipe 0 has read them, are the next limit. Beside four backlogged tenants (``tb_measure_inline_fair``)
+the port gets 28.3 % less than its share over the span (formerly 78.4 %). In
+82 % of the cycles in which it offers a part, pipe 0 has no free landing slot,
+because host chunks hold all 64 during their memory reads. The host tenants
+are then served on pipe 1, level-one rounds end while the port waits, and the
+port can carry at most one quantum into the next round.
 
 Key interlock and tenant reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
