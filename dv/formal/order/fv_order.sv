@@ -516,6 +516,7 @@ module fv_order
   queue_t                           post_done_stage_queue;
   chunk_tag_t                       pre_tag;
   queue_t                           post_done_queue;
+  slot_t                            unit_exit;
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_view
     assign unit_plan[q]        = u_mode.u_dispatch.plan_r[q];
@@ -562,6 +563,7 @@ module fv_order
   assign post_done_stage_queue = u_mode.u_post.done_stage_r.queue;
   assign pre_tag = chunk_tag_t'(u_mode.u_pre.tag_rdata);
   assign post_done_queue = u_mode.u_post.done_r.queue;
+  assign unit_exit = u_mode.exit_slot_r;
 
   function automatic status_e land_status_of(input land_rec_t rec);
     return rec.error ? ST_READ_SLVERR : ST_OK;
@@ -957,7 +959,9 @@ module fv_order
         lemma_stage[k] = lemma_stage[k] && !older_last && older_out &&
             32'(stage[k].land) < LANDS && land_r[LAND_USED_W'(stage[k].land)].in_use &&
             stage[k].entry == land_r[LAND_USED_W'(stage[k].land)].entry &&
-            stage[k].discard == head_skip[q] && (is_data(stage[k]) || stage[k].chunk_last);
+            stage[k].discard == head_skip[q] && (is_data(stage[k]) || stage[k].chunk_last) &&
+            (stage[k].mode inside {MODE_ECB, MODE_CBC, MODE_CTR, mode_e'(4'd15)}) &&
+            stage[k].kind inside {KIND_DATA, KIND_MARK};
         // the tag read for the data stage
         if (k == STAGES - 1) begin
           lemma_stage[k] = lemma_stage[k] && pre_tag == chunk_tag_t'({
@@ -980,6 +984,105 @@ module fv_order
       (list_pop_valid == (stage[0].valid && stage[0].free)) &&
       (!list_pop_valid || (stage[0].stream == queue_t'(list_pop_stream) &&
                            stage[0].land == list_head[list_pop_stream]));
+
+  // chunk records and stream modes hold only what the accept side offers
+  logic lemma_mode;
+
+  always_comb begin
+    lemma_mode = 1'b1;
+    for (int l = 0; l < LANDS; l++) begin
+      if (land_r[l].in_use && (!(land_r[l].mode inside {MODE_ECB, MODE_CBC, MODE_CTR, mode_e'(4'd15)}) ||
+                               (land_r[l].len == '0 && !land_r[l].landed) ||
+                               (land_r[l].error && !land_r[l].landed))) begin
+        lemma_mode = 1'b0;
+      end
+    end
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (!(stream_mode_r[q] inside {MODE_ECB, MODE_CBC, MODE_CTR, mode_e'(4'd15)})) begin
+        lemma_mode = 1'b0;
+      end
+    end
+    if (pipe_in.valid && (!(pipe_in.mode inside {MODE_ECB, MODE_CBC, MODE_CTR, mode_e'(4'd15)}) ||
+                          !(pipe_in.kind inside {KIND_DATA, KIND_MARK}))) begin
+      lemma_mode = 1'b0;
+    end
+  end
+
+  // A claim request a cycle old is for a head chunk that has landed. A skipped chunk leaves with
+  // its first issue, so a head past its first issue is not bad.
+  logic [NUM_QUEUES-1:0] unit_claim_req;
+  logic                  lemma_claim;
+
+  assign unit_claim_req = u_mode.u_dispatch.claim_req_r;
+
+  always_comb begin
+    lemma_claim = 1'b1;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (unit_claim_req[q] && unit_loaded[q] && !unit_claimed[q] &&
+          !(list_head_landed[q] && land_r[LAND_USED_W'(unit_plan[q].land)].landed)) begin
+        lemma_claim = 1'b0;
+      end
+      if (unit_loaded[q] && unit_index[q] != '0 && unit_bad[q]) lemma_claim = 1'b0;
+    end
+  end
+
+  // While the end of the pipe-input head is on its way, the chunk after it is loaded no sooner
+  // than the end's second stage, asks for an output slot from the third and holds one only once
+  // the end is at the pipe input.
+  logic [NUM_QUEUES-1:0] lemma_ahead;
+
+  always_comb begin
+    logic [2:0] end_at;
+    land_rec_t  rec;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      end_at = 3'd4;
+      if (pipe_in.valid && pipe_in.queue == queue_t'(q) && pipe_in.chunk_last) end_at = 3'd3;
+      for (int k = 0; k < STAGES; k++) begin
+        if (in_flight(stage[k], q) && stage[k].slot_valid && stage[k].chunk_last) end_at = 3'(k);
+      end
+      rec = land_r[LAND_USED_W'(unit_plan[q].land)];
+      lemma_ahead[q] = 1'b1;
+      if (unit_loaded[q] && !rec.ended && rec.seq == seq_t'(head_seq_r[q] + 1'b1)) begin
+        lemma_ahead[q] = end_at >= 3'd1 &&
+            (!unit_claim_req[q] || unit_claimed[q] || end_at >= 3'd2) &&
+            (!unit_claimed[q] || end_at >= 3'd3);
+      end
+    end
+  end
+
+  // The tweak front end and engines stay idle and the dispatcher keeps no refusal, discard or
+  // tweak state, because the harness offers no XTS chunk, refuses no entry and discards nothing.
+  logic lemma_idle;
+
+  assign lemma_idle = u_mode.u_tweak.front_r == '0 &&
+      u_mode.u_tweak.engine_busy == '0 && !u_mode.u_dispatch.tw_req_valid_r &&
+      u_mode.u_dispatch.tw_pend_r == '0 && u_mode.u_dispatch.tw_fail_r == '0 &&
+      u_mode.u_dispatch.tw_none_r == '0 && u_mode.u_dispatch.entry_refused_r == '0 &&
+      u_mode.u_dispatch.discard_r == '0;
+
+  // Block counts stay within one chunk's blocks, so no sum of them wraps.
+  localparam int unsigned MAX_BLOCKS = (2 ** LEN_W + 14) / 16 + 1;
+
+  logic lemma_count;
+
+  always_comb begin
+    lemma_count = 1'b1;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (32'(head_issued_r[q]) > MAX_BLOCKS) lemma_count = 1'b0;
+    end
+    for (int o = 0; o < OUTS; o++) begin
+      if (out_r[o].claimed && out_r[o].bound &&
+          (32'(out_r[o].expected) > MAX_BLOCKS || out_r[o].written > out_r[o].expected ||
+           out_in_pipe[o] > out_r[o].expected)) begin
+        lemma_count = 1'b0;
+      end
+    end
+  end
+
+  // the unit's exit register holds the slot leaving the modeled pipe
+  logic lemma_exit;
+
+  assign lemma_exit = unit_exit.valid == pipe_exit.valid && (!pipe_exit.valid || unit_exit == pipe_exit);
 
   // output slots and the slots in the pipe
   always_comb begin
@@ -1074,7 +1177,9 @@ module fv_order
             out_r[out_index(pipe_tags_r[k].out_slot)].queue ==
             queue_index_t'(pipe_tags_r[k].queue) &&
             (pipe_tags_r[k].kind == KIND_DATA && !pipe_tags_r[k].discard ||
-             pipe_tags_r[k].chunk_last);
+             pipe_tags_r[k].chunk_last) &&
+            (pipe_tags_r[k].mode inside {MODE_ECB, MODE_CBC, MODE_CTR, mode_e'(4'd15)}) &&
+            pipe_tags_r[k].kind inside {KIND_DATA, KIND_MARK};
         if (pipe_tags_r[k].kind == KIND_DATA && !pipe_tags_r[k].discard) begin
           lemma_pipe[k] = lemma_pipe[k] &&
               COUNT_W'(pipe_tags_r[k].out_block) ==
@@ -1123,6 +1228,12 @@ module fv_order
       a_lemma_pipe : assert (lemma_pipe == '1);
       a_lemma_stage : assert (lemma_stage == '1);
       a_lemma_post : assert (lemma_post);
+      a_lemma_exit : assert (lemma_exit);
+      a_lemma_mode : assert (lemma_mode);
+      a_lemma_claim : assert (lemma_claim);
+      a_lemma_ahead : assert (lemma_ahead == '1);
+      a_lemma_idle : assert (lemma_idle);
+      a_lemma_count : assert (lemma_count);
     end
   end
 `else
@@ -1154,6 +1265,18 @@ module fv_order
   else $error("stage lemma %b", lemma_stage);
   a_lemma_post :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lemma_post);
+  a_lemma_exit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lemma_exit);
+  a_lemma_mode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lemma_mode);
+  a_lemma_claim :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lemma_claim);
+  a_lemma_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lemma_ahead == '1);
+  a_lemma_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lemma_idle);
+  a_lemma_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lemma_count);
 `endif
 
 endmodule
