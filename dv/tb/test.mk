@@ -2,6 +2,7 @@
 TB_SOURCES := dv/tb/tb_pkg.sv dv/tb/tb_coverage_pkg.sv dv/tb/tb_axil_master.sv \
   dv/tb/tb_axi_memory.sv dv/tb/tb_axis_source.sv dv/tb/tb_axis_sink.sv dv/tb/tb_top.sv
 TB_FILELIST ?= $(TOP_FILELIST)
+TB_FILELIST += dv/sva/sva.f
 TB_CASES := dv/tests/cases
 TB_PROGRAMS := $(SIM)/tb_programs
 TB_MODEL_SOURCES := $(wildcard dv/model/vbmodel/*.py)
