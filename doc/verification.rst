@@ -869,9 +869,11 @@ Proof                   Property                            Size                
                         a pin is committed exactly with
                         its grant, credits and hold
                         counters stay in range
-``sched``               queue 0 waits at most 24 cycles     3 queues in 2 tenants       bounded, 80 cycles from
-                        while it has an offer, a landing                                reset (abc bmc3)
+``sched``               queue 0 waits at most 24 cycles     3 queues in 2 tenants,      bounded, 80 cycles from
+                        while it has an offer, a landing    chunks of 128 to 256 bytes  reset (abc bmc3)
                         slot and a read tag
+``sched_bound``         the same bound                      3 queues in 2 tenants,      abc pdr, unbounded
+                                                            chunks of 256 bytes
 ======================  ==================================  ==========================  ========================
 
 The key store harness takes tweak requests per pipe for slots with a job in the
@@ -885,57 +887,94 @@ read.
 
 The scheduler harness puts queues 0 and 1 in tenant 0 and queue 2 in tenant
 1, so requests collide at both levels of the round robin. Every weight is
-one, chunks are 128 to 256 bytes, the pin retry period and the round hold are
-two cycles each, and the round-key cache may refuse the pins of queues 1 and 2
-in any cycle. With a bound of 22 cycles the search finds a wait of 23 cycles
-that ends 34 cycles after reset, so the stated bound is at most one cycle
-above the longest wait. The bound of 24 cycles is proved only for the first
-80 cycles after reset. Three unbounded attempts did not decide it:
+one, the pin retry period and the round hold are two cycles each, and the
+round-key cache may refuse the pins of queues 1 and 2 in any cycle. With
+chunks of 128 to 256 bytes and a bound of 22 cycles the search finds a wait
+of 23 cycles that ends 34 cycles after reset, so the stated bound is at most
+one cycle above the longest wait. At that size the bound of 24 cycles is
+proved only for the first 80 cycles after reset. k-induction at depth 27
+fails its induction step on ``a_service_bound``, and abc pdr did not decide
+within 50 minutes, nor within 45 minutes with the invariants of
+``sched_safety`` turned into assumptions.
 
-* k-induction at depth 27 (smtbmc with bitwuzla), with every invariant of
-  ``sched_safety`` asserted as well, fails its induction step on
-  ``a_service_bound``, so the invariants do not yet rule out a long wait from
-  an unreachable state.
-* abc pdr on the same harness had not decided after 50 minutes.
-* abc pdr with the invariants of ``sched_safety`` turned into assumptions
-  (sound, because ``sched_safety`` proves them) had not decided after 45
-  minutes.
+``sched_bound`` proves the bound of 24 cycles from every reachable state
+when every chunk is 256 bytes long (``LEN_MIN=256``), so every grant charges
+a full chunk. abc pdr decides it in about 8 minutes of processor time. At
+this size a search over the first 50 cycles after reset finds a wait of 9
+cycles and none of 17, so the proved bound is not tight there. Chunks
+shorter than 256 bytes, and so credit left between two grants of a turn,
+remain covered by the bounded proof only.
 
 The order harness accepts ECB, CBC and CTR chunks and chunks of a mode the
 unit rejects, lands them in any order, and models the pipe as a 34-cycle delay
 of the slot tags followed by the unit's exit register. The proof does not
-decide, so it is listed in ``dv/known_issues.txt``. Its induction step at
-depth 1 still starts from states that no run from reset reaches, so the
-invariant set is incomplete. A run at depth 3 fails its induction step the
-same way, on ``a_lemma_queue``, so more depth alone does not close it. The
-harness invariants relate the chunk lists, the dispatcher's head of each
-queue, the issues on their way to the pipe, the slots in the pipe and the
-output slots. Even once it closes, the proof leaves
-out the following:
+decide, so it is listed in ``dv/known_issues.txt``. The harness invariants
+relate the chunk lists, the dispatcher's head of each queue, the issues on
+their way to the pipe, the slots in the pipe, the unit's exit register and
+the output slots. They also hold the modes of chunk records and slots to
+those the harness offers, keep the tweak front end and engines idle, bound
+every block count by one chunk's blocks so that no sum of counts wraps, and
+state how far the end of a queue's head must have travelled before the
+dispatcher loads, claims for and issues the next chunk. Each of these closed
+a counterexample of the induction step at depth 1, and the step still fails
+from states that no run from reset reaches, so the invariant set is
+incomplete. Every invariant also runs as a concurrent assertion in the
+harness's simulation (``make test-order``), which passes. Even once it
+closes, the proof leaves out the following:
 
 * GCM and XTS chunks, because the harness does not model their AAD and
   payload sections, tag blocks and tweaks, and the tweak key port and the
   GHASH key input are tied off.
 * Block data. The RAM macros of the unit are removed, so their read data is
   free, and only the slot tags are followed through the pipe.
-* Queue discard (abort and tenant reset), which is tied low.
+* Queue discard (abort and tenant reset), refused cache entries and inline
+  chunks, which are tied low.
 * More than 2 queues, 4 landing slots, 4 output slots, 2 cache entries and
   chunks of 63 bytes.
 
 The ownership and order harnesses also build under Verilator with random
 inputs, where the same checks and invariants are concurrent assertions
 (``make test-ownership`` and ``make test-order``, also part of ``make
-test``). These harness twins are not bound into the top-level builds, and no
-proof's own property runs there. The top-level builds carry related
-assertions of the units themselves, which check parts of the properties from
-inside the unit: ``a_load_to_empty_slot``, ``a_zero_after_quiet`` and
-``a_zero_no_admission`` of ``vb_keystore`` for the key store proof,
-``a_hit_same_tenant`` of ``vb_keycache`` for the ownership proof, and the
-grant, pin and candidate assertions of ``vb_sched`` for the scheduler
-invariants. The order property and the service bound have nothing related in
-the top-level builds. The service bound is checked in simulation by the
-scheduler's unit testbench (``sched_*_service`` runs), against a bound that
-the testbench works out from the weights and quanta.
+test``).
+
+The top-level builds read ``dv/sva/sva.f``, which binds three checkers
+written after the proofs' properties into the design. They are concurrent
+assertions and run in every top-level test.
+
+============================  ============  ===========================================
+Checker                       Bound into    Assertions
+============================  ============  ===========================================
+``vb_mode_order_sva``         ``vb_mode``   every pipe slot belongs to the oldest open
+                                            chunk of its queue or inline stream and
+                                            keeps the chunk's output slot, the data
+                                            blocks of ECB, CBC and CTR chunks enter in
+                                            order, writes fill an output slot in block
+                                            order while its chunk is open, and every
+                                            chunk is handed over once, after its end
+                                            and in end order within its stream
+``vb_sched_service_sva``      ``vb_sched``  no queue stays eligible for more than
+                                            4,096 cycles without a grant
+``vb_keystore_ref_sva``       ``vb_top``    no key slot is written while a job in the
+                                            descriptor engine's table holds it or in
+                                            the cycle of its admission and the one
+                                            after, and an accepted admission never
+                                            follows a write of its slot by one cycle
+============================  ============  ===========================================
+
+The order checker follows every mode, but numbers data blocks only for
+ECB, CBC and CTR, as the proof does, because GCM and XTS chunks add J0, tag
+and stolen blocks. The service checker counts the cycles in which the
+scheduler's own eligibility holds (offer, backlog, room, caps, no pin retry
+and outside the hazard window after a grant). The 24-cycle bound of the
+proof holds only at the harness's size and weights, so the top-level check
+is a starvation bound, and the scheduler's unit testbench
+(``sched_*_service`` runs) checks a bound worked out from the weights and
+quanta. The key store checker takes the job table of the descriptor engine
+as the reference and does not follow tweak requests, which the key store
+proof covers. The scheduler invariants of ``sched_safety`` and the key read
+property run in the top-level builds as the units' own assertions
+(``a_grant_offer_valid``, ``a_pin_commit_grant`` and the credit range checks
+of ``vb_sched_credit``, and ``a_read_owned`` of ``vb_keystore``).
 
 Coverage measurement
 --------------------
