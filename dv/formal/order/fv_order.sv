@@ -1023,6 +1023,19 @@ module fv_order
         lemma_claim = 1'b0;
       end
       if (unit_loaded[q] && unit_index[q] != '0 && unit_bad[q]) lemma_claim = 1'b0;
+      // slots of the dispatcher's own chunk on their way carry the output slot it holds
+      if (unit_loaded[q] && unit_claimed[q]) begin
+        for (int k = 0; k < STAGES; k++) begin
+          if (in_flight(stage[k], q) && stage[k].slot_valid && stage[k].land == unit_plan[q].land &&
+              stage[k].out_slot != unit_out[q]) begin
+            lemma_claim = 1'b0;
+          end
+        end
+        if (pipe_in.valid && pipe_in.queue == queue_t'(q) && head_found[q] &&
+            head_land[q] == LAND_USED_W'(unit_plan[q].land) && pipe_in.out_slot != unit_out[q]) begin
+          lemma_claim = 1'b0;
+        end
+      end
     end
   end
 
