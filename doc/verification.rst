@@ -916,9 +916,10 @@ those the harness offers, keep the tweak front end and engines idle, bound
 every block count by one chunk's blocks so that no sum of counts wraps, and
 state how far the end of a queue's head must have travelled before the
 dispatcher loads, claims for and issues the next chunk. Each of these closed
-a counterexample of the induction step at depth 1, and the step still fails
-from states that no run from reset reaches, so the invariant set is
-incomplete. Every invariant also runs as a concurrent assertion in the
+a counterexample of the induction step at depth 1. The last step that ended
+still failed, on ``a_lemma_out`` from a state that no run from reset
+reaches, and with the last invariant added the step had not ended after 13
+minutes of solving, so the invariant set is not shown to be complete. Every invariant also runs as a concurrent assertion in the
 harness's simulation (``make test-order``), which passes. Even once it
 closes, the proof leaves out the following:
 

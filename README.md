@@ -310,7 +310,7 @@ this check has not passed yet.
 | The scheduler and the dispatcher miss the clock in the whole builds | In the whole small build a path from a per-tenant count of vb_sched_count through the cap check and both picks fails by 348.8 ps (641.0 ps in the default build), and a path from the chunk lookup of vb_mode_chunks into vb_mode_dispatch by 74.6 ps. The proposed fixes (registered room flags computed from the next counts, a registered next chunk entry) are not made. These builds predate the inline port and the write engine change. |
 | No test resets a tenant while many of its records wait in the write engine's take, and the take's shares are not measured | tb_treset and tb_measure_treset run with the reset discard of the take, but neither queues many records of the tenant behind saturated writes, and no test compares the bytes taken per tenant with the weights. |
 | The ownership property does not include the inline port's slots | The formal and SVA ownership checks cover the round-key cache, the pipes, cache fills and tweak key reads. Inline sectors pin and read keys for the tenant latched at their first beat, which the inline unit test and tb_inline_free check, but the ownership harness does not drive inline chunks. |
-| The order proof is undecided and the service bound is proved unbounded only for 256-byte chunks | The order proof (vb_mode, 2 queues, ECB, CBC and CTR chunks) fails its induction step at depth 1, because the harness invariants still admit states that no run from reset reaches. It is listed as `formal:order/order` in `dv/known_issues.txt`, so `make formal` reports it as KNOWN. Even when closed it leaves out GCM, XTS and inline chunks, block data, queue discard and sizes above 2 queues. The service bound of 24 cycles is proved from every reachable state only when every chunk is 256 bytes long (`sched_bound`). With chunks of 128 to 256 bytes it is proved for the first 80 cycles after reset only, because k-induction at depth 27 fails its step and abc pdr did not decide within 50 minutes. The top-level service checker uses a starvation bound of 4,096 cycles, not the proved 24 cycles, and the top-level key store checker does not follow tweak requests. |
+| The order proof is undecided and the service bound is proved unbounded only for 256-byte chunks | The order proof (vb_mode, 2 queues, ECB, CBC and CTR chunks) does not close its induction step at depth 1. The last step that ended failed from a state that no run from reset reaches, and with the last invariant added the step had not ended after 13 minutes of solving. It is listed as `formal:order/order` in `dv/known_issues.txt`, so `make formal` reports it as KNOWN. Even when closed it leaves out GCM, XTS and inline chunks, block data, queue discard and sizes above 2 queues. The service bound of 24 cycles is proved from every reachable state only when every chunk is 256 bytes long (`sched_bound`). With chunks of 128 to 256 bytes it is proved for the first 80 cycles after reset only, because k-induction at depth 27 fails its step and abc pdr did not decide within 50 minutes. The top-level service checker uses a starvation bound of 4,096 cycles, not the proved 24 cycles, and the top-level key store checker does not follow tweak requests. |
 | Ten covergroup bins are missed | No case sends CBC or XTS jobs with lengths the mode rejects, an XTS job of one block or of zero length, a GCM job of exactly one chunk, or jobs of an unknown mode of most length classes. Each bin is listed as `cover:` in `dv/known_issues.txt`, so `make coverage` reports it and does not fail on it. |
 | Mutant M032 survives and is waived | It sets `last_write_valid_r` of vb_ghash in the first cycle after reset only, when the beat valid is still low, so the value is never written, compared or sent. No proof was written. |
 | The CI time targets are missed | lint and elab take about 4 minutes, the tests with coverage points 41 minutes and all five CI targets about an hour on 8 cores, against 10 and 30 minutes. The three top-level builds dominate, and the fairness and slow-tenant measurements each simulate for many minutes. No test was shortened. |
