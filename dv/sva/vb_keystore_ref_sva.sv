@@ -12,9 +12,9 @@ module vb_keystore_ref_sva
     input logic      i_adm_valid,
     input key_slot_t i_adm_slot,
     input logic      i_adm_rsp_ok,
-    input logic      i_job_valid   [NUM_JOBS],
-    input logic      i_job_key_ref [NUM_JOBS],
-    input key_slot_t i_job_key_slot[NUM_JOBS]
+    input logic      i_job_valid     [NUM_JOBS],
+    input logic      i_job_key_ref   [NUM_JOBS],
+    input key_slot_t i_job_key_slot  [NUM_JOBS]
 );
 
   logic      referenced;

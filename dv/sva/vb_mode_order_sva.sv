@@ -1,25 +1,25 @@
 module vb_mode_order_sva
   import vb_pkg::*;
 #(
-    parameter  int unsigned NUM_QUEUES  = 64,
-    parameter  int unsigned INLINE      = 0,
-    parameter  int unsigned PIPE_INDEX  = 0,
-    localparam int unsigned NUM_STREAMS = NUM_QUEUES + INLINE,
+    parameter  int unsigned NUM_QUEUES     = 64,
+    parameter  int unsigned INLINE         = 0,
+    parameter  int unsigned PIPE_INDEX     = 0,
+    localparam int unsigned NUM_STREAMS    = NUM_QUEUES + INLINE,
     localparam int unsigned STREAM_INDEX_W = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1,
-    localparam int unsigned DEPTH       = LAND_SLOTS,
-    localparam int unsigned DEPTH_W     = LAND_W
+    localparam int unsigned DEPTH          = LAND_SLOTS,
+    localparam int unsigned DEPTH_W        = LAND_W
 ) (
-    input logic      i_clk,
-    input logic      i_rst_n,
-    input logic      i_chunk_valid,
-    input chunk_t    i_chunk,
-    input logic      i_chunk_inline,
-    input slot_t     i_issue,
-    input logic      i_wr_valid,
-    input out_t      i_wr_slot,
-    input logic [OUT_BLOCK_W-1:0] i_wr_block,
-    input logic      i_done_valid,
-    input out_done_t i_done
+    input logic                        i_clk,
+    input logic                        i_rst_n,
+    input logic                        i_chunk_valid,
+    input chunk_t                      i_chunk,
+    input logic                        i_chunk_inline,
+    input slot_t                       i_issue,
+    input logic                        i_wr_valid,
+    input out_t                        i_wr_slot,
+    input logic      [OUT_BLOCK_W-1:0] i_wr_block,
+    input logic                        i_done_valid,
+    input out_done_t                   i_done
 );
 
   localparam int unsigned COUNT_W = DEPTH_W + 1;
@@ -36,37 +36,37 @@ module vb_mode_order_sva
   } chunk_id_t;
 
   // accepted chunks, by stream in acceptance order
-  chunk_id_t                  open_r       [NUM_STREAMS][DEPTH];
-  index_t                     open_head_r  [NUM_STREAMS];
-  count_t                     open_count_r [NUM_STREAMS];
+  chunk_id_t                       open_r        [NUM_STREAMS] [DEPTH];
+  index_t                          open_head_r   [NUM_STREAMS];
+  count_t                          open_count_r  [NUM_STREAMS];
 
   // chunks past the pipe input, by stream in end order, named by output slot
-  out_t                       ended_r      [NUM_STREAMS][DEPTH];
-  index_t                     ended_head_r [NUM_STREAMS];
-  count_t                     ended_count_r[NUM_STREAMS];
+  out_t                            ended_r       [NUM_STREAMS] [DEPTH];
+  index_t                          ended_head_r  [NUM_STREAMS];
+  count_t                          ended_count_r [NUM_STREAMS];
 
   // the head chunk at the pipe input
-  logic     [NUM_STREAMS-1:0] started_r;
-  out_t                       started_out_r[NUM_STREAMS];
-  logic     [OUT_BLOCK_W-1:0] issued_r     [NUM_STREAMS];
+  logic          [NUM_STREAMS-1:0] started_r;
+  out_t                            started_out_r [NUM_STREAMS];
+  logic          [OUT_BLOCK_W-1:0] issued_r      [NUM_STREAMS];
 
   // output slots
-  logic     [      SLOTS-1:0] slot_ended_r;
-  logic     [OUT_BLOCK_W-1:0] slot_written_r[SLOTS];
-  logic     [      SLOTS-1:0] slot_done_r;
-  stream_index_t              slot_stream_r[SLOTS];
+  logic          [      SLOTS-1:0] slot_ended_r;
+  logic          [OUT_BLOCK_W-1:0] slot_written_r[      SLOTS];
+  logic          [      SLOTS-1:0] slot_done_r;
+  stream_index_t                   slot_stream_r [      SLOTS];
 
-  logic                       accept;
-  stream_index_t              accept_stream;
-  logic                       accept_known;
-  logic                       pipe_valid;
-  stream_index_t              pipe_stream;
-  chunk_id_t                  pipe_id;
-  chunk_id_t                  head_id;
-  logic                       pipe_counted;
-  logic                       pipe_first;
-  stream_index_t              done_stream;
-  out_t                       done_expected;
+  logic                            accept;
+  stream_index_t                   accept_stream;
+  logic                            accept_known;
+  logic                            pipe_valid;
+  stream_index_t                   pipe_stream;
+  chunk_id_t                       pipe_id;
+  chunk_id_t                       head_id;
+  logic                            pipe_counted;
+  logic                            pipe_first;
+  stream_index_t                   done_stream;
+  out_t                            done_expected;
 
   assign accept = i_chunk_valid && i_chunk.pipe == pipe_t'(PIPE_INDEX);
   assign accept_stream = i_chunk_inline ? stream_index_t'(NUM_QUEUES) :
@@ -98,7 +98,10 @@ module vb_mode_order_sva
     end else begin
       if (accept && accept_known) begin
         open_r[accept_stream][index_t'(open_head_r[accept_stream] + open_count_r[accept_stream])] <=
-            '{job: i_chunk.job, key_slot: i_chunk.key_slot};
+            '{
+            job: i_chunk.job,
+            key_slot: i_chunk.key_slot
+        };
       end
       for (int s = 0; s < NUM_STREAMS; s++) begin
         open_count_r[s] <= open_count_r[s] +
@@ -129,10 +132,10 @@ module vb_mode_order_sva
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       slot_ended_r <= '0;
-      slot_done_r <= '1;
+      slot_done_r  <= '1;
       for (int o = 0; o < SLOTS; o++) begin
         slot_written_r[o] <= '0;
-        slot_stream_r[o] <= '0;
+        slot_stream_r[o]  <= '0;
       end
     end else begin
       if (pipe_valid && pipe_first) begin
@@ -141,7 +144,7 @@ module vb_mode_order_sva
         slot_written_r[i_issue.out_slot] <= '0;
       end
       if (pipe_valid && i_issue.chunk_last) begin
-        slot_ended_r[i_issue.out_slot] <= 1'b1;
+        slot_ended_r[i_issue.out_slot]  <= 1'b1;
         slot_stream_r[i_issue.out_slot] <= pipe_stream;
       end
       if (i_wr_valid) begin

@@ -5,10 +5,10 @@ module vb_sched_service_sva
     parameter  int unsigned BOUND      = 4096,
     localparam int unsigned WAIT_W     = $clog2(BOUND + 2)
 ) (
-    input logic                  i_clk,
-    input logic                  i_rst_n,
-    input logic [NUM_QUEUES-1:0] i_eligible,
-    input grant_t                i_grant
+    input logic                    i_clk,
+    input logic                    i_rst_n,
+    input logic   [NUM_QUEUES-1:0] i_eligible,
+    input grant_t                  i_grant
 );
 
   logic [WAIT_W-1:0] wait_r[NUM_QUEUES];
