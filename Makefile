@@ -140,9 +140,27 @@ RESULTS := $(BUILD)/results
 KNOWN_ISSUES := dv/known_issues.txt
 TEST_TIMEOUT ?= 900
 TEST_SIM_LIMIT_NS ?= 50000000
-VERILATOR_TEST_FLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal \
-  --x-assign unique --x-initial unique -DVB_RAM_RANDOM_INIT --build-jobs 1
+VERILATOR_SIM_FLAGS := --timing --assert --timescale 1ns/1ps -Wno-fatal \
+  --x-assign unique --x-initial unique -DVB_RAM_RANDOM_INIT
+VERILATOR_TEST_FLAGS := --binary $(VERILATOR_SIM_FLAGS)
 COVERAGE_FLAGS := --coverage-line --coverage-user
+
+# Test builds are verilated without --build, and their C++ is compiled by a
+# make below this one, so the compilers of every build share the JOBS slots.
+# A unit's model is compiled as OUTPUT_GROUPS files. The whole-design builds
+# set more, because one file of the whole model compiles longer than any test
+# runs.
+TEST_BUILD_FLAGS := $(VERILATOR_SIM_FLAGS) --main --exe
+OUTPUT_GROUPS ?= 1
+
+# wall, user and system seconds of a command, and what it belongs to
+TIMED = /usr/bin/time -f "%e %U %S $(2)" -a -o $(1)
+
+# The Verilator runtime is compiled once per run, in a model of its own, and
+# copied into every build whose model sets the same VM_ flags. The copies are
+# newer than the build's makefile, so its make takes them as up to date.
+RUNTIME := $(SIM)/verilated_runtime
+runtime_flags = grep -hE '^VM_(SC|COVERAGE|TIMING|TRACE[A-Z_]*|SAIF) ' $(1)/*_classes.mk
 
 define vb_test
 TEST_BUILDS += $(1)
@@ -177,14 +195,27 @@ endef
 
 .SECONDEXPANSION:
 
-$(SIM)/%/build.rc: FORCE
+$(RUNTIME)/build.rc: FORCE
+	@mkdir -p $(@D); rm -f $(@D)/build.time; \
+	printf 'module vb_test_runtime;\n  initial #1 $$finish;\nendmodule\n' > $(@D)/runtime.sv; \
+	if $(call TIMED,$(@D)/build.time,runtime) $(VERILATOR) $(TEST_BUILD_FLAGS) $(if $(COVERAGE),$(COVERAGE_FLAGS)) \
+	    --top-module vb_test_runtime --Mdir $(@D)/obj -o sim $(@D)/runtime.sv > $(@D)/build.log 2>&1 && \
+	  $(call TIMED,$(@D)/build.time,runtime) $(MAKE) -C $(@D)/obj -f Vvb_test_runtime.mk >> $(@D)/build.log 2>&1; \
+	then echo 0 > $@; else echo 1 > $@; tail -n 30 $(@D)/build.log; echo "the runtime did not build"; fi
+
+$(SIM)/%/build.rc: $(RUNTIME)/build.rc FORCE
 	@$(shell mkdir -p $(@D))
 	@$(file >$(@D)/watchdog.sv,$(call watchdog_source,$(BUILD_TOP_$*)))
-	@start=$$(date +%s); \
-	if $(VERILATOR) $(VERILATOR_TEST_FLAGS) $(if $(COVERAGE),$(COVERAGE_FLAGS)) \
+	@start=$$(date +%s); rm -f $(@D)/build.time $(@D)/obj/sim; \
+	if $(call TIMED,$(@D)/build.time,$*) $(VERILATOR) $(TEST_BUILD_FLAGS) $(if $(COVERAGE),$(COVERAGE_FLAGS)) \
+	    --output-groups $(or $(BUILD_GROUPS_$*),$(OUTPUT_GROUPS)) \
 	    --top-module $(BUILD_TOP_$*) --Mdir $(@D)/obj -o sim $(WAIVERS) \
 	    $(addprefix -f ,$(BUILD_FILELISTS_$*)) $(BUILD_SOURCES_$*) $(@D)/watchdog.sv \
-	    $(BUILD_FLAGS_$*) > $(@D)/build.log 2>&1; then \
+	    $(BUILD_FLAGS_$*) > $(@D)/build.log 2>&1 && \
+	  { [ "$$(cat $<)" != 0 ] || [ "$$($(call runtime_flags,$(@D)/obj))" != "$$($(call runtime_flags,$(RUNTIME)/obj))" ] || \
+	    cp $(RUNTIME)/obj/verilated*.o $(RUNTIME)/obj/verilated*.d $(@D)/obj/; } && \
+	  $(call TIMED,$(@D)/build.time,$*) $(MAKE) -C $(@D)/obj -f V$(BUILD_TOP_$*).mk \
+	    >> $(@D)/build.log 2>&1; then \
 	  echo 0 > $@; echo "built   $*"; \
 	else \
 	  echo 1 > $@; tail -n 30 $(@D)/build.log; echo "BUILD FAILED $*, see $(@D)/build.log"; \
@@ -197,8 +228,9 @@ $(RESULTS)/%.result: $(SIM)/$$(TEST_BUILD_$$*)/build.rc FORCE
 	if [ "$$(cat $<)" != 0 ]; then \
 	  status="FAIL build"; \
 	else \
-	  rc=0; start=$$(date +%s); \
-	  timeout -k 10 $(TEST_TIMEOUT) $(SIM)/$(TEST_BUILD_$*)/obj/sim \
+	  rc=0; start=$$(date +%s); rm -f $(RESULTS)/$*.time; \
+	  timeout -k 10 $(TEST_TIMEOUT) $(call TIMED,$(RESULTS)/$*.time,$(TEST_BUILD_$*)) \
+	    $(SIM)/$(TEST_BUILD_$*)/obj/sim \
 	    +verilator+seed+$(TEST_SEED_$*) +verilator+rand+reset+2 \
 	    $(if $(COVERAGE),+verilator+coverage+file+$(RESULTS)/$*.dat) $(TEST_ARGS_$*) \
 	    > $$log 2>&1 || rc=$$?; \
@@ -228,9 +260,13 @@ $(MODEL_RESULT): FORCE
 
 test-results: $(foreach t,$(SELECTED),$(RESULTS)/$(t).result) $(if $(WITH_MODEL),$(MODEL_RESULT))
 
+# The times of the last run are kept, so that the longest build and run is
+# started first.
+ordered = $(shell $(PYTHON) scripts/report.py order --results $(RESULTS) $(1))
+
 test:
 	@rm -f $(RESULTS)/*.result $(RESULTS)/*.dat $(RESULTS)/*.seconds $(MODEL_RESULT)
-	@$(MAKE) -j$(JOBS) -k test-results SELECTED="$(TESTS)" WITH_MODEL=1 || true
+	@$(MAKE) -j$(JOBS) -k test-results SELECTED="$(call ordered,$(TESTS))" WITH_MODEL=1 || true
 	@$(PYTHON) scripts/report.py test --results $(RESULTS) --known $(KNOWN_ISSUES) \
 	  $(if $(wildcard $(MODEL_DIR)),--model $(RESULTS)) $(TESTS)
 
@@ -239,7 +275,7 @@ list-tests:
 
 $(addprefix test-,$(TEST_GROUPS)): test-%:
 	@rm -f $(foreach t,$(GROUP_TESTS_$*),$(RESULTS)/$(t).result $(RESULTS)/$(t).dat)
-	@$(MAKE) -j$(JOBS) -k test-results SELECTED="$(GROUP_TESTS_$*)" || true
+	@$(MAKE) -j$(JOBS) -k test-results SELECTED="$(call ordered,$(GROUP_TESTS_$*))" || true
 	@$(PYTHON) scripts/report.py test --results $(RESULTS) --known $(KNOWN_ISSUES) \
 	  $(GROUP_TESTS_$*)
 

@@ -201,17 +201,49 @@ def clean_environment():
     return env
 
 
+class Slots:
+    # A make jobserver shared by every row. A row takes one slot while its
+    # command runs, and the make it starts takes more for parallel compiles,
+    # so a whole-design build spreads over the slots the unit rows leave.
+
+    def __init__(self, count):
+        self.read, self.write = os.pipe()
+        os.write(self.write, b"+" * count)
+
+    def take(self):
+        os.read(self.read, 1)
+
+    def give(self):
+        os.write(self.write, b"+")
+
+    def environment(self):
+        env = clean_environment()
+        env["MAKEFLAGS"] = f"-j --jobserver-auth={self.read},{self.write}"
+        return env
+
+
+SLOTS = None
+
+
 def run_command(command, folder, timeout, log):
     # the return code, or None after the whole process group was stopped
-    with log.open("w") as handle:
-        process = subprocess.Popen(command, cwd=folder, stdout=handle, stderr=subprocess.STDOUT,
-                                   env=clean_environment(), start_new_session=True)
-        try:
-            return process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return None
+    if SLOTS:
+        SLOTS.take()
+    try:
+        with log.open("w") as handle:
+            process = subprocess.Popen(
+                command, cwd=folder, stdout=handle, stderr=subprocess.STDOUT,
+                env=SLOTS.environment() if SLOTS else clean_environment(),
+                pass_fds=(SLOTS.read, SLOTS.write) if SLOTS else (), start_new_session=True)
+            try:
+                return process.wait(timeout=timeout)
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                return None
+    finally:
+        if SLOTS:
+            SLOTS.give()
 
 
 def known_test(name, known):
@@ -220,7 +252,7 @@ def known_test(name, known):
 
 def run_test(copy, test, timeout):
     # the status of one test in the copy, or None after a wall-clock time-out
-    command = ["make", "test-results", f"SELECTED={test}", "JOBS=1", "BUILD=build"]
+    command = ["make", "test-results", f"SELECTED={test}", "BUILD=build"]
     log = copy / f"mutant.{test}.log"
     if run_command(command, copy, timeout, log) is None:
         return None
@@ -284,6 +316,19 @@ def run(args):
         rows.remove(row)
         counts["no test"] = counts.get("no test", 0) + 1
         print(f"{row['id']} no test    {row['target']} is not a test of make test", flush=True)
+    # longest first, from the last run's times, whole-design targets first
+    # when there are none
+    last_seconds = {}
+    if (work / "results.tsv").exists():
+        for line in (work / "results.tsv").read_text().splitlines():
+            fields = line.split("\t")
+            if len(fields) > 2 and fields[2].isdigit():
+                last_seconds[fields[0]] = int(fields[2])
+    table_order = list(rows)
+    rows.sort(key=lambda row: (row["id"] not in last_seconds, row["target"].startswith("tb_"),
+                               last_seconds.get(row["id"], 0)), reverse=True)
+    global SLOTS
+    SLOTS = Slots(args.jobs)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(finish_row, row, work, args, known): row for row in rows}
         for future in as_completed(futures):
@@ -293,7 +338,7 @@ def run(args):
             report[row["id"]] = f"{row['id']}\t{status}\t{seconds}\t{detail}"
             print(f"{row['id']} {status:10} {seconds:5d} s {row['file']}:{row['line']} {detail}",
                   flush=True)
-    (work / "results.tsv").write_text("".join(report[row["id"]] + "\n" for row in rows))
+    (work / "results.tsv").write_text("".join(report[row["id"]] + "\n" for row in table_order))
     print("mutants: " + ", ".join(f"{count} {status}" for status, count in sorted(counts.items())))
     return 0 if set(counts) <= {"killed", "equivalent", "waived"} else 1
 

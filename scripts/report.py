@@ -71,16 +71,78 @@ def report_tests(args):
             else:
                 blocking += 1
                 print(f"FAIL    {test}: {status}, log {results}/{test}.log")
-    # the longest builds and runs, where the wall time of the target goes
-    timed = []
-    for path in list(results.glob("*.seconds")) + list((results.parent / "sim").glob("*/build.seconds")):
-        name = f"build {path.parent.name}" if path.name == "build.seconds" else path.stem
-        if path.read_text().strip().isdigit():
-            timed.append((int(path.read_text()), name))
-    if timed:
-        print("longest: " + ", ".join(f"{name} {seconds} s" for seconds, name in sorted(timed)[-8:][::-1]))
+    print_timing(results, [test for test, _ in rows])
     print(f"test: {passed} passed, {failed} failed")
     return 1 if blocking else 0
+
+
+def read_times(path):
+    # wall, user and system seconds summed over the lines of a .time file,
+    # and the build named on them
+    wall = cpu = 0.0
+    build = None
+    for line in path.read_text().splitlines():
+        fields = line.split()
+        if len(fields) < 3:
+            continue
+        try:
+            wall += float(fields[0])
+            cpu += float(fields[1]) + float(fields[2])
+        except ValueError:
+            continue
+        if len(fields) > 3:
+            build = fields[3]
+    return wall, cpu, build
+
+
+def test_times(results):
+    # {test: (wall, cpu, build)} and {build: (wall, cpu)} of the last run
+    tests = {path.stem: read_times(path) for path in results.glob("*.time")}
+    builds = {}
+    for path in (results.parent / "sim").glob("*/build.time"):
+        wall, cpu, _ = read_times(path)
+        builds[path.parent.name] = (wall, cpu)
+    return tests, builds
+
+
+def print_timing(results, names):
+    # CPU time and the longest chain of one build and one run, which bounds
+    # the wall time of the target however many cores it has
+    tests, builds = test_times(results)
+    timed = [name for name in names if name in tests]
+    if not timed:
+        return
+    used = ({tests[name][2] for name in timed} | {"verilated_runtime"}) & set(builds)
+    build_cpu = sum(builds[build][1] for build in used)
+    run_cpu = sum(tests[name][1] for name in timed)
+    chains = sorted(((builds.get(tests[name][2], (0.0, 0.0))[0] + tests[name][0], name)
+                     for name in timed), reverse=True)
+    longest = sorted(((tests[name][0], name) for name in timed), reverse=True)[:8]
+    slowest = sorted(((builds[build][0], build) for build in used), reverse=True)[:4]
+    print(f"timing: {len(timed)} of {len(names)} tests timed, {len(used)} builds, "
+          f"CPU {build_cpu / 60:.1f} min in builds and {run_cpu / 60:.1f} min in runs")
+    print(f"timing: longest chain {chains[0][0] / 60:.1f} min, "
+          f"build {tests[chains[0][1]][2]} then {chains[0][1]}")
+    print("timing: longest runs " + ", ".join(f"{name} {wall:.0f} s" for wall, name in longest))
+    print("timing: longest builds " + ", ".join(f"{build} {wall:.0f} s" for wall, build in slowest))
+
+
+def order_tests(args):
+    # Longest build and run first, from the times of the last run. A test
+    # with no time yet goes first, top-level measurements ahead of the
+    # other top-level tests and those ahead of the units.
+    tests, builds = test_times(Path(args.results))
+
+    def cost(indexed):
+        index, name = indexed
+        if name not in tests:
+            rank = 2 if name.startswith("tb_measure") else 1 if name.startswith("tb_") else 0
+            return (1, rank, -index)
+        wall, _, build = tests[name]
+        return (0, builds.get(build, (0.0, 0.0))[0] + wall, -index)
+
+    print(" ".join(name for _, name in sorted(enumerate(args.tests), key=cost, reverse=True)))
+    return 0
 
 
 def read_points(path):
@@ -331,6 +393,9 @@ def main():
     formal.add_argument("--results", required=True)
     formal.add_argument("--known", required=True)
     formal.add_argument("proofs", nargs="*")
+    order = commands.add_parser("order")
+    order.add_argument("--results", required=True)
+    order.add_argument("tests", nargs="*")
     synth = commands.add_parser("synth")
     synth.add_argument("--dir", required=True)
     synth.add_argument("--unit", required=True)
@@ -338,7 +403,7 @@ def main():
     synth.add_argument("--params", default="")
     args = parser.parse_args()
     handlers = {"test": report_tests, "coverage": report_coverage, "synth": report_synth,
-                "formal": report_formal}
+                "formal": report_formal, "order": order_tests}
     sys.exit(handlers[args.command](args))
 
 

@@ -7,10 +7,9 @@ TB_PROGRAMS := $(SIM)/tb_programs
 TB_MODEL_SOURCES := $(wildcard dv/model/vbmodel/*.py)
 TB_PLUSARGS := +verilator+quiet
 
-# The top-level builds are compiled in several groups at once, because one
-# translation unit of the whole model takes longer than every other test.
-TB_BUILD_JOBS ?= $(JOBS)
-$(foreach c,$(CONFIGS),$(eval $(call vb_test,tb_$(c),$(TB_FILELIST),$(TB_SOURCES),tb_top,$(addprefix -G,$(CONFIG_$(c))) --build-jobs $(TB_BUILD_JOBS),)))
+TB_OUTPUT_GROUPS ?= 16
+$(foreach c,$(CONFIGS),$(eval $(call vb_test,tb_$(c),$(TB_FILELIST),$(TB_SOURCES),tb_top,$(addprefix -G,$(CONFIG_$(c))),))\
+  $(eval BUILD_GROUPS_tb_$(c) := $(TB_OUTPUT_GROUPS)))
 
 # name, configuration, program (@SEED@ stands for the seed), seeds, plusargs
 define tb_program
