@@ -151,7 +151,7 @@ COVERAGE_FLAGS := --coverage-line --coverage-user
 # set more, because one file of the whole model compiles longer than any test
 # runs.
 TEST_BUILD_FLAGS := $(VERILATOR_SIM_FLAGS) --main --exe
-OUTPUT_GROUPS ?= 1
+OUTPUT_GROUPS ?= 4
 
 # wall, user and system seconds of a command, and what it belongs to
 TIMED = /usr/bin/time -f "%e %U %S $(2)" -a -o $(1)
@@ -160,7 +160,7 @@ TIMED = /usr/bin/time -f "%e %U %S $(2)" -a -o $(1)
 # copied into every build whose model sets the same VM_ flags. The copies are
 # newer than the build's makefile, so its make takes them as up to date.
 RUNTIME := $(SIM)/verilated_runtime
-runtime_flags = grep -hE '^VM_(SC|COVERAGE|TIMING|TRACE[A-Z_]*|SAIF) ' $(1)/*_classes.mk
+runtime_flags = grep -hE '^VM_[A-Z0-9_]+ = |^\s+-D' $(1)/*.mk | grep -v PREFIX
 
 define vb_test
 TEST_BUILDS += $(1)

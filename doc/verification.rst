@@ -725,8 +725,12 @@ table only if it no longer builds or its line is gone. A row whose text is
 unchanged but has moved is given its new line number.
 
 ``make mutants`` copies the tree for each row, applies the fault to the copy
-and runs the row's test there, as ``make test-results SELECTED=<test>`` with
-one job. Up to ``JOBS`` rows run at once. The fault is killed when the test
+and runs the row's test there, as ``make test-results SELECTED=<test>``. Up to
+``JOBS`` rows run at once, and every row's make takes its compile jobs from one
+jobserver of ``JOBS`` slots, so a top-level build spreads over the slots that
+the unit rows leave free. Rows start longest first, by their times in
+``build/mutants/results.tsv`` from the last run, or with the top-level rows
+first when there are none. The fault is killed when the test
 fails, by a check, a design assertion or the testbench's cycle watchdog. A
 build error, a wall-clock time-out (``--timeout``, 30 minutes), a missing
 result or a test name that ``make test`` does not have is not a kill, and a
@@ -945,7 +949,30 @@ Coverage measurement
 coverage (``--coverage-line --coverage-user``), runs each test with its data
 file in the results folder and merges all data files with
 ``verilator_coverage``. It fails on a failing test as ``make test`` does, so CI
-runs the tests once, in this build. The coverage points make the generated
+runs the tests once, in this build.
+
+Test builds and schedule
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each configuration of ``tb_top`` and each unit build is built once per run,
+and every test of it is a run of that binary with its own plusargs. A build is
+verilated without Verilator's ``--build``, and its C++ is compiled by a make
+below the test run, so the compilers of all builds and the simulations share
+the ``JOBS`` slots. A unit model is compiled as ``OUTPUT_GROUPS`` files (4) and
+a top-level model as ``TB_OUTPUT_GROUPS`` files (16), because one file of the
+whole model compiles for longer than any test runs. The Verilator runtime
+(``verilated*.o``) is compiled once per run in ``sim/verilated_runtime`` and
+copied into every build whose model sets the same ``VM_`` flags, which saves
+about 14 s of CPU per build.
+
+Every build and run writes its wall, user and system seconds to a ``.time``
+file beside its log. The report of ``make test`` ends with the CPU minutes of
+the builds and runs, the longest chain of one build and one of its runs, which
+bounds the wall time of the target on any number of cores, and the longest
+runs and builds. The next ``make test`` or ``make coverage`` in the same folder
+starts the tests in the order of that chain, longest first. Tests without a
+time, as in a fresh folder, start first, the top-level measurements ahead of
+the other top-level tests and those ahead of the units. The coverage points make the generated
 C++ of a top-level build about 30 % larger (38 MB against 29 MB for the min
 build). ``make coverage-report`` merges and reports the data of
 the last run again. The build folder then holds the merged data
