@@ -159,7 +159,9 @@ TIMED = /usr/bin/time -f "%e %U %S $(2)" -a -o $(1)
 # The Verilator runtime is compiled once per run, in a model of its own, and
 # copied into every build whose model sets the same VM_ flags. The copies are
 # newer than the build's makefile, so its make takes them as up to date.
-RUNTIME := $(SIM)/verilated_runtime
+# SHARED_RUNTIME names one that is already built, as the mutant copies do.
+SHARED_RUNTIME ?=
+RUNTIME := $(or $(SHARED_RUNTIME),$(SIM)/verilated_runtime)
 runtime_flags = grep -hE '^VM_[A-Z0-9_]+ = |^\s+-D' $(1)/*.mk | grep -v PREFIX
 
 define vb_test
@@ -195,7 +197,7 @@ endef
 
 .SECONDEXPANSION:
 
-$(RUNTIME)/build.rc: FORCE
+$(SIM)/verilated_runtime/build.rc: FORCE
 	@mkdir -p $(@D); rm -f $(@D)/build.time; \
 	printf 'module vb_test_runtime;\n  initial #1 $$finish;\nendmodule\n' > $(@D)/runtime.sv; \
 	if $(call TIMED,$(@D)/build.time,runtime) $(VERILATOR) $(TEST_BUILD_FLAGS) $(if $(COVERAGE),$(COVERAGE_FLAGS)) \

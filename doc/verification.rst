@@ -730,7 +730,8 @@ and runs the row's test there, as ``make test-results SELECTED=<test>``. Up to
 jobserver of ``JOBS`` slots, so a top-level build spreads over the slots that
 the unit rows leave free. Rows start longest first, by their times in
 ``build/mutants/results.tsv`` from the last run, or with the top-level rows
-first when there are none. The fault is killed when the test
+first when there are none. The Verilator runtime is built once for all
+copies (``SHARED_RUNTIME``). The fault is killed when the test
 fails, by a check, a design assertion or the testbench's cycle watchdog. A
 build error, a wall-clock time-out (``--timeout``, 30 minutes), a missing
 result or a test name that ``make test`` does not have is not a kill, and a

@@ -250,9 +250,14 @@ def known_test(name, known):
     return name in known or re.sub(r"_s\d+$", "", name) in known
 
 
+RUNTIME = None
+
+
 def run_test(copy, test, timeout):
     # the status of one test in the copy, or None after a wall-clock time-out
     command = ["make", "test-results", f"SELECTED={test}", "BUILD=build"]
+    if RUNTIME:
+        command.append(f"SHARED_RUNTIME={RUNTIME}")
     log = copy / f"mutant.{test}.log"
     if run_command(command, copy, timeout, log) is None:
         return None
@@ -327,7 +332,13 @@ def run(args):
     table_order = list(rows)
     rows.sort(key=lambda row: (row["id"] not in last_seconds, row["target"].startswith("tb_"),
                                last_seconds.get(row["id"], 0)), reverse=True)
-    global SLOTS
+    # one Verilator runtime for every copy
+    global SLOTS, RUNTIME
+    runtime = work / "runtime/sim/verilated_runtime"
+    subprocess.run(["make", f"BUILD={work / 'runtime'}", f"{runtime}/build.rc"],
+                   env=clean_environment(), stdout=subprocess.DEVNULL, check=False)
+    if (runtime / "build.rc").exists():
+        RUNTIME = runtime
     SLOTS = Slots(args.jobs)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(finish_row, row, work, args, known): row for row in rows}
