@@ -960,8 +960,10 @@ and every test of it is a run of that binary with its own plusargs. A build is
 verilated without Verilator's ``--build``, and its C++ is compiled by a make
 below the test run, so the compilers of all builds and the simulations share
 the ``JOBS`` slots. A unit model is compiled as ``OUTPUT_GROUPS`` files (4) and
-a top-level model as ``TB_OUTPUT_GROUPS`` files (16), because one file of the
-whole model compiles for longer than any test runs. The Verilator runtime
+a top-level model as ``TB_OUTPUT_GROUPS`` files (8), because one file of the
+whole model compiles for longer than any test runs. Verilator 5.052 does not
+group the top-level model at all when asked for 16 files, and each of its
+about 170 files is then compiled alone. The Verilator runtime
 (``verilated*.o``) is compiled once per run in ``sim/verilated_runtime`` and
 copied into every build whose model sets the same ``VM_`` flags, which saves
 about 14 s of CPU per build.

@@ -7,7 +7,7 @@ TB_PROGRAMS := $(SIM)/tb_programs
 TB_MODEL_SOURCES := $(wildcard dv/model/vbmodel/*.py)
 TB_PLUSARGS := +verilator+quiet
 
-TB_OUTPUT_GROUPS ?= 16
+TB_OUTPUT_GROUPS ?= 8
 $(foreach c,$(CONFIGS),$(eval $(call vb_test,tb_$(c),$(TB_FILELIST),$(TB_SOURCES),tb_top,$(addprefix -G,$(CONFIG_$(c))),))\
   $(eval BUILD_GROUPS_tb_$(c) := $(TB_OUTPUT_GROUPS)))
 

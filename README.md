@@ -73,7 +73,11 @@ make mutants
 
 `make test` builds and runs every unit and top-level testbench with Verilator
 and the Python model tests with pytest, in parallel on all cores (set `JOBS=n`
-to change this). It ends with a line `test: N passed, N failed`. Tests listed
+to change this). The compilers of all builds and the simulations share the
+`JOBS` slots, and the tests start longest first, by the times of the last run
+in the same build folder. It ends with the CPU time of the builds and runs,
+the longest chain of one build and one run, and a line `test: N passed, N
+failed`. Tests listed
 in `dv/known_issues.txt` are run and reported but do not fail the target.
 `make coverage` runs the same tests once, built with coverage points, fails
 as `make test` does on a failing test, and then merges and reports the
