@@ -316,6 +316,6 @@ this check has not passed yet.
 | The order proof is undecided and the service bound is proved to a depth only | The order proof (vb_mode, 2 queues, ECB, CBC and CTR chunks) fails its induction step at depth 1 and at depth 3, because the harness invariants still admit states that no run from reset reaches. It is listed as `formal:order/order` in `dv/known_issues.txt`, so `make formal` reports it as KNOWN. Even when closed it leaves out GCM, XTS and inline chunks, block data, queue discard and sizes above 2 queues. The service bound of 24 cycles is proved for the first 80 cycles after reset only: k-induction at depth 27 fails its step and abc pdr did not decide within 50 minutes. The order property and the service bound have no concurrent twin in the top-level builds. |
 | Ten covergroup bins are missed | No case sends CBC or XTS jobs with lengths the mode rejects, an XTS job of one block or of zero length, a GCM job of exactly one chunk, or jobs of an unknown mode of most length classes. Each bin is listed as `cover:` in `dv/known_issues.txt`, so `make coverage` reports it and does not fail on it. |
 | Mutant M032 survives and is waived | It sets `last_write_valid_r` of vb_ghash in the first cycle after reset only, when the beat valid is still low, so the value is never written, compared or sent. No proof was written. |
-| The CI time targets are missed | lint and elab take about 4 minutes, the tests with coverage points 41 minutes and all five CI targets about an hour on 8 cores, against 10 and 30 minutes. The three top-level builds dominate, and the fairness and slow-tenant measurements each simulate for many minutes. No test was shortened. |
+| The CI time targets are missed | In the last full CI run lint and elab took about 4 minutes, the tests with coverage points 41 minutes and all five CI targets about an hour on 8 cores, against 10 and 30 minutes. The three top-level builds dominated. In that run each of them compiled its C++ in its own compiler jobs beside the other builds, and every build compiled its own Verilator runtime. The builds now share the `JOBS` slots and one runtime, but `make coverage` has not been timed on 8 cores since. No test was shortened. |
 | make pnr is only partly run | vb_sm4_round, vb_sm4_iter and vb_err pass. vb_csr at 8 queues was in the flow at the time of writing. vb_keycache, vb_ghash, vb_keystore, vb_dma, vb_sched, vb_desc, the parts of vb_mode, the inline unit and the small whole build have not been run. The Verilator gate-level test of the small build did not finish its build. |
 | The `measure` throughput figures vary between runs | They are from seed 1 and move with any change of the scheduler or the write engine. |
