@@ -213,6 +213,14 @@ is still in flight at a tenant reset is visible. Assertions check the AXI
 rules on every port. A cycle watchdog ends any test that stops making
 progress. Every test ends with one ``PASS`` or ``FAIL`` line.
 
+Test builds define ``VB_RAM_RANDOM_INIT``, and the RAM models then fill their
+contents at time zero from a generator of their own (splitmix64), seeded from
+``+verilator+seed`` and the instance path. The testbench's random stream
+(delays, stalls, read return order) therefore does not move when a RAM is
+added to the design or resized. With the contents drawn by ``$urandom``, one
+added RAM in the inline unit moved the end of all five inline unit runs by up
+to 35 us, and with the generator the five runs are unchanged.
+
 ``tb_top`` takes ``NUM_QUEUES``, ``NUM_KEY_SLOTS`` and ``NUM_PIPES`` as
 parameters. ``make test-tb`` builds it once for each configuration of the
 Makefile and runs every program listed in ``dv/tb/test.mk``.
