@@ -73,7 +73,11 @@ make mutants
 
 `make test` builds and runs every unit and top-level testbench with Verilator
 and the Python model tests with pytest, in parallel on all cores (set `JOBS=n`
-to change this). It ends with a line `test: N passed, N failed`. Tests listed
+to change this). The compilers of all builds and the simulations share the
+`JOBS` slots, and the tests start longest first, by the times of the last run
+in the same build folder. It ends with the CPU time of the builds and runs,
+the longest chain of one build and one run, and a line `test: N passed, N
+failed`. Tests listed
 in `dv/known_issues.txt` are run and reported but do not fail the target.
 `make coverage` runs the same tests once, built with coverage points, fails
 as `make test` does on a failing test, and then merges and reports the
@@ -384,6 +388,6 @@ testbench. Its first pass would still need about 6 GB.
 | Payload writes are not shared by weight when they are the bottleneck (tb_measure_fair_writes) | Four backlogged tenants weighted 1, 2, 4 and 8 with 4 KiB jobs and a W channel stalled in 30% of the cycles: over the span the weight-1 tenant gets 11.3% more than its share and up to 23.1% more in a 256 KiB window, the weight-2 tenant up to 11.3% more and the weight-8 tenant up to 4.6% less, against 5%. The same jobs with writes answered after 10 to 40 cycles and no W stall deviate further (weight 1 up to 42.1% above its share, weight 4 up to 40.3% below), so the shares are already missed in the grants and the take does not add the deviation. |
 | The order proof is undecided and the service bound is proved unbounded only for 256-byte chunks | The order proof (vb_mode, 2 queues, ECB, CBC and CTR chunks) does not close its induction step at depth 1. The last step that ended failed from a state that no run from reset reaches, and with the last invariant added the step had not ended after 13 minutes of solving. It is listed as `formal:order/order` in `dv/known_issues.txt`, so `make formal` reports it as KNOWN. Even when closed it leaves out GCM, XTS and inline chunks, block data, queue discard and sizes above 2 queues. The service bound of 24 cycles is proved from every reachable state only when every chunk is 256 bytes long (`sched_bound`). With chunks of 128 to 256 bytes it is proved for the first 80 cycles after reset only, because k-induction at depth 27 fails its step and abc pdr did not decide within 50 minutes. The top-level service checker uses a starvation bound of 4,096 cycles, not the proved 24 cycles, and the top-level key store checker does not follow tweak requests. |
 | Mutant M032 survives and is waived | It sets `last_write_valid_r` of vb_ghash in the first cycle after reset only, when the beat valid is still low, so the value is never written, compared or sent. No proof was written. |
-| The CI time targets are missed | lint and elab take about 4 minutes, the tests with coverage points 41 minutes and all five CI targets about an hour on 8 cores, against 10 and 30 minutes. The three top-level builds dominate, and the fairness and slow-tenant measurements each simulate for many minutes. No test was shortened. |
+| The CI time targets are missed | In the last full CI run lint and elab took about 4 minutes, the tests with coverage points 41 minutes and all five CI targets about an hour on 8 cores, against 10 and 30 minutes. The three top-level builds dominated. In that run each of them compiled its C++ in its own compiler jobs beside the other builds, and every build compiled its own Verilator runtime. The builds now share the `JOBS` slots and one runtime, but `make coverage` has not been timed on 8 cores since. No test was shortened. |
 | make pnr is only partly run, and the Verilator gate-level test does not fit in memory | vb_sm4_round, vb_sm4_iter and vb_err pass. vb_csr at 8 queues stalled in detailed routing on a 120 by 120 µm die and is queued again on a 180 by 180 µm die with its pins four tracks apart. vb_keycache was in the flow at the time of writing, and vb_keystore, vb_ghash, vb_csr, vb_sched, vb_inline and the parts of vb_desc, vb_dma and vb_mode are queued and have not completed. The rest of vb_dma_wr_ctrl (33,788 cells) and the small whole build are not laid out. The Verilator build of the small build's netlist (643,892 cells) needs about 10 GB and was killed when the machine ran out of memory. In the Icarus check of the current netlist the three valids of the memory port are unknown from the ninth cycle after reset, starting from deficit bits of vb_dma_wr_take whose mapped reset logic X simulation cannot resolve. |
 | The `measure` throughput figures vary between runs | They are from seed 1 and move with any change of the scheduler or the write engine. |
