@@ -75,7 +75,7 @@ Data read tag                   64, split evenly over pipes   grant, last R beat
 Landing slot                    64 x 256 bytes per pipe       grant, last byte used by the dispatcher
 Output slot                     48 x 288 bytes per pipe       claim at dispatch start, last W beat
 Data write tag                  32                            AW, B
-Control read tag                16                            AR, last R beat
+Control read tag                32                            AR, last R beat
 Control write tag               8                             AW, B
 Cache entry pin                 one per granted chunk         grant, the chunk's last slot leaves the pipe
 Pipeline slot                   one per block in a pipe       dispatch, pipe exit
@@ -88,10 +88,39 @@ blocks because a chunk completes at most 17 blocks (15 carried bytes and 256
 new bytes) and GCM encryption adds the tag block.
 
 Every queue owns one reserved job entry. The other entries are shared under
-the per-tenant job cap. Control read tags 1 to 7 are shared by descriptor and
-SGL reads. Tag 0 and tags 8 to 15 serve only the descriptor fetches of queues
-with no job in the table, so queues rung together fetch their first
-descriptors in parallel while the shared pool keeps its size.
+the per-tenant job cap. Control read tags 0 to 7 serve only the descriptor
+fetches of queues with no job in the table, so queues rung together fetch
+their first descriptors in parallel. Tags 8 to 31 are shared by descriptor and
+SGL reads, at most 8 of them outstanding per queue and 12 per tenant.
+
+Budget of a small-job tenant
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The resources above are sized by Little's law for the hardest case of the
+fairness target: a tenant of weight 1 beside tenants of weights 2, 4 and 8,
+sending 16-byte jobs on two queues while the others send 4 KiB jobs, with
+reads of 500 ns (267 cycles). At about 30 bytes per cycle for the engine, a
+share of 1/15 is 2 bytes per cycle, so the tenant must complete one job every
+8 cycles.
+
+=======================  =================================  =============  ==========
+Resource                 Held for                           Cycles         In use
+=======================  =================================  =============  ==========
+Job entry                descriptor arrival to completion   about 700      70 to 90
+Payload read tag         grant to last R beat               about 270      about 34
+Landing slot             grant to dispatch                  about 300      about 38
+Descriptor read          request to last R beat, 4 jobs     about 300      about 10
+Ungranted work           fetch decision to grant            about 350      about 700 bytes
+=======================  =================================  =============  ==========
+
+The three tenants of 4 KiB jobs complete one job every 146 cycles between
+them. Each of their queues holds its current job, one or two fetched jobs and
+the granted jobs whose writes are still outstanding, about 4 entries, and they
+need about 3 descriptor reads outstanding in all. The job table is therefore
+about 112 entries full, and 13 control reads are outstanding, which is why the
+shared control tags are 24 and no tenant may hold more than 12 of them. The
+reset values of the tenant caps (three quarters of each pool) are above the
+small-job tenant's needs in every row.
 
 Internal interfaces
 -------------------
@@ -247,23 +276,32 @@ Write engine and descriptor engine
 
 For an output slot with a nonzero byte count and no discard, the write engine
 asks vb_desc for destination segments (``o_dst_req_valid``, ``o_dst_req`` with
-queue, job and byte count). vb_desc answers with ``o_dst_seg_valid`` and
-``o_dst_seg`` (dst_seg_t: address, length, last, error and status), one
-segment per beat, in order, the lengths adding up to the byte count. Requests
-of one queue arrive in output order. Segments never cross a 4 KiB page or a
-destination SGL element. A segment with ``error`` set ends the request and
-carries the SGL read status, and the write engine writes nothing for it.
+queue, job, byte count and output slot). vb_desc answers with
+``o_dst_seg_valid`` and ``o_dst_seg`` (dst_seg_t: output slot, address,
+length, last, error and status), one segment per beat. The lengths of a
+request's segments add up to its byte count. Segments never cross a 4 KiB page
+or a destination SGL element. A segment with ``error`` set ends the request
+and carries the SGL read status, and the write engine writes nothing for it.
+
+vb_desc drives ``o_dst_queue_ready`` (packed, one bit per queue), high while it
+holds no request of the queue. The write engine sends a request only for a
+queue whose bit is high and picks among its output slots of such queues, so a
+queue that waits for a destination SGL read holds up only itself. Requests of
+one queue are sent in output order, and their segments come back in that
+order. Segments of requests of different queues may interleave, so the write
+engine keeps the byte offset of every output slot. vb_desc accepts one request
+and sends one segment per cycle.
 
 Control transfers
 ~~~~~~~~~~~~~~~~~
 
-vb_desc issues control reads (``o_cr_req_*``: tag 0 to 15, 64-bit address, 1 to
+vb_desc issues control reads (``o_cr_req_*``: tag 0 to 31, 64-bit address, 1 to
 8 beats, no burst crosses 4 KiB) and takes every returned beat
 (``i_cr_rsp_*``: tag, data, last, resp) without backpressure, so it reserves
 the space before the request. Control writes (``o_cw_req_*`` for the address
 phase, ``o_cw_data_*`` for the beats in request order, ``i_cw_rsp_*`` for B)
-carry descriptors' completions. Control IDs on the bus are 64 to 79 for reads
-and 64 to 71 for writes.
+carry descriptors' completions. Control IDs on the bus are 64 plus the tag,
+64 to 95 for reads and 64 to 71 for writes.
 
 Key store
 ~~~~~~~~~
@@ -288,6 +326,130 @@ key is bits [127:0] (MK0 in bits [127:96]) and the XTS tweak key is bits
 the 128-bit tweak key on ``o_tk_rd_data_valid[p]`` and ``o_tk_rd_data[p]``,
 two cycles after the handshake. It reads only the slot of a job it holds. The
 cache fill and the two pipes share the key SRAM port round robin.
+
+Descriptor engine
+-----------------
+
+Fetch
+~~~~~
+
+The fetch sequencer reads up to four descriptors of one queue per control read
+and allocates their job entries before the request, so every returned beat has
+a place. A queue may fetch while its ring holds unfetched descriptors, it is
+enabled, has no error and is not discarded, and the limits below allow it.
+
+Work fetched ahead of the scheduler is bounded in bytes, not in jobs. The
+charge of a job with ``r`` source bytes not yet granted is 0 when ``r`` is 0
+and otherwise ``r`` limited to the range 16 to 8,192. Per queue the engine
+keeps in flip-flops:
+
+================  =====  ==================================================
+Register          Bits   Contents
+================  =====  ==================================================
+``ahead_r``       17     sum of the charges of the queue's admitted jobs
+``inflight_r``    4      descriptors requested and not yet admitted
+``class_r``       4      size class of the last admitted job, the charge
+                         rounded up to a power of two (4 to 13), reset 8
+``ahead_ok_r``    1      ``ahead_r + (inflight_r << class_r)`` is below
+                         8,192
+================  =====  ==================================================
+
+An admitted descriptor adds its job's charge. A job with no source bytes, or
+one that fails its checks, is charged 16 for its one zero-length chunk, and
+that chunk's grant removes the 16. A grant subtracts the
+difference between the job's charge before and after it, so the last chunk of
+a job removes what is left and the sum returns exactly to the charges of the
+other jobs. A job longer than 8 KiB changes ``ahead_r`` only in its last 8 KiB.
+A fetch adds its count to ``inflight_r``. The flag is recomputed for the at
+most three queues that changed in a cycle (request, admission, grant). Enable
+and clear set all four to their reset values.
+
+A fetch needs ``ahead_ok_r``, fewer than 64 entries and requests in flight for
+the queue, and the tenant's job cap. Its count is the smallest of four, the
+ring end, the 4 KiB page, the free entries and ``1 + ((8191 - ahead_r -
+(inflight_r << class_r)) >> class_r)``. A ring of 4 KiB
+jobs therefore holds its current job and one or two fetched jobs. A ring of
+16-byte jobs is limited by the 64 entries and the tenant cap. The 8 KiB limit
+covers a descriptor read of about 300 cycles at the rate of the whole engine,
+so one queue alone is never left without an offer.
+
+Job entries
+~~~~~~~~~~~
+
+Three round-robin arbiters choose the next queue to fetch, in this order:
+
+1. a queue with no job in the table, on a priority control tag;
+2. a queue with fewer than ``NUM_JOBS / NUM_QUEUES`` (4) entries and requests in
+   flight;
+3. any other queue that may fetch.
+
+When shared entries run short, every entry released goes to a queue that holds
+fewest, so the backlogged queues share the table about equally and none is
+left with its reserved entry alone. Such a queue would offer one job and then
+nothing for a job's lifetime while its ring stays full, and it would lose its
+scheduler turns.
+
+Destination mapping
+~~~~~~~~~~~~~~~~~~~
+
+The mapper turns a write engine request into segments in three stages, and it
+holds at most one request per queue:
+
+=====  ========  ===========================================================
+Stage  Name      Work
+=====  ========  ===========================================================
+1      accept    a resumed request, else a new one, is taken, the queue is
+                 marked busy, the cursor RAM and the park RAM are read
+2      cursor    the cursor is loaded, or the job's descriptor is read from
+                 the store for its first request
+3      segment   one segment per cycle, limited by the page, the element and
+                 the bytes left, the next element taken from the queue's
+                 element buffer
+=====  ========  ===========================================================
+
+The next table beat of two elements is read while the current element is in
+use. When a request needs an element that has not arrived, the segment stage
+writes the cursor back, stores the output slot, job and bytes left in the park
+RAM, marks the queue parked and takes the next request. A parked queue
+resumes, ahead of new requests and round robin among queues, once its element
+buffer is filled or holds a read error. The last segment writes the cursor back
+and clears the busy bit. Because a queue has one request in the mapper at most,
+the cursor RAM needs no bypass. The only wait in stage 2 is for the
+descriptor store port, which is shared with admission.
+
+Scheduler
+---------
+
+The scheduler runs deficit weighted round robin at two levels, over tenants
+and, inside the chosen tenant, over its queues. A client's quantum is its
+weight times 512 bytes at the tenant level and times 256 bytes at the queue
+level, and a grant charges the chunk's source bytes (16 for a chunk of length
+zero). A turn starts with one quantum on top of the deficit carried from the
+last turn, at most two quanta in all, and lasts while the deficit is positive,
+so it ends at most one chunk below zero. A round ends when no eligible client
+may start or continue a turn. A holder between two offers keeps its turn for up
+to 8 blocked cycles.
+
+Clients are picked in this order at each level:
+
+1. an express client;
+2. the holder of the current turn;
+3. a client that turned backlogged without a turn in this round, the first
+   after the last granted client;
+4. a client with credit left from an earlier turn in this round;
+5. a client that has not had its turn in this round, the first after the last
+   granted client.
+
+An express queue offers the first chunk of a job, has no granted chunk that
+has not retired and a deficit above -256. Its tenant is an express client at
+level one if its own deficit is above -256 and it has had no express grant in
+the current tenant round. The express grant is charged to both deficits like
+any other. It starts no turn and moves no round pointer, so the holder keeps
+its turn. It lets a queue
+that was idle skip the tenant round, which otherwise costs up to 15 tenant
+quanta behind busy tenants. A tenant gets one express grant per round, so its
+share over a round moves by one chunk at most, and the deficit floor is two
+chunks below zero.
 
 Mode unit
 ---------

@@ -47,7 +47,7 @@ any order. ``o_m_rready`` and ``o_m_bready`` are high outside reset.
 AXI ID            Use
 ================  =====================================================
 0 to 63 (read)    payload reads, one ID per outstanding read
-64 to 79 (read)   descriptor and SGL reads
+64 to 95 (read)   descriptor and SGL reads
 0 to 31 (write)   payload writes
 64 to 71 (write)  completion writes
 ================  =====================================================
@@ -160,21 +160,60 @@ Tenant registers
 
 Tenant ``t`` occupies 32 bytes at ``0x3000 + 0x20 * t``. A cap of zero means
 no cap. Lowering a cap below current use blocks new work until use falls under
-it.
+it. Each cap resets to three quarters of its pool, rounded down and at least 1,
+so a tenant left at the reset values always leaves a quarter of every pool to
+the others. The pipeline cap resets to no cap, because the pipe never stalls
+and a tenant cannot hold its slots.
 
 ======  ==============  ======  ====================================================
 Offset  Name            Access  Fields
 ======  ==============  ======  ====================================================
 0x00    WEIGHT          RW      [7:0] weight, 0 counts as 1, reset 1
-0x04    CAP_PIPE_SLOTS  RW      [7:0] blocks of the tenant inside one pipe
-0x08    CAP_READ_TAGS   RW      [6:0] payload reads outstanding
+0x04    CAP_PIPE_SLOTS  RW      [7:0] blocks of the tenant inside one pipe, reset 0
+0x08    CAP_READ_TAGS   RW      [6:0] payload reads outstanding, reset 48
 0x0C    CAP_BUF_BYTES   RW      [19:0] landing plus output buffer bytes, each
-                                landing or output slot held counts 256
-0x10    CAP_JOBS        RW      [8:0] job entries beyond each queue's reserved one
-0x14    CAP_CACHE       RW      [4:0] round-key cache entries
+                                landing or output slot held counts 256, reset
+                                ``NUM_PIPES * 21504`` (43,008)
+0x10    CAP_JOBS        RW      [8:0] job entries beyond each queue's reserved one,
+                                reset ``3 * (NUM_JOBS - NUM_QUEUES) / 4`` (144),
+                                or 1 when that is 0
+0x14    CAP_CACHE       RW      [4:0] round-key cache entries, reset
+                                ``3 * CACHE_ENTRIES / 4`` (12)
 0x18    RESET           RW      [0] write 1 to start a tenant reset, reads 1 until
                                 it is done
 ======  ==============  ======  ====================================================
+
+The values in parentheses are those of the default build.
+
+Scheduling
+~~~~~~~~~~
+
+Chunks of at most 256 source bytes are granted by deficit weighted round robin
+over tenants (quantum 512 bytes times the tenant weight) and, inside a tenant,
+over its queues (quantum 256 bytes times the queue weight). A chunk of length
+zero is charged 16 bytes. A queue that has no granted chunk outstanding gets
+the first chunk of its next job ahead of the round, once per tenant round for
+its tenant, and the chunk is charged as usual.
+
+A queue is ready while the engine offers a chunk of it, the queue's pipe has a
+landing slot and a read tag, and its tenant is under its caps, except in the
+two cycles after each of its own grants. Between two queues that are ready
+over an interval, the granted source bytes in that interval differ by no more
+than:
+
+==============================================  ===============================
+Queues                                          Bound in bytes
+==============================================  ===============================
+same tenant, equal weight ``w``                 ``256 * w + 1024``
+different tenants of equal weight ``W``, equal  ``(512 * W + 1024) / n +
+weight ``w``, ``n`` ready queues in each        2 * (256 * w + 1024)``
+==============================================  ===============================
+
+With every weight 1 and four ready queues per tenant the second bound is 2,944
+bytes. A queue whose ring holds descriptors while it holds fewer than
+``NUM_JOBS / NUM_QUEUES`` job entries gets a descriptor read before any queue
+that holds more, so it is without a chunk ready for no longer than one
+descriptor read.
 
 Key port
 --------
