@@ -347,7 +347,8 @@ keeps in flip-flops:
 Register          Bits   Contents
 ================  =====  ==================================================
 ``ahead_r``       17     sum of the charges of the queue's admitted jobs
-``inflight_r``    4      descriptors requested and not yet admitted
+``inflight_r``    6      descriptors requested and not yet admitted, at most
+                         32 because of the per-queue read limit
 ``class_r``       4      size class of the last admitted job, the charge
                          rounded up to a power of two (4 to 13), reset 8
 ``ahead_ok_r``    1      ``ahead_r + (inflight_r << class_r)`` is below
@@ -356,10 +357,9 @@ Register          Bits   Contents
 
 An admitted descriptor adds its job's charge. A job with no source bytes, or
 one that fails its checks, is charged 16 for its one zero-length chunk, and
-that chunk's grant removes the 16. A grant subtracts the
-difference between the job's charge before and after it, so the last chunk of
-a job removes what is left and the sum returns exactly to the charges of the
-other jobs. A job longer than 8 KiB changes ``ahead_r`` only in its last 8 KiB.
+that chunk's grant removes the 16. A grant subtracts the difference between
+the job's charge before and after it, so the last chunk of a job removes what
+is left and the sum returns exactly to the charges of the other jobs. A job longer than 8 KiB changes ``ahead_r`` only in its last 8 KiB.
 A fetch adds its count to ``inflight_r``. The flag is recomputed for the at
 most three queues that changed in a cycle (request, admission, grant). Enable
 and clear set all four to their reset values.
@@ -367,8 +367,8 @@ and clear set all four to their reset values.
 A fetch needs ``ahead_ok_r``, fewer than 64 entries and requests in flight for
 the queue, and the tenant's job cap. Its count is the smallest of four, the
 ring end, the 4 KiB page, the free entries and ``1 + ((8191 - ahead_r -
-(inflight_r << class_r)) >> class_r)``. A ring of 4 KiB
-jobs therefore holds its current job and one or two fetched jobs. A ring of
+(inflight_r << class_r)) >> class_r)``. A ring of 4 KiB jobs therefore holds
+its current job and one or two fetched jobs. A ring of
 16-byte jobs is limited by the 64 entries and the tenant cap. The 8 KiB limit
 covers a descriptor read of about 300 cycles at the rate of the whole engine,
 so one queue alone is never left without an offer.
@@ -383,8 +383,9 @@ Three round-robin arbiters choose the next queue to fetch, in this order:
    flight;
 3. any other queue that may fetch.
 
-When shared entries run short, every entry released goes to a queue that holds
-fewest, so the backlogged queues share the table about equally and none is
+When shared entries run short, every entry released goes first to a queue
+that holds fewer than four, so the backlogged queues share the table about
+equally and none is
 left with its reserved entry alone. Such a queue would offer one job and then
 nothing for a job's lifetime while its ring stays full, and it would lose its
 scheduler turns.
