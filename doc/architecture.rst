@@ -435,11 +435,16 @@ Clients are picked in this order at each level:
 
 1. an express client;
 2. the holder of the current turn;
-3. a client that turned backlogged without a turn in this round, the first
+3. a client with credit left from an earlier turn in this round, the first
    after the last granted client;
-4. a client with credit left from an earlier turn in this round;
-5. a client that has not had its turn in this round, the first after the last
+4. a client that has not had its turn in this round, the first after the last
    granted client.
+
+A client gains no rank by turning backlogged. When room is scarce, grants go
+out one at a time as landing slots and read tags free, and a rank given on
+every rising edge of the backlog would let a queue that pauses between jobs
+take each free slot ahead of a sibling that stays backlogged. Only the express
+rule below serves a newly active queue early, and it is limited per round.
 
 An express queue offers the first chunk of a job, has no granted chunk that
 has not retired and a deficit above -256. Its tenant is an express client at
