@@ -160,10 +160,10 @@ Tenant registers
 
 Tenant ``t`` occupies 32 bytes at ``0x3000 + 0x20 * t``. A cap of zero means
 no cap. Lowering a cap below current use blocks new work until use falls under
-it. Each cap resets to three quarters of its pool, rounded down and at least 1,
-so a tenant left at the reset values always leaves a quarter of every pool to
-the others. The pipeline cap resets to no cap, because the pipe never stalls
-and a tenant cannot hold its slots.
+it. The pipeline cap resets to no cap, because the pipe never stalls and a
+tenant cannot hold its slots. Every other cap resets to three quarters of its
+pool, rounded down and at least 1, so a tenant left at the reset values always
+leaves a quarter of every pool to the others.
 
 ======  ==============  ======  ====================================================
 Offset  Name            Access  Fields
@@ -211,9 +211,8 @@ weight ``w``, ``n`` ready queues in each        2 * (256 * w + 1024)``
 
 With every weight 1 and four ready queues per tenant the second bound is 2,944
 bytes. A queue whose ring holds descriptors while it holds fewer than
-``NUM_JOBS / NUM_QUEUES`` job entries gets a descriptor read before any queue
-that holds more, so it is without a chunk ready for no longer than one
-descriptor read.
+``NUM_JOBS / NUM_QUEUES`` job entries gets the next free entry and its
+descriptor read before any queue that holds more.
 
 Key port
 --------
