@@ -91,7 +91,11 @@ Every queue owns one reserved job entry. The other entries are shared under
 the per-tenant job cap. Control read tags 0 to 7 serve only the descriptor
 fetches of queues with no job in the table, so queues rung together fetch
 their first descriptors in parallel. Tags 8 to 31 are shared by descriptor and
-SGL reads, at most 8 of them outstanding per queue and 12 per tenant.
+SGL reads. A queue may have at most 8 descriptor reads outstanding on shared
+tags and a tenant at most 12. SGL reads are not counted against these limits
+and are never refused by them, because a queue has at most one SGL read
+outstanding for its source and one for its destination. An SGL read waiting
+for a tag gets the last free one ahead of descriptor reads.
 
 Budget of a small-job tenant
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -284,13 +288,22 @@ or a destination SGL element. A segment with ``error`` set ends the request
 and carries the SGL read status, and the write engine writes nothing for it.
 
 vb_desc drives ``o_dst_queue_ready`` (packed, one bit per queue), high while it
-holds no request of the queue. The write engine sends a request only for a
-queue whose bit is high and picks among its output slots of such queues, so a
-queue that waits for a destination SGL read holds up only itself. Requests of
-one queue are sent in output order, and their segments come back in that
-order. Segments of requests of different queues may interleave, so the write
-engine keeps the byte offset of every output slot. vb_desc accepts one request
-and sends one segment per cycle.
+holds no request of the queue. Requests of one queue are sent in output order,
+and their segments come back in that order. Segments of requests of different
+queues may interleave, because a request that waits for a destination SGL read
+is parked and the next one is served. vb_desc accepts one request and sends
+one segment per cycle. The write engine must meet three rules so that a parked
+queue holds up only itself:
+
+- It matches every segment to its request by the output slot the segment
+  carries, and keeps the byte offset, the bytes left and the write record of
+  every output slot. Matching segments to requests in request order would
+  write one queue's data to another queue's addresses.
+- It sends a request only for a queue whose ``o_dst_queue_ready`` bit is high,
+  and it chooses among the output slots of ready queues, so a slot of a parked
+  queue never stands in front of the slots of other queues.
+- It can have a request of every queue in the mapper at once, and sizes its
+  records for that (one per queue on top of the writes in flight).
 
 Control transfers
 ~~~~~~~~~~~~~~~~~
@@ -339,39 +352,46 @@ a place. A queue may fetch while its ring holds unfetched descriptors, it is
 enabled, has no error and is not discarded, and the limits below allow it.
 
 Work fetched ahead of the scheduler is bounded in bytes, not in jobs. The
-charge of a job with ``r`` source bytes not yet granted is 0 when ``r`` is 0
-and otherwise ``r`` limited to the range 16 to 8,192. Per queue the engine
-keeps in flip-flops:
+charge of a job with ``r`` source bytes not yet cut into chunks is ``r``
+limited to the range 16 to 8,192, so a job with no source bytes is charged 16.
+Per queue the engine keeps in flip-flops:
 
 ================  =====  ==================================================
 Register          Bits   Contents
 ================  =====  ==================================================
-``ahead_r``       17     sum of the charges of the queue's admitted jobs
-``inflight_r``    6      descriptors requested and not yet admitted, at most
-                         32 because of the per-queue read limit
+``ahead_r``       20     sum of the charges of the queue's admitted jobs
+``inflight_r``    7      descriptors requested and not yet admitted, at most
+                         64 because of the entry limit below
 ``class_r``       4      size class of the last admitted job, the charge
                          rounded up to a power of two (4 to 13), reset 8
 ``ahead_ok_r``    1      ``ahead_r + (inflight_r << class_r)`` is below
                          8,192
 ================  =====  ==================================================
 
-An admitted descriptor adds its job's charge. A job with no source bytes, or
-one that fails its checks, is charged 16 for its one zero-length chunk, and
-that chunk's grant removes the 16. A grant subtracts the difference between
-the job's charge before and after it, so the last chunk of a job removes what
-is left and the sum returns exactly to the charges of the other jobs. A job longer than 8 KiB changes ``ahead_r`` only in its last 8 KiB.
-A fetch adds its count to ``inflight_r``. The flag is recomputed for the at
-most three queues that changed in a cycle (request, admission, grant). Enable
-and clear set all four to their reset values.
+Admission adds a job's charge once its key lookup has answered. A job that
+fails a check or its key lookup is charged 16. Every pass of the cutter that
+cuts a chunk or ends a job subtracts the drop in that job's charge, and the
+pass that ends a job (last chunk, zero-length chunk, a stop on an error or the
+skip of a failed job) subtracts all that is left of it. The sum therefore
+returns exactly to the charges of the other jobs, and a job longer than 8 KiB
+changes ``ahead_r`` only in its last 8 KiB. Because the cutter runs at most
+one chunk ahead of the grant, ``ahead_r`` counts at most 256 bytes that are
+cut but not granted. A fetch adds its count to ``inflight_r`` and an admission
+takes one off. The events are registered before they change the counts, and
+the flag is recomputed in the next cycle for the at most three queues they
+touched. A fetch request clears its queue's flag at once, so the queue is not
+picked again on a flag that does not yet include the request. Enable and
+clear set all four to their reset values.
 
-A fetch needs ``ahead_ok_r``, fewer than 64 entries and requests in flight for
-the queue, and the tenant's job cap. Its count is the smallest of four, the
-ring end, the 4 KiB page, the free entries and ``1 + ((8191 - ahead_r -
-(inflight_r << class_r)) >> class_r)``. A ring of 4 KiB jobs therefore holds
-its current job and one or two fetched jobs. A ring of
-16-byte jobs is limited by the 64 entries and the tenant cap. The 8 KiB limit
-covers a descriptor read of about 300 cycles at the rate of the whole engine,
-so one queue alone is never left without an offer.
+A fetch on a shared tag needs ``ahead_ok_r``, fewer than 64 entries for the
+queue, the tenant's job cap and the read limits above. Its count is the
+smallest of four, the ring end, the 4 KiB page, the free entries and
+``1 + ((8191 - ahead_r) >> class_r) - inflight_r`` (at least 1, from the
+values at the claim). A ring of 4 KiB jobs therefore holds its current job and
+one or two fetched jobs. A ring of 16-byte jobs is limited by the 64 entries
+and the tenant cap. The 8 KiB limit covers a descriptor read of about 300
+cycles at the rate of the whole engine, so one queue alone is never left
+without an offer.
 
 Job entries
 ~~~~~~~~~~~
@@ -379,8 +399,8 @@ Job entries
 Three round-robin arbiters choose the next queue to fetch, in this order:
 
 1. a queue with no job in the table, on a priority control tag;
-2. a queue with fewer than ``NUM_JOBS / NUM_QUEUES`` (4) entries and requests in
-   flight;
+2. a queue holding fewer than ``NUM_JOBS / NUM_QUEUES`` (4) entries, those of
+   descriptors in flight included;
 3. any other queue that may fetch.
 
 When shared entries run short, every entry released goes first to a queue
@@ -446,16 +466,30 @@ every rising edge of the backlog would let a queue that pauses between jobs
 take each free slot ahead of a sibling that stays backlogged. Only the express
 rule below serves a newly active queue early, and it is limited per round.
 
-An express queue offers the first chunk of a job, has no granted chunk that
-has not retired and a deficit above -256. Its tenant is an express client at
-level one if its own deficit is above -256 and it has had no express grant in
-the current tenant round. The express grant is charged to both deficits like
-any other. It starts no turn and moves no round pointer, so the holder keeps
-its turn. It lets a queue
-that was idle skip the tenant round, which otherwise costs up to 15 tenant
-quanta behind busy tenants. A tenant gets one express grant per round, so its
-share over a round moves by one chunk at most, and the deficit floor is two
-chunks below zero.
+An express job starts on a queue that offers the first chunk of a job, has no
+granted chunk that has not retired and a deficit above -256. The later chunks
+of that job stay express until the queue gets a grant outside the express
+class. A queue that is idle therefore gets a whole short job ahead of the
+round, such as a 64-byte GCM decryption whose tag is a second chunk, or GCM
+with additional data in its own chunk. Skipping the tenant round saves up to
+15 tenant quanta behind busy tenants.
+
+Express grants are limited by a budget per tenant and tenant round. A tenant
+may take an express grant while it has spent at most 256 bytes of express
+grants in the round, so a round holds at most 512 bytes of them per tenant,
+both levels together. At level one a tenant is an express client if one of
+its queues is express and, for a new express job, its own deficit is above
+-256. The tenant being committed sits out a cycle, because its charge is not
+yet known. Express grants are charged to both deficits like any other. They
+start no turn, move no round pointer and do not restart the hold counters, so
+the holder keeps its turn.
+
+A client that is not backlogged at the end of a round drops its debt, as it
+drops positive credit at once. Otherwise a queue whose jobs all go out as
+express grants would carry their charge forever and never be express again.
+The deficit stays above -768 (one chunk for the start of an express job and
+the 512-byte budget), which is the floor the credit registers are sized and
+asserted for.
 
 Mode unit
 ---------

@@ -2,7 +2,9 @@ Design review
 =============
 
 The plan was reviewed against the requirements before design, and again by a
-second reading of the plan. Each finding below was worked as a concrete case
+second reading of the plan. Rows T1 to T4 come from a later review of the
+fairness, isolation and destination mapping changes together with the write
+path. Each finding below was worked as a concrete case
 and the plan was changed. The last column names the test or run that covers
 the case, or says that none does yet.
 
@@ -151,3 +153,47 @@ Findings
      - 48 output slots and 64 landing slots per pipe, landing slots separate
        from read tags.
      - mode unit tests cbc_load_32 and cbc_load_48, tb_measure_cbc32.
+   * - T1
+     - A destination request is parked on a missing SGL element and another
+       queue's segments come back first. A write engine that pairs segments
+       with requests in request order writes one tenant's data to another
+       tenant's addresses and retires the wrong record.
+     - isolation breach
+     - Every segment carries the output slot of its request, and the write
+       engine matches by slot, takes requests only for queues whose ready bit
+       is high and sizes its records for one request per queue in the mapper.
+       Until both sides land, the mapper takes one request at a time and
+       answers in request order.
+     - None yet: the parking mapper and the matching by slot are not built.
+   * - T2
+     - Express service covers only the first chunk of a job. A 64-byte GCM
+       decryption (payload and tag chunks) or a GCM job with additional data
+       waits one or two tenant rounds for its second chunk and misses 1,500
+       cycles.
+     - missed target
+     - An express job keeps its later chunks express, within a budget of 512
+       bytes of express grants per tenant and tenant round. A client idle at
+       a round end drops its debt, so the budget is not spent once and then
+       lost. The service bounds and the deficit floor grow with the budget.
+     - scheduler unit test scenario isolate (at most the three grants in
+       flight pass an idle tenant), tb_measure_isolation_gcm for one chunk.
+       No top-level case yet for GCM decryption or additional data.
+   * - T3
+     - The per-queue and per-tenant limits on shared control reads also hold
+       back SGL reads. A tenant at its limit stops the head of the mapper's SGL
+       request queue, and every tenant's writes stop for a read latency.
+     - isolation breach
+     - The limits count descriptor reads only. SGL reads are never refused by
+       them, and an SGL read still gets the last free shared tag.
+     - Assertion that a claim on a shared tag is within both limits. No test
+       drives a tenant to its limit with destination SGLs.
+   * - T4
+     - A client turning backlogged ranks above clients with credit. When
+       grants go out one at a time as slots free, queues that pause between
+       jobs take each freed slot and a sibling that stays backlogged falls
+       1,800 bytes behind, above any DWRR bound.
+     - missed target
+     - No rank for turning backlogged. An idle queue is served early only by
+       the express rule, which needs no chunk in flight and is limited per
+       round.
+     - tb_queues64_one_pipe, scheduler unit test scenarios late and isolate.

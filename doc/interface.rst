@@ -192,8 +192,8 @@ Chunks of at most 256 source bytes are granted by deficit weighted round robin
 over tenants (quantum 512 bytes times the tenant weight) and, inside a tenant,
 over its queues (quantum 256 bytes times the queue weight). A chunk of length
 zero is charged 16 bytes. A queue that has no granted chunk outstanding gets
-the first chunk of its next job ahead of the round, once per tenant round for
-its tenant, and the chunk is charged as usual.
+its next job ahead of the round, up to 512 bytes of such grants per tenant and
+tenant round, and the chunks are charged as usual.
 
 A queue is ready while the engine offers a chunk of it, the queue's pipe has a
 landing slot and a read tag, and its tenant is under its caps, except in the
@@ -204,12 +204,12 @@ than:
 ==============================================  ===============================
 Queues                                          Bound in bytes
 ==============================================  ===============================
-same tenant, equal weight ``w``                 ``256 * w + 1024``
-different tenants of equal weight ``W``, equal  ``(512 * W + 1024) / n +
-weight ``w``, ``n`` ready queues in each        2 * (256 * w + 1024)``
+same tenant, equal weight ``w``                 ``256 * w + 1280``
+different tenants of equal weight ``W``, equal  ``(512 * W + 1280) / n +
+weight ``w``, ``n`` ready queues in each        2 * (256 * w + 1280)``
 ==============================================  ===============================
 
-With every weight 1 and four ready queues per tenant the second bound is 2,944
+With every weight 1 and four ready queues per tenant the second bound is 3,520
 bytes. A queue whose ring holds descriptors while it holds fewer than
 ``NUM_JOBS / NUM_QUEUES`` job entries gets the next free entry and its
 descriptor read before any queue that holds more.
