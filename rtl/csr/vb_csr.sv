@@ -3,7 +3,9 @@ module vb_csr
 #(
     parameter int unsigned NUM_QUEUES = 64,
     parameter int unsigned NUM_KEY_SLOTS = 1024,
-    parameter int unsigned NUM_PIPES = 2
+    parameter int unsigned NUM_PIPES = 2,
+    parameter int unsigned NUM_JOBS = 256,
+    parameter int unsigned CACHE_ENTRIES = 16
 ) (
     input  logic                            i_clk,
     input  logic                            i_rst_n,
@@ -182,7 +184,12 @@ module vb_csr
 
   // tenants
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_tenant
-    vb_csr_tenant u_tenant (
+    vb_csr_tenant #(
+        .NUM_QUEUES   (NUM_QUEUES),
+        .NUM_PIPES    (NUM_PIPES),
+        .NUM_JOBS     (NUM_JOBS),
+        .CACHE_ENTRIES(CACHE_ENTRIES)
+    ) u_tenant (
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
         .i_wr_valid     (wr_valid && wr_decode.tenant_hit && wr_decode.tenant == tenant_t'(t)),

@@ -102,4 +102,9 @@ package vb_csr_pkg;
     return result;
   endfunction
 
+  // reset value of a tenant cap, three quarters of its pool and at least 1
+  function automatic int unsigned cap_reset(input int unsigned pool);
+    return ((3 * pool) >> 2 > 0) ? (3 * pool) >> 2 : 1;
+  endfunction
+
 endpackage

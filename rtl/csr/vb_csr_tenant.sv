@@ -2,7 +2,12 @@ module vb_csr_tenant
   import vb_pkg::*;
   import vb_axil_pkg::*;
   import vb_csr_pkg::*;
-(
+#(
+    parameter int unsigned NUM_QUEUES = 64,
+    parameter int unsigned NUM_PIPES = 2,
+    parameter int unsigned NUM_JOBS = 256,
+    parameter int unsigned CACHE_ENTRIES = 16
+) (
     input  logic                          i_clk,
     input  logic                          i_rst_n,
     // register write, already decoded to this tenant
@@ -17,6 +22,16 @@ module vb_csr_tenant
     output tenant_cfg_t                   o_cfg,
     output word_t                         o_words        [TENANT_WORDS]
 );
+
+  // Caps reset to three quarters of their pools, so a tenant left at the
+  // reset values leaves a quarter of every pool to the others. The pipe
+  // never stalls, so its slots need no cap.
+  localparam int unsigned SHARED_JOBS = NUM_JOBS - NUM_QUEUES;
+  localparam int unsigned BUF_POOL_BYTES = NUM_PIPES * (LAND_SLOTS + OUT_SLOTS) * SLOT_CHARGE_BYTES;
+  localparam logic [CAP_TAGS_W-1:0] CAP_TAGS_RESET = CAP_TAGS_W'(cap_reset(DATA_READ_TAGS));
+  localparam logic [BUF_BYTES_W-1:0] CAP_BYTES_RESET = BUF_BYTES_W'(cap_reset(BUF_POOL_BYTES));
+  localparam logic [CAP_JOBS_W-1:0] CAP_JOBS_RESET = CAP_JOBS_W'(cap_reset(SHARED_JOBS));
+  localparam logic [CAP_CACHE_W-1:0] CAP_CACHE_RESET = CAP_CACHE_W'(cap_reset(CACHE_ENTRIES));
 
   logic  [   WEIGHT_W-1:0] weight_r;
   logic  [   WEIGHT_W-1:0] weight_nxt;
@@ -67,10 +82,10 @@ module vb_csr_tenant
     if (!i_rst_n) begin
       weight_r <= WEIGHT_W'(1);
       cap_pipe_r <= '0;
-      cap_tags_r <= '0;
-      cap_bytes_r <= '0;
-      cap_jobs_r <= '0;
-      cap_cache_r <= '0;
+      cap_tags_r <= CAP_TAGS_RESET;
+      cap_bytes_r <= CAP_BYTES_RESET;
+      cap_jobs_r <= CAP_JOBS_RESET;
+      cap_cache_r <= CAP_CACHE_RESET;
       start_r <= 1'b0;
     end else begin
       weight_r <= weight_nxt;
@@ -110,6 +125,19 @@ module vb_csr_tenant
   end
 
 `ifndef SYNTHESIS
+  initial begin
+    a_caps_fit :
+    assert (NUM_JOBS >= NUM_QUEUES && 32'(CAP_TAGS_RESET) == cap_reset(
+        DATA_READ_TAGS
+    ) && 32'(CAP_BYTES_RESET) == cap_reset(
+        BUF_POOL_BYTES
+    ) && 32'(CAP_JOBS_RESET) == cap_reset(
+        SHARED_JOBS
+    ) && 32'(CAP_CACHE_RESET) == cap_reset(
+        CACHE_ENTRIES
+    ));
+  end
+
   a_start_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_treset_start |=> !o_treset_start);
   a_start_not_active :

@@ -2,6 +2,8 @@ module tb_vb_csr #(
     parameter int unsigned NUM_QUEUES = 64,
     parameter int unsigned NUM_KEY_SLOTS = 1024,
     parameter int unsigned NUM_PIPES = 2,
+    parameter int unsigned NUM_JOBS = 256,
+    parameter int unsigned CACHE_ENTRIES = 16,
     parameter int RANDOM_ACCESSES = 3000,
     parameter int WATCHDOG_CYCLES = 400000
 );
@@ -11,6 +13,13 @@ module tb_vb_csr #(
 
   localparam logic [15:0] QUEUE_BASE = 16'h1000;
   localparam logic [15:0] TENANT_BASE = 16'h3000;
+
+  // cap reset values of the specification, three quarters of each pool
+  localparam int unsigned RESET_READ_TAGS = 48;
+  localparam int unsigned RESET_BUF_BYTES = NUM_PIPES * 21504;
+  localparam int unsigned RESET_JOBS = (3 * (NUM_JOBS - NUM_QUEUES) / 4 == 0) ? 1 :
+      3 * (NUM_JOBS - NUM_QUEUES) / 4;
+  localparam int unsigned RESET_CACHE = 3 * CACHE_ENTRIES / 4;
 
   // global registers
   localparam logic [15:0] G_ID = 16'h0000;
@@ -75,7 +84,9 @@ module tb_vb_csr #(
   vb_csr #(
       .NUM_QUEUES   (NUM_QUEUES),
       .NUM_KEY_SLOTS(NUM_KEY_SLOTS),
-      .NUM_PIPES    (NUM_PIPES)
+      .NUM_PIPES    (NUM_PIPES),
+      .NUM_JOBS     (NUM_JOBS),
+      .CACHE_ENTRIES(CACHE_ENTRIES)
   ) u_dut (
       .i_clk          (clk),
       .i_rst_n        (rst_n),
@@ -245,10 +256,10 @@ module tb_vb_csr #(
       tenants[t] = '{
           weight: 8'd1,
           cap_pipe: '0,
-          cap_tags: '0,
-          cap_bytes: '0,
-          cap_jobs: '0,
-          cap_cache: '0,
+          cap_tags: 7'(RESET_READ_TAGS),
+          cap_bytes: 20'(RESET_BUF_BYTES),
+          cap_jobs: 9'(RESET_JOBS),
+          cap_cache: 5'(RESET_CACHE),
           start: 0
       };
       reset_countdown[t] = -1;
