@@ -53,10 +53,10 @@ package vb_pkg;
   // axi ids
   localparam int unsigned DATA_READ_TAGS = 64;
   localparam int unsigned DATA_WRITE_TAGS = 32;
-  localparam int unsigned CTRL_READ_TAGS = 16;
+  localparam int unsigned CTRL_READ_TAGS = 32;
   localparam int unsigned CTRL_WRITE_TAGS = 8;
   localparam int unsigned READ_TAG_W = 6;
-  localparam int unsigned CTRL_TAG_W = 4;
+  localparam int unsigned CTRL_TAG_W = 5;
   localparam int unsigned CTRL_WRITE_TAG_W = 3;
   localparam logic [AXI_ID_W-1:0] CTRL_ID_BASE = 7'd64;
 
@@ -314,8 +314,21 @@ package vb_pkg;
     logic    last;
   } retire_t;
 
-  // destination segment from the descriptor engine
+  // destination mapping between the write engine and the descriptor engine
   typedef struct packed {
+    pipe_t pipe;
+    out_t  index;
+  } out_ref_t;
+
+  typedef struct packed {
+    queue_t               queue;
+    job_t                 job;
+    logic [OUT_LEN_W-1:0] bytes;
+    out_ref_t             slot;
+  } dst_req_t;
+
+  typedef struct packed {
+    out_ref_t             slot;
     addr_t                addr;
     logic [OUT_LEN_W-1:0] len;
     logic                 last;

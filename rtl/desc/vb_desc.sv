@@ -47,9 +47,8 @@ module vb_desc
     // destination mapping
     input  logic                          i_dst_req_valid,
     output logic                          o_dst_req_ready,
-    input  queue_t                        i_dst_req_queue,
-    input  job_t                          i_dst_req_job,
-    input  logic        [  OUT_LEN_W-1:0] i_dst_req_bytes,
+    input  dst_req_t                      i_dst_req,
+    output logic        [ NUM_QUEUES-1:0] o_dst_queue_ready,
     output logic                          o_dst_seg_valid,
     input  logic                          i_dst_seg_ready,
     output dst_seg_t                      o_dst_seg,
@@ -142,6 +141,15 @@ module vb_desc
   logic        [      COUNT_W-1:0] shared_free;
   logic        [      COUNT_W-1:0] shared_used        [   NUM_TENANTS];
 
+  // work fetched ahead
+  logic                            charge_valid;
+  queue_t                          charge_queue;
+  ahead_t                          charge_bytes;
+  logic        [      CLASS_W-1:0] charge_class;
+  logic                            release_valid;
+  queue_t                          release_queue;
+  ahead_t                          release_bytes;
+
   // control reads
   logic                            prio_tag_avail;
   ctrl_tag_t                       prio_tag;
@@ -150,6 +158,9 @@ module vb_desc
   logic                            claim_valid;
   ctrl_tag_t                       claim_tag;
   queue_t                          claim_queue;
+  tenant_t                         claim_tenant;
+  logic        [   NUM_QUEUES-1:0] queue_reads_ok;
+  logic        [  NUM_TENANTS-1:0] tenant_reads_ok;
   logic                            desc_req_valid;
   logic                            desc_req_ready;
   ctrl_tag_t                       desc_req_tag;
@@ -283,11 +294,20 @@ module vb_desc
       .i_jobs            (queue_jobs),
       .i_shared_free     (shared_free),
       .i_shared_used     (shared_used),
+      .i_charge_valid    (charge_valid),
+      .i_charge_queue    (charge_queue),
+      .i_charge_bytes    (charge_bytes),
+      .i_charge_class    (charge_class),
+      .i_release_valid   (release_valid),
+      .i_release_queue   (release_queue),
+      .i_release_bytes   (release_bytes),
       .i_alloc_ready     (alloc_ready),
       .i_alloc_job       (alloc_job),
       .o_alloc_valid     (alloc_valid),
       .o_alloc_queue     (alloc_queue),
       .o_alloc_tenant    (alloc_tenant),
+      .i_queue_reads_ok  (queue_reads_ok),
+      .i_tenant_reads_ok (tenant_reads_ok),
       .i_prio_tag_avail  (prio_tag_avail),
       .i_prio_tag        (prio_tag),
       .i_shared_tag_avail(shared_tag_avail),
@@ -295,6 +315,7 @@ module vb_desc
       .o_claim_valid     (claim_valid),
       .o_claim_tag       (claim_tag),
       .o_claim_queue     (claim_queue),
+      .o_claim_tenant    (claim_tenant),
       .o_req_valid       (desc_req_valid),
       .i_req_ready       (desc_req_ready),
       .o_req_tag         (desc_req_tag),
@@ -317,6 +338,9 @@ module vb_desc
       .i_claim_valid     (claim_valid),
       .i_claim_tag       (claim_tag),
       .i_claim_queue     (claim_queue),
+      .i_claim_tenant    (claim_tenant),
+      .o_queue_reads_ok  (queue_reads_ok),
+      .o_tenant_reads_ok (tenant_reads_ok),
       .i_desc_req_valid  (desc_req_valid),
       .o_desc_req_ready  (desc_req_ready),
       .i_desc_req_tag    (desc_req_tag),
@@ -409,7 +433,11 @@ module vb_desc
       .o_key_valid    (key_valid),
       .o_key_job      (key_job),
       .o_key_queue    (key_queue),
-      .o_key_ok       (key_ok)
+      .o_key_ok       (key_ok),
+      .o_charge_valid (charge_valid),
+      .o_charge_queue (charge_queue),
+      .o_charge_bytes (charge_bytes),
+      .o_charge_class (charge_class)
   );
 
   // job table
@@ -529,7 +557,10 @@ module vb_desc
       .o_cut_job        (cut_job),
       .o_cut_queue      (cut_queue),
       .o_cut_stop       (cut_stop),
-      .o_cut_status     (cut_status)
+      .o_cut_status     (cut_status),
+      .o_release_valid  (release_valid),
+      .o_release_queue  (release_queue),
+      .o_release_bytes  (release_bytes)
   );
 
   vb_desc_offer #(
@@ -560,38 +591,37 @@ module vb_desc
   vb_desc_dst #(
       .NUM_QUEUES(NUM_QUEUES)
   ) u_dst (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_restart      (restart),
-      .i_rel_valid    (rel_valid),
-      .i_rel_queue    (rel_queue),
-      .i_rel_two      (rel_two),
-      .i_rel_job      (rel_job),
-      .i_dst_req_valid(i_dst_req_valid),
-      .o_dst_req_ready(o_dst_req_ready),
-      .i_dst_req_queue(i_dst_req_queue),
-      .i_dst_req_job  (i_dst_req_job),
-      .i_dst_req_bytes(i_dst_req_bytes),
-      .o_dst_seg_valid(o_dst_seg_valid),
-      .i_dst_seg_ready(i_dst_seg_ready),
-      .o_dst_seg      (o_dst_seg),
-      .o_rd_req       (rd_req[READER_DST]),
-      .o_rd_job       (rd_job[READER_DST]),
-      .i_rd_gnt       (rd_gnt[READER_DST]),
-      .i_rd_lo        (rd_lo),
-      .i_rd_hi        (rd_hi),
-      .i_sgl_valid    (sgl_valid && sgl_dst),
-      .i_sgl_queue    (sgl_queue),
-      .i_sgl_lanes    (sgl_lanes),
-      .i_sgl_pair     (sgl_pair),
-      .i_sgl_status   (sgl_status),
-      .o_sgl_req_valid(dst_req_valid),
-      .i_sgl_req_ready(dst_req_ready),
-      .o_sgl_req      (dst_req),
-      .o_sgl_busy     (dst_sgl_busy),
-      .o_err_valid    (dst_err_valid),
-      .o_err_job      (dst_err_job),
-      .o_err_status   (dst_err_status)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_restart        (restart),
+      .i_rel_valid      (rel_valid),
+      .i_rel_queue      (rel_queue),
+      .i_rel_two        (rel_two),
+      .i_rel_job        (rel_job),
+      .i_dst_req_valid  (i_dst_req_valid),
+      .o_dst_req_ready  (o_dst_req_ready),
+      .i_dst_req        (i_dst_req),
+      .o_dst_queue_ready(o_dst_queue_ready),
+      .o_dst_seg_valid  (o_dst_seg_valid),
+      .i_dst_seg_ready  (i_dst_seg_ready),
+      .o_dst_seg        (o_dst_seg),
+      .o_rd_req         (rd_req[READER_DST]),
+      .o_rd_job         (rd_job[READER_DST]),
+      .i_rd_gnt         (rd_gnt[READER_DST]),
+      .i_rd_lo          (rd_lo),
+      .i_rd_hi          (rd_hi),
+      .i_sgl_valid      (sgl_valid && sgl_dst),
+      .i_sgl_queue      (sgl_queue),
+      .i_sgl_lanes      (sgl_lanes),
+      .i_sgl_pair       (sgl_pair),
+      .i_sgl_status     (sgl_status),
+      .o_sgl_req_valid  (dst_req_valid),
+      .i_sgl_req_ready  (dst_req_ready),
+      .o_sgl_req        (dst_req),
+      .o_sgl_busy       (dst_sgl_busy),
+      .o_err_valid      (dst_err_valid),
+      .o_err_job        (dst_err_job),
+      .o_err_status     (dst_err_status)
   );
 
   // completions
@@ -741,9 +771,9 @@ module vb_desc
   )-1:0]] == i_retire.queue);
   a_dst_request_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_dst_req_valid |-> job_queue[i_dst_req_job[$clog2(
+      i_dst_req_valid |-> job_queue[i_dst_req.job[$clog2(
       NUM_JOBS
-  )-1:0]] == i_dst_req_queue);
+  )-1:0]] == i_dst_req.queue);
   a_pipes_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_grant.valid |-> 32'(i_grant.pipe) < NUM_PIPES);

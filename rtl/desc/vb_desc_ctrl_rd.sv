@@ -4,67 +4,70 @@ module vb_desc_ctrl_rd
 #(
     parameter int unsigned NUM_QUEUES = 64
 ) (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
     // tags for descriptor reads
-    output logic                         o_prio_tag_avail,
-    output ctrl_tag_t                    o_prio_tag,
-    output logic                         o_shared_tag_avail,
-    output ctrl_tag_t                    o_shared_tag,
-    input  logic                         i_claim_valid,
-    input  ctrl_tag_t                    i_claim_tag,
-    input  queue_t                       i_claim_queue,
+    output logic                          o_prio_tag_avail,
+    output ctrl_tag_t                     o_prio_tag,
+    output logic                          o_shared_tag_avail,
+    output ctrl_tag_t                     o_shared_tag,
+    input  logic                          i_claim_valid,
+    input  ctrl_tag_t                     i_claim_tag,
+    input  queue_t                        i_claim_queue,
+    input  tenant_t                       i_claim_tenant,
+    output logic        [ NUM_QUEUES-1:0] o_queue_reads_ok,
+    output logic        [NUM_TENANTS-1:0] o_tenant_reads_ok,
     // descriptor read request on a claimed tag
-    input  logic                         i_desc_req_valid,
-    output logic                         o_desc_req_ready,
-    input  ctrl_tag_t                    i_desc_req_tag,
-    input  addr_t                        i_desc_req_addr,
-    input  logic        [           2:0] i_desc_req_count,
-    input  tenant_t                      i_desc_req_tenant,
-    input  job_t                         i_desc_req_jobs   [DESC_PER_FETCH],
+    input  logic                          i_desc_req_valid,
+    output logic                          o_desc_req_ready,
+    input  ctrl_tag_t                     i_desc_req_tag,
+    input  addr_t                         i_desc_req_addr,
+    input  logic        [            2:0] i_desc_req_count,
+    input  tenant_t                       i_desc_req_tenant,
+    input  job_t                          i_desc_req_jobs   [DESC_PER_FETCH],
     // scatter-gather reads
-    input  logic                         i_src_req_valid,
-    output logic                         o_src_req_ready,
-    input  sgl_req_t                     i_src_req,
-    input  logic                         i_dst_req_valid,
-    output logic                         o_dst_req_ready,
-    input  sgl_req_t                     i_dst_req,
+    input  logic                          i_src_req_valid,
+    output logic                          o_src_req_ready,
+    input  sgl_req_t                      i_src_req,
+    input  logic                          i_dst_req_valid,
+    output logic                          o_dst_req_ready,
+    input  sgl_req_t                      i_dst_req,
     // control read port
-    output logic                         o_cr_req_valid,
-    input  logic                         i_cr_req_ready,
-    output ctrl_tag_t                    o_cr_req_tag,
-    output addr_t                        o_cr_req_addr,
-    output logic        [           3:0] o_cr_req_beats,
-    input  logic                         i_cr_rsp_valid,
-    input  ctrl_tag_t                    i_cr_rsp_tag,
-    input  beat_t                        i_cr_rsp_data,
-    input  logic                         i_cr_rsp_last,
-    input  axi_resp_e                    i_cr_rsp_resp,
+    output logic                          o_cr_req_valid,
+    input  logic                          i_cr_req_ready,
+    output ctrl_tag_t                     o_cr_req_tag,
+    output addr_t                         o_cr_req_addr,
+    output logic        [            3:0] o_cr_req_beats,
+    input  logic                          i_cr_rsp_valid,
+    input  ctrl_tag_t                     i_cr_rsp_tag,
+    input  beat_t                         i_cr_rsp_data,
+    input  logic                          i_cr_rsp_last,
+    input  axi_resp_e                     i_cr_rsp_resp,
     // descriptor beats
-    output logic                         o_wr_valid,
-    output logic                         o_wr_half,
-    output job_t                         o_wr_job,
-    output desc_half_t                   o_wr_data,
-    output logic                         o_adm_valid,
-    output job_t                         o_adm_job,
-    output queue_t                       o_adm_queue,
-    output tenant_t                      o_adm_tenant,
-    output adm_fields_t                  o_adm_fields,
-    output status_e                      o_adm_read_status,
+    output logic                          o_wr_valid,
+    output logic                          o_wr_half,
+    output job_t                          o_wr_job,
+    output desc_half_t                    o_wr_data,
+    output logic                          o_adm_valid,
+    output job_t                          o_adm_job,
+    output queue_t                        o_adm_queue,
+    output tenant_t                       o_adm_tenant,
+    output adm_fields_t                   o_adm_fields,
+    output status_e                       o_adm_read_status,
     // scatter-gather beats
-    output logic                         o_sgl_valid,
-    output logic                         o_sgl_dst,
-    output queue_t                       o_sgl_queue,
-    output logic        [           1:0] o_sgl_lanes,
-    output sgl_pair_t                    o_sgl_pair,
-    output status_e                      o_sgl_status,
+    output logic                          o_sgl_valid,
+    output logic                          o_sgl_dst,
+    output queue_t                        o_sgl_queue,
+    output logic        [            1:0] o_sgl_lanes,
+    output sgl_pair_t                     o_sgl_pair,
+    output status_e                       o_sgl_status,
     // descriptors landed, in fetch order per queue
-    output logic                         o_head_valid,
-    output queue_t                       o_head_queue,
-    output logic        [           2:0] o_head_count,
+    output logic                          o_head_valid,
+    output queue_t                        o_head_queue,
+    output logic        [            2:0] o_head_count,
     // queue state
-    output logic        [NUM_QUEUES-1:0] o_desc_err,
-    output logic        [NUM_QUEUES-1:0] o_queue_busy
+    output logic        [ NUM_QUEUES-1:0] o_desc_err,
+    output logic        [ NUM_QUEUES-1:0] o_queue_busy
 );
 
   localparam int unsigned QIDX_W = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1;
@@ -74,77 +77,85 @@ module vb_desc_ctrl_rd
   localparam int unsigned SRC_SGL_SRC = 1;
   localparam int unsigned SRC_SGL_DST = 2;
   localparam int unsigned SOURCE_W = $clog2(SOURCES);
-  localparam int unsigned SHARED_TAGS = 8;
+  localparam int unsigned QUEUE_READS_W = $clog2(CTRL_READS_QUEUE + 1);
+  localparam int unsigned TENANT_READS_W = $clog2(CTRL_READS_TENANT + 1);
 
   // tag records
-  logic       [    TAGS-1:0] busy_r;
-  logic                      sgl_r        [TAGS];
-  logic                      dst_r        [TAGS];
-  queue_t                    queue_r      [TAGS];
-  tenant_t                   tenant_r     [TAGS];
-  job_t                      jobs_r       [TAGS] [DESC_PER_FETCH];
-  logic       [         2:0] beat_r       [TAGS];
-  logic       [         1:0] lanes_r      [TAGS];
-  logic       [         2:0] count_r      [TAGS];
-  logic       [    TAGS-1:0] done_r;
-  logic       [    TAGS-1:0] err_logged_r;
-  logic       [    TAGS-1:0] pred_r       [TAGS];
-  desc_ctrl_t                ctrl_r       [TAGS];
-  logic       [        15:0] key_slot_r   [TAGS];
-  status_e                   lo_status_r  [TAGS];
+  logic       [          TAGS-1:0] busy_r;
+  logic                            sgl_r         [       TAGS];
+  logic                            dst_r         [       TAGS];
+  queue_t                          queue_r       [       TAGS];
+  tenant_t                         tenant_r      [       TAGS];
+  job_t                            jobs_r        [       TAGS] [DESC_PER_FETCH];
+  logic       [               2:0] beat_r        [       TAGS];
+  logic       [               1:0] lanes_r       [       TAGS];
+  logic       [               2:0] count_r       [       TAGS];
+  logic       [          TAGS-1:0] done_r;
+  logic       [          TAGS-1:0] err_logged_r;
+  tenant_t                         owner_r       [       TAGS];
+  logic       [          TAGS-1:0] pred_r        [       TAGS];
+  desc_ctrl_t                      ctrl_r        [       TAGS];
+  logic       [              15:0] key_slot_r    [       TAGS];
+  status_e                         lo_status_r   [       TAGS];
 
   // tag pool
-  logic       [    TAGS-1:0] shared_mask;
-  logic       [    TAGS-1:0] prio_free;
-  logic       [    TAGS-1:0] shared_free;
-  ctrl_tag_t                 low_free;
-  ctrl_tag_t                 high_free;
-  logic                      two_free;
-  logic                      sgl_waiting;
-  logic                      sgl_tag_ok;
+  logic       [          TAGS-1:0] shared_mask;
+  logic       [          TAGS-1:0] prio_free;
+  logic       [          TAGS-1:0] shared_free;
+  ctrl_tag_t                       low_free;
+  ctrl_tag_t                       high_free;
+  logic                            two_free;
+  logic                            sgl_waiting;
+  logic                            sgl_tag_ok;
 
   // request register
-  logic                      req_valid_r;
-  ctrl_tag_t                 req_tag_r;
-  addr_t                     req_addr_r;
-  logic       [         3:0] req_beats_r;
-  logic                      req_load;
-  logic       [ SOURCES-1:0] source_req;
-  logic       [ SOURCES-1:0] source_grant;
-  logic       [SOURCE_W-1:0] source_index;
-  logic                      source_valid;
-  sgl_req_t                  sgl_pick;
-  logic                      sgl_pick_dst;
+  logic                            req_valid_r;
+  ctrl_tag_t                       req_tag_r;
+  addr_t                           req_addr_r;
+  logic       [               3:0] req_beats_r;
+  logic                            req_load;
+  logic       [       SOURCES-1:0] source_req;
+  logic       [       SOURCES-1:0] source_grant;
+  logic       [      SOURCE_W-1:0] source_index;
+  logic                            source_valid;
+  sgl_req_t                        sgl_pick;
+  logic                            sgl_pick_dst;
+
+  // shared descriptor reads per queue and tenant
+  logic       [ QUEUE_READS_W-1:0] queue_reads_r [ NUM_QUEUES];
+  logic       [TENANT_READS_W-1:0] tenant_reads_r[NUM_TENANTS];
+  logic                            reads_inc;
+  logic                            reads_dec;
 
   // in-order landing
-  logic       [    TAGS-1:0] same_queue;
-  logic       [    TAGS-1:0] can_retire;
-  logic       [    TAGS-1:0] retire_pick;
-  logic                      retire_any;
-  ctrl_tag_t                 retire_tag;
+  logic       [          TAGS-1:0] same_queue;
+  logic       [          TAGS-1:0] can_retire;
+  logic       [          TAGS-1:0] retire_pick;
+  logic                            retire_any;
+  ctrl_tag_t                       retire_tag;
 
   // response register
-  logic                      rsp_valid_r;
-  ctrl_tag_t                 rsp_tag_r;
-  beat_t                     rsp_data_r;
-  logic                      rsp_last_r;
-  axi_resp_e                 rsp_resp_r;
-  logic       [         2:0] rsp_beat;
-  logic                      rsp_half;
-  job_t                      rsp_job;
-  status_e                   rsp_status;
+  logic                            rsp_valid_r;
+  ctrl_tag_t                       rsp_tag_r;
+  beat_t                           rsp_data_r;
+  logic                            rsp_last_r;
+  axi_resp_e                       rsp_resp_r;
+  logic       [               2:0] rsp_beat;
+  logic                            rsp_half;
+  job_t                            rsp_job;
+  status_e                         rsp_status;
   /* verilator lint_off UNUSEDSIGNAL */
   // each beat fills one half of the view
-  desc_t                     rsp_lo;
-  desc_t                     rsp_hi;
+  desc_t                           rsp_lo;
+  desc_t                           rsp_hi;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Tags 1 to 7 are shared, descriptor reads take the lowest and
-  // scatter-gather reads the highest free one. Tag 0 and tags 8 to 15 serve
-  // only queues with no job in the table, so queues rung together fetch
-  // their first descriptors in parallel and the shared pool keeps its size.
+  // The low tags serve only queues with no job in the table, so queues rung
+  // together fetch their first descriptors in parallel and the shared pool
+  // keeps its size. In the shared pool descriptor reads take the lowest and
+  // scatter-gather reads the highest free tag.
   for (genvar t = 0; t < TAGS; t++) begin : g_tag_pool
-    assign shared_mask[t] = (t != 0) && (t < SHARED_TAGS);
+    assign shared_mask[t] = t >= CTRL_PRIO_TAGS;
   end
 
   assign shared_free = ~busy_r & shared_mask;
@@ -163,12 +174,12 @@ module vb_desc_ctrl_rd
   always_comb begin
     low_free  = '0;
     high_free = '0;
-    for (int t = TAGS - 1; t >= 1; t--) begin
+    for (int t = TAGS - 1; t >= int'(CTRL_PRIO_TAGS); t--) begin
       if (shared_free[t]) begin
         low_free = ctrl_tag_t'(t);
       end
     end
-    for (int t = 1; t < TAGS; t++) begin
+    for (int t = CTRL_PRIO_TAGS; t < TAGS; t++) begin
       if (shared_free[t]) begin
         high_free = ctrl_tag_t'(t);
       end
@@ -282,10 +293,54 @@ module vb_desc_ctrl_rd
     end
   end
 
-  assign retire_any   = (can_retire != '0);
+  assign retire_any = (can_retire != '0);
   assign o_head_valid = retire_any;
   assign o_head_queue = queue_r[retire_tag];
   assign o_head_count = count_r[retire_tag];
+
+  // Descriptor reads on shared tags are limited per queue and per tenant.
+  // Scatter-gather reads are not counted, because a queue has at most one
+  // outstanding in each direction.
+  assign reads_inc = i_claim_valid && shared_mask[i_claim_tag];
+  assign reads_dec = retire_any && shared_mask[retire_tag];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        queue_reads_r[q] <= '0;
+      end
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        tenant_reads_r[t] <= '0;
+      end
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (reads_inc && (i_claim_queue == queue_t'(q))) begin
+          if (!(reads_dec && (queue_r[retire_tag] == queue_t'(q)))) begin
+            queue_reads_r[q] <= queue_reads_r[q] + 1'b1;
+          end
+        end else if (reads_dec && (queue_r[retire_tag] == queue_t'(q))) begin
+          queue_reads_r[q] <= queue_reads_r[q] - 1'b1;
+        end
+      end
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        if (reads_inc && (i_claim_tenant == tenant_t'(t))) begin
+          if (!(reads_dec && (owner_r[retire_tag] == tenant_t'(t)))) begin
+            tenant_reads_r[t] <= tenant_reads_r[t] + 1'b1;
+          end
+        end else if (reads_dec && (owner_r[retire_tag] == tenant_t'(t))) begin
+          tenant_reads_r[t] <= tenant_reads_r[t] - 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_reads
+    assign o_queue_reads_ok[q] = queue_reads_r[q] < QUEUE_READS_W'(CTRL_READS_QUEUE);
+  end
+
+  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_tenant_reads
+    assign o_tenant_reads_ok[t] = tenant_reads_r[t] < TENANT_READS_W'(CTRL_READS_TENANT);
+  end
 
   // tag records
   always_ff @(posedge i_clk) begin
@@ -320,6 +375,7 @@ module vb_desc_ctrl_rd
       if (i_claim_valid && (i_claim_tag == ctrl_tag_t'(t))) begin
         sgl_r[t]   <= 1'b0;
         queue_r[t] <= i_claim_queue;
+        owner_r[t] <= i_claim_tenant;
         pred_r[t]  <= same_queue;
       end
       if (o_desc_req_ready && (i_desc_req_tag == ctrl_tag_t'(t))) begin
@@ -429,6 +485,13 @@ module vb_desc_ctrl_rd
   ) && $stable(
       o_cr_req_addr
   ));
+  a_queue_reads_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      reads_inc |-> o_queue_reads_ok[i_claim_queue[QIDX_W-1:0]] && o_tenant_reads_ok[i_claim_tenant]);
+  a_reads_retire :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      reads_dec |-> queue_reads_r[queue_r[retire_tag][QIDX_W-1:0]] != '0
+      && tenant_reads_r[owner_r[retire_tag]] != '0);
   a_beats_page :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_cr_req_valid |-> 13'(o_cr_req_addr[11:5]) * 13'd32 + 13'(o_cr_req_beats) * 13'd32

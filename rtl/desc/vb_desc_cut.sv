@@ -49,7 +49,11 @@ module vb_desc_cut
     output job_t                         o_cut_job,
     output queue_t                       o_cut_queue,
     output logic                         o_cut_stop,
-    output status_e                      o_cut_status
+    output status_e                      o_cut_status,
+    // work leaving the fetched-ahead count
+    output logic                         o_release_valid,
+    output queue_t                       o_release_queue,
+    output ahead_t                       o_release_bytes
 );
 
   localparam int unsigned JIDX_W = $clog2(NUM_JOBS);
@@ -157,6 +161,8 @@ module vb_desc_cut
   job_params_t                   s4_params_r;
   status_e                       s4_stop_status_r;
   logic        [            1:0] s4_buf_left_r;
+  ahead_t                        s4_before_r;
+  ahead_t                        s4_after;
   logic                          fifo_ready;
   logic                          s4_pushed;
   logic                          s4_retrigger;
@@ -431,6 +437,11 @@ module vb_desc_cut
     s4_params_r <= load_params;
     s4_stop_status_r <= s3_stop_status_r;
     s4_buf_left_r <= s3_buf_left_r;
+    // a job that was never loaded or has no source bytes was charged the minimum
+    s4_before_r <= ((s3_kind_r == PASS_SKIP) || (s3_kind_r == PASS_ZERO)) ? ahead_t'(AHEAD_MIN)
+        : ahead_charge(
+        s3_cur_r.total
+    );
   end
 
   // stage 4: write back and effects
@@ -481,6 +492,15 @@ module vb_desc_cut
   assign o_cut_queue = queue_t'(s4_q_r);
   assign o_cut_stop = (s4_kind_r == PASS_SKIP) || (s4_kind_r == PASS_STOP);
   assign o_cut_status = s4_stop_status_r;
+
+  // A chunk releases the drop in its job's charge, and the pass that ends a
+  // job releases what is left of it.
+  assign s4_after = ((s4_kind_r == PASS_CHUNK) && !s4_chunk_r.last) ? ahead_charge(
+      s4_cur_r.total
+  ) : '0;
+  assign o_release_valid = s4_unload || (s4_kind_r == PASS_CHUNK);
+  assign o_release_queue = queue_t'(s4_q_r);
+  assign o_release_bytes = s4_before_r - s4_after;
 
   // queue state
   always_ff @(posedge i_clk) begin

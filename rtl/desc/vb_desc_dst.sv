@@ -11,16 +11,15 @@ module vb_desc_dst
     input  logic                        i_rel_valid,
     input  queue_t                      i_rel_queue,
     input  logic                        i_rel_two,
-    input  job_t                        i_rel_job      [2],
+    input  job_t                        i_rel_job        [2],
     // write engine
     input  logic                        i_dst_req_valid,
     output logic                        o_dst_req_ready,
     /* verilator lint_off UNUSEDSIGNAL */
     // queue ids are wider than the build
-    input  queue_t                      i_dst_req_queue,
+    input  dst_req_t                    i_dst_req,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  job_t                        i_dst_req_job,
-    input  logic       [ OUT_LEN_W-1:0] i_dst_req_bytes,
+    output logic       [NUM_QUEUES-1:0] o_dst_queue_ready,
     output logic                        o_dst_seg_valid,
     input  logic                        i_dst_seg_ready,
     output dst_seg_t                    o_dst_seg,
@@ -76,6 +75,7 @@ module vb_desc_dst
   dst_state_e                   state_r;
   logic        [    QIDX_W-1:0] q_r;
   job_t                         req_job_r;
+  out_ref_t                     req_slot_r;
   logic        [ OUT_LEN_W-1:0] rem_r;
   dst_cursor_t                  work_r;
   logic        [  CURSOR_W-1:0] cursor_rdata;
@@ -258,9 +258,10 @@ module vb_desc_dst
   always_ff @(posedge i_clk) begin
     case (state_r)
       DST_IDLE: begin
-        q_r <= i_dst_req_queue[QIDX_W-1:0];
-        req_job_r <= i_dst_req_job;
-        rem_r <= i_dst_req_bytes;
+        q_r <= i_dst_req.queue[QIDX_W-1:0];
+        req_job_r <= i_dst_req.job;
+        req_slot_r <= i_dst_req.slot;
+        rem_r <= i_dst_req.bytes;
       end
       DST_DATA: begin
         work_r <= dst_cursor_t'(cursor_rdata);
@@ -269,6 +270,7 @@ module vb_desc_dst
         work_r <= load_cur;
       end
       DST_SEG: begin
+        seg_r.slot <= req_slot_r;
         if (work_r.err != ST_OK) begin
           seg_r.addr <= '0;
           seg_r.len <= rem_r;
@@ -313,7 +315,12 @@ module vb_desc_dst
     endcase
   end
 
+  // Requests are taken one at a time, so only the queue in progress is held.
   assign o_dst_req_ready = (state_r == DST_IDLE) && i_rst_n;
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_ready
+    assign o_dst_queue_ready[q] = (state_r == DST_IDLE) || (q_r != QIDX_W'(q));
+  end
   assign o_dst_seg_valid = seg_valid_r;
   assign o_dst_seg = seg_r;
   assign o_rd_req = (state_r == DST_LOAD) && !q_buf_pend;
@@ -393,8 +400,11 @@ module vb_desc_dst
   ));
   a_request_bytes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_dst_req_valid && o_dst_req_ready |-> i_dst_req_bytes != '0
-      && 32'(i_dst_req_queue) < NUM_QUEUES);
+      i_dst_req_valid && o_dst_req_ready |-> i_dst_req.bytes != '0
+      && 32'(i_dst_req.queue) < NUM_QUEUES);
+  a_request_queue_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_dst_req_valid |-> o_dst_queue_ready[i_dst_req.queue[QIDX_W-1:0]]);
   a_arrival_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_sgl_valid |-> buf_pend_r[i_sgl_queue[QIDX_W-1:0]]);

@@ -15,7 +15,20 @@ package vb_desc_pkg;
   localparam int unsigned READER_DST = 1;
   localparam int unsigned READER_CMPL = 2;
 
+  // work fetched ahead of the scheduler, in source bytes
+  localparam int unsigned AHEAD_LIMIT = 8192;
+  localparam int unsigned AHEAD_MIN = 16;
+  localparam int unsigned AHEAD_W = 20;
+  localparam int unsigned CLASS_W = 4;
+  localparam int unsigned QUEUE_JOBS_MAX = 64;
+
+  // control read tags, the low ones for queues with no job
+  localparam int unsigned CTRL_PRIO_TAGS = 8;
+  localparam int unsigned CTRL_READS_QUEUE = 8;
+  localparam int unsigned CTRL_READS_TENANT = 12;
+
   typedef logic [DESC_HALF_W-1:0] desc_half_t;
+  typedef logic [AHEAD_W-1:0] ahead_t;
 
   // one scatter-gather element as kept in the element buffers
   typedef struct packed {
@@ -114,6 +127,31 @@ package vb_desc_pkg;
     return pair;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // charge of a job with this many source bytes left to cut
+  function automatic ahead_t ahead_charge(input logic [STREAM_LEN_W-1:0] bytes);
+    if (bytes >= STREAM_LEN_W'(AHEAD_LIMIT)) begin
+      return ahead_t'(AHEAD_LIMIT);
+    end
+    if (bytes < STREAM_LEN_W'(AHEAD_MIN)) begin
+      return ahead_t'(AHEAD_MIN);
+    end
+    return ahead_t'(bytes);
+  endfunction
+
+  // the charge rounded up to a power of two, as a shift
+  function automatic logic [CLASS_W-1:0] class_of_charge(input ahead_t charge);
+    ahead_t below;
+    logic [CLASS_W-1:0] size_class;
+    below = charge - 1'b1;
+    size_class = CLASS_W'($clog2(AHEAD_MIN));
+    for (int b = $clog2(AHEAD_MIN); b < $clog2(AHEAD_LIMIT); b++) begin
+      if (below[b]) begin
+        size_class = CLASS_W'(b + 1);
+      end
+    end
+    return size_class;
+  endfunction
 
   // a descriptor from its two 32-byte halves, byte 0 in the low half
   function automatic desc_t desc_from_halves(input desc_half_t lo, input desc_half_t hi);

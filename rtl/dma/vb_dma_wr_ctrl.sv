@@ -91,7 +91,10 @@ module vb_dma_wr_ctrl
   logic                                         wait_valid;
   logic                                         wait_pop;
   logic                                         seg_valid;
+  // segments come back in request order, so their slot is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
   dst_seg_t                                     seg;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                         seg_burst;
   logic                                         seg_end;
   logic                                         seg_needs_desc;

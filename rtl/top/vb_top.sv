@@ -222,6 +222,11 @@ module vb_top
   queue_t                       dst_req_queue;
   job_t                         dst_req_job;
   logic        [ OUT_LEN_W-1:0] dst_req_bytes;
+  dst_req_t                     dst_req;
+  // the write engine takes its requests in order and needs no per-queue ready
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [NUM_QUEUES-1:0] dst_queue_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                         dst_seg_valid;
   logic                         dst_seg_ready;
   dst_seg_t                     dst_seg;
@@ -266,7 +271,9 @@ module vb_top
   vb_csr #(
       .NUM_QUEUES   (NUM_QUEUES),
       .NUM_KEY_SLOTS(NUM_KEY_SLOTS),
-      .NUM_PIPES    (NUM_PIPES)
+      .NUM_PIPES    (NUM_PIPES),
+      .NUM_JOBS     (NUM_JOBS),
+      .CACHE_ENTRIES(CACHE_ENTRIES)
   ) u_csr (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -341,6 +348,14 @@ module vb_top
       .o_log           (log_event)
   );
 
+  // Segments come back in request order, so the write engine sends no slot.
+  always_comb begin
+    dst_req = '0;
+    dst_req.queue = dst_req_queue;
+    dst_req.job = dst_req_job;
+    dst_req.bytes = dst_req_bytes;
+  end
+
   vb_desc #(
       .NUM_QUEUES(NUM_QUEUES),
       .NUM_PIPES (NUM_PIPES),
@@ -379,9 +394,8 @@ module vb_top
       .o_free_busy       (free_busy_desc),
       .i_dst_req_valid   (dst_req_valid),
       .o_dst_req_ready   (dst_req_ready),
-      .i_dst_req_queue   (dst_req_queue),
-      .i_dst_req_job     (dst_req_job),
-      .i_dst_req_bytes   (dst_req_bytes),
+      .i_dst_req         (dst_req),
+      .o_dst_queue_ready (dst_queue_ready),
       .o_dst_seg_valid   (dst_seg_valid),
       .i_dst_seg_ready   (dst_seg_ready),
       .o_dst_seg         (dst_seg),

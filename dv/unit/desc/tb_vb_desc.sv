@@ -124,9 +124,9 @@ module tb_vb_desc #(
   logic                          free_busy;
   logic                          dst_req_valid;
   logic                          dst_req_ready;
-  queue_t                        dst_req_queue;
-  job_t                          dst_req_job;
-  logic        [  OUT_LEN_W-1:0] dst_req_bytes;
+  dst_req_t                      dst_req;
+  logic        [ NUM_QUEUES-1:0] dst_queue_ready;
+  int                            dst_slot_count;
   logic                          dst_seg_valid;
   logic                          dst_seg_ready;
   dst_seg_t                      dst_seg;
@@ -196,9 +196,8 @@ module tb_vb_desc #(
       .o_free_busy       (free_busy),
       .i_dst_req_valid   (dst_req_valid),
       .o_dst_req_ready   (dst_req_ready),
-      .i_dst_req_queue   (dst_req_queue),
-      .i_dst_req_job     (dst_req_job),
-      .i_dst_req_bytes   (dst_req_bytes),
+      .i_dst_req         (dst_req),
+      .o_dst_queue_ready (dst_queue_ready),
       .o_dst_seg_valid   (dst_seg_valid),
       .i_dst_seg_ready   (dst_seg_ready),
       .o_dst_seg         (dst_seg),
@@ -638,6 +637,7 @@ module tb_vb_desc #(
       we_state <= WE_IDLE;
       dst_req_valid <= 1'b0;
       dst_seg_ready <= 1'b0;
+      dst_slot_count <= 0;
       retire_valid <= 1'b0;
       work.delete();
       retires.delete();
@@ -646,16 +646,20 @@ module tb_vb_desc #(
       dst_seg_ready <= ($urandom_range(0, 99) < 70);
       case (we_state)
         WE_IDLE: begin
-          if (work.size() != 0 && work[0].due <= cycle) begin
+          if (work.size() != 0 && work[0].due <= cycle &&
+              dst_queue_ready[int'(work[0].chunk.queue)]) begin
             retire_item_t r;
             we_work   = work.pop_front();
             we_status = ST_OK;
             if (we_work.out_bytes > 0 && !queue_discard[we_work.job.queue]
                 && !we_work.job.dst_failed) begin
+              // a running slot number, so a segment of the wrong request shows
               dst_req_valid <= 1'b1;
-              dst_req_queue <= we_work.chunk.queue;
-              dst_req_job   <= we_work.chunk.job;
-              dst_req_bytes <= OUT_LEN_W'(we_work.out_bytes);
+              dst_req.queue <= we_work.chunk.queue;
+              dst_req.job <= we_work.chunk.job;
+              dst_req.bytes <= OUT_LEN_W'(we_work.out_bytes);
+              dst_req.slot <= out_ref_t'(dst_slot_count);
+              dst_slot_count <= dst_slot_count + 1;
               we_left = we_work.out_bytes;
               we_state <= WE_REQ;
             end else begin
@@ -682,6 +686,15 @@ module tb_vb_desc #(
             longint left;
             bit     found;
             j = we_work.job;
+            if (dst_seg.slot != dst_req.slot) begin
+              fail($sformatf(
+                   "q%0d j%0d: segment of slot %0d, request of slot %0d",
+                   j.queue,
+                   j.index,
+                   dst_seg.slot,
+                   dst_req.slot
+                   ));
+            end
             if (dst_seg.error) begin
               we_status = int'(dst_seg.status);
               j.dst_failed = 1;
