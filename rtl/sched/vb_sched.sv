@@ -51,6 +51,8 @@ module vb_sched
   localparam int unsigned ZERO_CHARGE = 16;
   localparam int unsigned RETRY_W = $clog2(PIN_RETRY_CYCLES);
   localparam int unsigned HOLD_W = $clog2(ROUND_HOLD_CYCLES + 1);
+  localparam int unsigned EXPRESS_BUDGET = 2 * CHUNK_MAX_BYTES;
+  localparam int unsigned EXPRESS_W = $clog2(EXPRESS_BUDGET + 1);
 
   typedef logic [NUM_QUEUES-1:0] queue_vec_t;
   typedef logic [NUM_TENANTS-1:0] tenant_vec_t;
@@ -58,10 +60,7 @@ module vb_sched
   // queue decode
   queue_vec_t                  queue_backlog;
   queue_vec_t                  offer_valid;
-  // the first flag only chooses a pipe, and a one-pipe build has no choice
-  /* verilator lint_off UNUSEDSIGNAL */
   queue_vec_t                  offer_first;
-  /* verilator lint_on UNUSEDSIGNAL */
   queue_vec_t                  offer_zero;
   tenant_vec_t                 queue_tenant           [ NUM_QUEUES];
   queue_vec_t                  member                 [NUM_TENANTS];
@@ -76,14 +75,19 @@ module vb_sched
 
   // round state
   tenant_vec_t                 tenant_had;
-  tenant_vec_t                 tenant_early;
+  tenant_vec_t                 tenant_solvent;
   tenant_vec_t                 tenant_positive;
   tenant_vec_t                 tenant_ample;
   tenant_vec_t                 tenant_after;
   tenant_vec_t                 tenant_last;
   queue_vec_t                  queue_had;
-  queue_vec_t                  queue_early;
+  queue_vec_t                  queue_solvent;
   queue_vec_t                  queue_positive;
+  queue_vec_t                  queue_idle;
+  queue_vec_t                  express_job_r;
+  logic        [EXPRESS_W-1:0] express_bytes_r        [NUM_TENANTS];
+  tenant_vec_t                 express_room;
+  queue_vec_t                  queue_express_room;
   queue_vec_t                  queue_after;
   queue_vec_t                  queue_last;
 
@@ -94,7 +98,9 @@ module vb_sched
   queue_vec_t                  queue_cap;
   queue_vec_t                  eligible;
   queue_vec_t                  queue_credit;
-  queue_vec_t                  queue_joiner;
+  queue_vec_t                  queue_express_start;
+  queue_vec_t                  queue_express_more;
+  queue_vec_t                  queue_express;
   queue_vec_t                  queue_fresh;
   queue_vec_t                  queue_holding;
   queue_vec_t                  queue_pick             [NUM_TENANTS];
@@ -108,7 +114,7 @@ module vb_sched
   tenant_vec_t                 committing_tenant;
   tenant_vec_t                 tenant_funded;
   tenant_vec_t                 tenant_credit;
-  tenant_vec_t                 tenant_joiner;
+  tenant_vec_t                 tenant_express;
   tenant_vec_t                 tenant_fresh;
   tenant_vec_t                 tenant_holding;
   tenant_vec_t                 tenant_pick;
@@ -117,6 +123,8 @@ module vb_sched
   logic        [   HOLD_W-1:0] tenant_hold_r;
   logic                        select_valid;
   queue_vec_t                  select_queue;
+  logic                        select_queue_express;
+  logic                        select_tenant_express;
   queue_t                      select_queue_index;
   tenant_t                     select_tenant_index;
   offer_t                      select_offer;
@@ -136,6 +144,8 @@ module vb_sched
   key_slot_t                   cand_slot_r;
   logic        [ WEIGHT_W-1:0] cand_queue_weight_r;
   logic        [ WEIGHT_W-1:0] cand_tenant_weight_r;
+  logic                        cand_queue_express_r;
+  logic                        cand_tenant_express_r;
 
   // commit stage
   logic                        commit_live;
@@ -188,6 +198,7 @@ module vb_sched
         .i_rst_n       (i_rst_n),
         .i_offer_first (offer_first),
         .i_offer_zero  (offer_zero),
+        .i_queue_idle  (queue_idle),
         .i_land_avail  (i_land_avail),
         .i_tag_avail   (i_tag_avail),
         .i_grant       (grant),
@@ -214,9 +225,20 @@ module vb_sched
   assign eligible = queue_backlog & offer_valid & ~hazard & ~pin_wait_r & queue_room & queue_cap;
 
   // level two classes
+  // An express job starts on a queue with nothing in flight that offers the
+  // first chunk of a job and owes less than a chunk. Its later chunks stay
+  // express while the tenant's express budget for the round lasts.
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      queue_express_room[q] = |(queue_tenant[q] & express_room);
+    end
+  end
+
+  assign queue_express_start = eligible & offer_first & queue_idle & queue_solvent;
+  assign queue_express_more = eligible & ~offer_first & express_job_r;
+  assign queue_express = (queue_express_start | queue_express_more) & queue_express_room;
   assign queue_credit = eligible & queue_had & queue_positive;
-  assign queue_joiner = eligible & ~queue_had & queue_early;
-  assign queue_fresh = eligible & ~queue_had & ~queue_early;
+  assign queue_fresh = eligible & ~queue_had;
   // the queue being committed starts or continues a turn
   assign queue_holding = (queue_backlog & queue_had & queue_positive) |
       (cand_queue_oh_r & {NUM_QUEUES{cand_valid_r}});
@@ -225,13 +247,13 @@ module vb_sched
     vb_sched_pick #(
         .CLIENTS(NUM_QUEUES)
     ) u_pick (
-        .i_credit(queue_credit & member[t]),
-        .i_early (queue_joiner & member[t]),
-        .i_fresh (queue_fresh & member[t]),
-        .i_after (queue_after),
-        .i_last  (queue_last),
-        .o_pick  (queue_pick[t]),
-        .o_valid (tenant_ready[t])
+        .i_credit (queue_credit & member[t]),
+        .i_express(queue_express & member[t]),
+        .i_fresh  (queue_fresh & member[t]),
+        .i_after  (queue_after),
+        .i_last   (queue_last),
+        .o_pick   (queue_pick[t]),
+        .o_valid  (tenant_ready[t])
     );
   end
 
@@ -262,7 +284,8 @@ module vb_sched
       end
     end else begin
       for (int t = 0; t < NUM_TENANTS; t++) begin
-        if ((grant && cand_tenant_oh_r[t]) || tenant_queue_round_end[t]) begin
+        if ((grant && !cand_queue_express_r && cand_tenant_oh_r[t]) ||
+            tenant_queue_round_end[t]) begin
           queue_hold_r[t] <= '0;
         end else if (tenant_stuck[t] && queue_hold_r[t] != HOLD_W'(ROUND_HOLD_CYCLES)) begin
           queue_hold_r[t] <= queue_hold_r[t] + 1'b1;
@@ -277,20 +300,63 @@ module vb_sched
   assign committing_tenant = cand_tenant_oh_r & {NUM_TENANTS{cand_valid_r}};
   assign tenant_funded = (tenant_positive & ~committing_tenant) | (tenant_ample & committing_tenant);
   assign tenant_credit = tenant_ready & tenant_had & tenant_funded;
-  assign tenant_joiner = tenant_ready & ~tenant_had & tenant_early;
-  assign tenant_fresh = tenant_ready & ~tenant_had & ~tenant_early;
+  assign tenant_fresh = tenant_ready & ~tenant_had;
+
+  // A tenant takes express grants while it has spent at most one chunk of its
+  // budget in this round, so a round holds two chunks of them at most. A new
+  // express job also needs the tenant to owe less than a chunk. The tenant
+  // being committed sits out, because its charge is not known yet.
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      express_room[t] = express_bytes_r[t] <= EXPRESS_W'(CHUNK_MAX_BYTES);
+      tenant_express[t] = |(queue_express & member[t]) && !committing_tenant[t] &&
+          (tenant_solvent[t] || |(queue_express_more & member[t]));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        express_bytes_r[t] <= '0;
+      end
+    end else begin
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        if (tenant_round_end || i_tenant_clear[t]) begin
+          express_bytes_r[t] <= '0;
+        end else if (grant && cand_queue_express_r && cand_tenant_oh_r[t]) begin
+          express_bytes_r[t] <= express_bytes_r[t] + EXPRESS_W'(cand_charge_r);
+        end
+      end
+    end
+  end
+
+  // An express job ends with a grant outside the express class or with the
+  // tenant round it started in, so its debt stays within one budget.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      express_job_r <= '0;
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (tenant_round_end || queue_clear[q] || i_queue_discard[q]) begin
+          express_job_r[q] <= 1'b0;
+        end else if (grant && cand_queue_oh_r[q]) begin
+          express_job_r[q] <= cand_queue_express_r;
+        end
+      end
+    end
+  end
   assign tenant_holding = (tenant_backlog & tenant_had & tenant_positive) | committing_tenant;
 
   vb_sched_pick #(
       .CLIENTS(NUM_TENANTS)
   ) u_pick_tenant (
-      .i_credit(tenant_credit),
-      .i_early (tenant_joiner),
-      .i_fresh (tenant_fresh),
-      .i_after (tenant_after),
-      .i_last  (tenant_last),
-      .o_pick  (tenant_pick),
-      .o_valid (select_valid)
+      .i_credit (tenant_credit),
+      .i_express(tenant_express),
+      .i_fresh  (tenant_fresh),
+      .i_after  (tenant_after),
+      .i_last   (tenant_last),
+      .o_pick   (tenant_pick),
+      .o_valid  (select_valid)
   );
 
   // level one round end, held open like level two
@@ -301,7 +367,7 @@ module vb_sched
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tenant_hold_r <= '0;
-    end else if (grant || tenant_round_end) begin
+    end else if ((grant && !cand_tenant_express_r) || tenant_round_end) begin
       tenant_hold_r <= '0;
     end else if (tenant_stuck_all && tenant_hold_r != HOLD_W'(ROUND_HOLD_CYCLES)) begin
       tenant_hold_r <= tenant_hold_r + 1'b1;
@@ -315,6 +381,9 @@ module vb_sched
       select_queue |= queue_pick[t] & {NUM_QUEUES{tenant_pick[t]}};
     end
   end
+
+  assign select_queue_express  = |(select_queue & queue_express);
+  assign select_tenant_express = |(tenant_pick & tenant_express);
 
   always_comb begin
     select_queue_index = '0;
@@ -348,6 +417,8 @@ module vb_sched
       cand_slot_r <= '0;
       cand_queue_weight_r <= '0;
       cand_tenant_weight_r <= '0;
+      cand_queue_express_r <= 1'b0;
+      cand_tenant_express_r <= 1'b0;
     end else begin
       cand_valid_r <= select_valid;
       cand_queue_oh_r <= select_queue;
@@ -360,6 +431,8 @@ module vb_sched
       cand_slot_r <= select_offer.key_slot;
       cand_queue_weight_r <= select_queue_weight;
       cand_tenant_weight_r <= select_tenant_weight;
+      cand_queue_express_r <= select_queue_express;
+      cand_tenant_express_r <= select_tenant_express;
     end
   end
 
@@ -443,12 +516,13 @@ module vb_sched
       .i_round_clear  ({NUM_TENANTS{tenant_round_end}}),
       .i_clear        (i_tenant_clear),
       .i_grant        (grant),
+      .i_grant_express(cand_tenant_express_r),
       .i_grant_client (cand_tenant_oh_r),
       .i_grant_weight (cand_tenant_weight_r),
       .i_grant_charge (cand_charge_r),
       .i_pointer_group({NUM_TENANTS{1'b1}}),
       .o_had          (tenant_had),
-      .o_early        (tenant_early),
+      .o_solvent      (tenant_solvent),
       .o_positive     (tenant_positive),
       .o_ample        (tenant_ample),
       .o_after        (tenant_after),
@@ -468,12 +542,13 @@ module vb_sched
       .i_round_clear  (queue_round_clear),
       .i_clear        (queue_clear),
       .i_grant        (grant),
+      .i_grant_express(cand_queue_express_r),
       .i_grant_client (cand_queue_oh_r),
       .i_grant_weight (cand_queue_weight_r),
       .i_grant_charge (cand_charge_r),
       .i_pointer_group(cand_group),
       .o_had          (queue_had),
-      .o_early        (queue_early),
+      .o_solvent      (queue_solvent),
       .o_positive     (queue_positive),
       .o_ample        (),
       .o_after        (queue_after),
@@ -483,12 +558,14 @@ module vb_sched
 
   // usage counters
   vb_sched_count #(
-      .NUM_PIPES(NUM_PIPES)
+      .NUM_QUEUES(NUM_QUEUES),
+      .NUM_PIPES (NUM_PIPES)
   ) u_count (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_tenant_cfg      (i_tenant_cfg),
       .i_grant           (grant),
+      .i_grant_queue     (cand_queue_r),
       .i_grant_tenant    (cand_tenant_r),
       .i_grant_has_tag   (cand_has_tag_r),
       .i_tag_free_valid  (i_tag_free_valid),
@@ -496,11 +573,13 @@ module vb_sched
       .i_land_free_valid (i_land_free_valid),
       .i_land_free_tenant(i_land_free_tenant),
       .i_retire_valid    (i_retire_valid),
+      .i_retire_queue    (i_retire.queue),
       .i_retire_tenant   (i_retire.tenant),
       .o_tag_room        (tag_room),
       .o_tag_room_zero   (tag_room_zero),
       .o_buf_room        (buf_room),
-      .o_tenant_busy     (o_tenant_busy)
+      .o_tenant_busy     (o_tenant_busy),
+      .o_queue_idle      (queue_idle)
   );
 
 `ifndef SYNTHESIS
@@ -551,6 +630,12 @@ module vb_sched
       cand_tenant_oh_r
   ) && 32'(cand_queue_r) < NUM_QUEUES && cand_queue_oh_r[cand_queue_index] &&
       cand_tenant_oh_r[cand_tenant_r] && queue_tenant[cand_queue_index] == cand_tenant_oh_r);
+  a_express_budget :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      grant && cand_queue_express_r |-> 32'(express_bytes_r[cand_tenant_r]) <= CHUNK_MAX_BYTES);
+  a_express_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      grant && cand_tenant_express_r |-> cand_queue_express_r);
   a_grant_tag_matches_offer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_grant.valid |-> o_grant.has_tag == !i_offer[grant_queue_index].zero);

@@ -9,6 +9,7 @@ module vb_sched_bind
     // offers and free lists
     input  logic   [NUM_QUEUES-1:0] i_offer_first,
     input  logic   [NUM_QUEUES-1:0] i_offer_zero,
+    input  logic   [NUM_QUEUES-1:0] i_queue_idle,
     input  logic   [ NUM_PIPES-1:0] i_land_avail,
     input  logic   [ NUM_PIPES-1:0] i_tag_avail,
     // grant and retirement
@@ -28,12 +29,10 @@ module vb_sched_bind
 
   typedef logic [CHUNK_COUNT_W-1:0] chunk_count_t;
 
-  chunk_count_t                  queue_chunks_r  [NUM_QUEUES];
-  chunk_count_t                  queue_chunks_nxt[NUM_QUEUES];
-  chunk_count_t                  pipe_chunks_r   [ NUM_PIPES];
-  chunk_count_t                  pipe_chunks_nxt [ NUM_PIPES];
-  pipe_t                         bind_r          [NUM_QUEUES];
-  pipe_t                         bind_nxt        [NUM_QUEUES];
+  chunk_count_t                  pipe_chunks_r  [ NUM_PIPES];
+  chunk_count_t                  pipe_chunks_nxt[ NUM_PIPES];
+  pipe_t                         bind_r         [NUM_QUEUES];
+  pipe_t                         bind_nxt       [NUM_QUEUES];
   logic         [NUM_QUEUES-1:0] queue_inc;
   logic         [NUM_QUEUES-1:0] queue_dec;
   logic         [ NUM_PIPES-1:0] pipe_inc;
@@ -43,15 +42,13 @@ module vb_sched_bind
   logic         [ NUM_PIPES-1:0] free_zero;
   logic         [ NUM_PIPES-1:0] free_tag;
 
-  // chunks in flight per queue and pipe
+  // chunks in flight per pipe
   always_comb begin
     retire_pipe = '0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       queue_inc[q] = i_grant && i_grant_queue == queue_t'(q);
       queue_dec[q] = i_retire_valid && i_retire_queue == queue_t'(q);
-      queue_chunks_nxt[q] = queue_chunks_r[q] + chunk_count_t'(queue_inc[q]) -
-          chunk_count_t'(queue_dec[q]);
-      bind_nxt[q] = queue_inc[q] ? i_grant_pipe : bind_r[q];
+      bind_nxt[q]  = queue_inc[q] ? i_grant_pipe : bind_r[q];
       retire_pipe |= bind_r[q] & {PIPE_W{queue_dec[q]}};
     end
     for (int p = 0; p < NUM_PIPES; p++) begin
@@ -65,14 +62,12 @@ module vb_sched_bind
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        queue_chunks_r[q] <= '0;
         bind_r[q] <= '0;
       end
       for (int p = 0; p < NUM_PIPES; p++) begin
         pipe_chunks_r[p] <= '0;
       end
     end else begin
-      queue_chunks_r <= queue_chunks_nxt;
       bind_r <= bind_nxt;
       pipe_chunks_r <= pipe_chunks_nxt;
     end
@@ -90,7 +85,7 @@ module vb_sched_bind
     logic [NUM_PIPES-1:0] free;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       free = i_offer_zero[q] ? free_zero : free_tag;
-      if (queue_chunks_r[q] == '0 && i_offer_first[q]) begin
+      if (i_queue_idle[q] && i_offer_first[q]) begin
         o_queue_pipe[q] = free[prefer] ? prefer : ~prefer;
         o_queue_room[q] = |free;
       end else begin
@@ -106,15 +101,9 @@ module vb_sched_bind
   end
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_check
-    a_queue_underflow :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        queue_dec[q] |-> queue_chunks_r[q] != '0);
-    a_queue_overflow :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        queue_inc[q] |-> queue_chunks_r[q] != '1);
     a_bind_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        queue_chunks_r[q] != '0 |-> bind_nxt[q] == bind_r[q]);
+        !i_queue_idle[q] |-> bind_nxt[q] == bind_r[q]);
   end
 
   for (genvar p = 0; p < NUM_PIPES; p++) begin : g_pipe_check

@@ -1,13 +1,15 @@
 module vb_sched_count
   import vb_pkg::*;
 #(
-    parameter int unsigned NUM_PIPES = 2
+    parameter int unsigned NUM_QUEUES = 64,
+    parameter int unsigned NUM_PIPES  = 2
 ) (
     input  logic                          i_clk,
     input  logic                          i_rst_n,
     input  tenant_cfg_t                   i_tenant_cfg      [NUM_TENANTS],
     // grant
     input  logic                          i_grant,
+    input  queue_t                        i_grant_queue,
     input  tenant_t                       i_grant_tenant,
     input  logic                          i_grant_has_tag,
     // releases
@@ -16,12 +18,15 @@ module vb_sched_count
     input  logic        [  NUM_PIPES-1:0] i_land_free_valid,
     input  tenant_t                       i_land_free_tenant[  NUM_PIPES],
     input  logic                          i_retire_valid,
+    input  queue_t                        i_retire_queue,
     input  tenant_t                       i_retire_tenant,
     // room under the caps
     output logic        [NUM_TENANTS-1:0] o_tag_room,
     output logic        [NUM_TENANTS-1:0] o_tag_room_zero,
     output logic        [NUM_TENANTS-1:0] o_buf_room,
-    output logic        [NUM_TENANTS-1:0] o_tenant_busy
+    output logic        [NUM_TENANTS-1:0] o_tenant_busy,
+    // queues with no chunk between grant and retirement
+    output logic        [ NUM_QUEUES-1:0] o_queue_idle
 );
 
   localparam int unsigned TAG_COUNT_W = CAP_TAGS_W;
@@ -47,6 +52,9 @@ module vb_sched_count
   logic         [NUM_TENANTS-1:0] chunk_inc;
   logic         [NUM_TENANTS-1:0] chunk_dec;
   logic         [ SLOT_DEC_W-1:0] slot_dec         [NUM_TENANTS];
+  chunk_count_t                   queue_chunks_r   [ NUM_QUEUES];
+  logic         [ NUM_QUEUES-1:0] queue_inc;
+  logic         [ NUM_QUEUES-1:0] queue_dec;
 
   // tenant events
   always_comb begin
@@ -86,6 +94,29 @@ module vb_sched_count
     end
   end
 
+  // chunks in flight per queue
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      queue_inc[q] = i_grant && i_grant_queue == queue_t'(q);
+      queue_dec[q] = i_retire_valid && i_retire_queue == queue_t'(q);
+      o_queue_idle[q] = queue_chunks_r[q] == '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        queue_chunks_r[q] <= '0;
+      end
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (queue_inc[q] != queue_dec[q]) begin
+          queue_chunks_r[q] <= queue_inc[q] ? queue_chunks_r[q] + 1'b1 : queue_chunks_r[q] - 1'b1;
+        end
+      end
+    end
+  end
+
   // cap room after one more grant
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
@@ -118,6 +149,15 @@ module vb_sched_count
     a_chunks_overflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         chunk_inc[t] |-> tenant_chunks_r[t] != '1);
+  end
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_check
+    a_queue_underflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        queue_dec[q] |-> queue_chunks_r[q] != '0);
+    a_queue_overflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        queue_inc[q] |-> queue_chunks_r[q] != '1);
   end
 
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_cap_check

@@ -13,13 +13,14 @@ module vb_sched_credit
     input  logic [    CLIENTS-1:0] i_clear,
     // grant
     input  logic                   i_grant,
+    input  logic                   i_grant_express,
     input  logic [    CLIENTS-1:0] i_grant_client,
     input  logic [   WEIGHT_W-1:0] i_grant_weight,
     input  logic [CHUNK_LEN_W-1:0] i_grant_charge,
     input  logic [    CLIENTS-1:0] i_pointer_group,
     // round state
     output logic [    CLIENTS-1:0] o_had,
-    output logic [    CLIENTS-1:0] o_early,
+    output logic [    CLIENTS-1:0] o_solvent,
     output logic [    CLIENTS-1:0] o_positive,
     output logic [    CLIENTS-1:0] o_ample,
     output logic [    CLIENTS-1:0] o_after,
@@ -30,24 +31,25 @@ module vb_sched_credit
 
   localparam deficit_t QUANTUM_STEP = deficit_t'(QUANTUM);
   localparam deficit_t AMPLE_LEVEL = deficit_t'(CHUNK_MAX_BYTES);
+  localparam deficit_t DEBT_LIMIT = -deficit_t'(CHUNK_MAX_BYTES);
 
   deficit_t                deficit_r        [CLIENTS];
   deficit_t                deficit_nxt      [CLIENTS];
   logic     [ CLIENTS-1:0] had_r;
   logic     [ CLIENTS-1:0] had_nxt;
-  logic     [ CLIENTS-1:0] early_r;
-  logic     [ CLIENTS-1:0] early_nxt;
+  logic     [ CLIENTS-1:0] solvent_r;
+  logic     [ CLIENTS-1:0] solvent_nxt;
   logic     [ CLIENTS-1:0] positive_r;
   logic     [ CLIENTS-1:0] positive_nxt;
   logic     [ CLIENTS-1:0] ample_r;
   logic     [ CLIENTS-1:0] ample_nxt;
-  logic     [ CLIENTS-1:0] backlog_r;
   logic     [ CLIENTS-1:0] after_r;
   logic     [ CLIENTS-1:0] after_nxt;
   logic     [ CLIENTS-1:0] last_r;
   logic     [ CLIENTS-1:0] last_nxt;
   logic     [ CLIENTS-1:0] hit;
   logic     [ CLIENTS-1:0] granted_below;
+  logic                    pointer_move;
 
   deficit_t                grant_deficit;
   logic                    grant_had;
@@ -57,6 +59,8 @@ module vb_sched_credit
   deficit_t                charged;
   logic                    charged_positive;
   logic                    charged_ample;
+  logic                    charged_solvent;
+  logic                    turn_start;
 
   // granted client state
   always_comb begin
@@ -71,10 +75,13 @@ module vb_sched_credit
   assign weight = (i_grant_weight == '0) ? WEIGHT_W'(1) : i_grant_weight;
 
   // A turn starts with one quantum on top of at most one quantum carried
-  // from a turn that was cut short by a block, so credit stays bounded.
+  // from a turn that was cut short by a block, so credit stays bounded. An
+  // express grant is charged to the deficit as it stands.
+  assign turn_start = !grant_had && !i_grant_express;
+
   always_comb begin
     quantum = deficit_t'(weight) * QUANTUM_STEP;
-    if (grant_had) begin
+    if (!turn_start) begin
       turn_base = grant_deficit;
     end else if (grant_deficit > quantum) begin
       turn_base = quantum + quantum;
@@ -86,6 +93,7 @@ module vb_sched_credit
   assign charged = turn_base - deficit_t'(i_grant_charge);
   assign charged_positive = charged > 0;
   assign charged_ample = charged > AMPLE_LEVEL;
+  assign charged_solvent = charged > DEBT_LIMIT;
 
   assign hit = i_grant_client & {CLIENTS{i_grant}};
 
@@ -100,36 +108,44 @@ module vb_sched_credit
   end
 
   // next state
+  // A client that is idle drops its credit at once and its debt at the end
+  // of a round, so debt from express grants does not outlive the client's
+  // idle time.
   always_comb begin
     for (int i = 0; i < CLIENTS; i++) begin
       if (i_clear[i]) begin
         deficit_nxt[i]  = '0;
         positive_nxt[i] = 1'b0;
         ample_nxt[i]    = 1'b0;
+        solvent_nxt[i]  = 1'b1;
       end else if (hit[i]) begin
         deficit_nxt[i]  = charged;
         positive_nxt[i] = charged_positive;
         ample_nxt[i]    = charged_ample;
-      end else if (!i_backlog[i] && positive_r[i]) begin
+        solvent_nxt[i]  = charged_solvent;
+      end else if (!i_backlog[i] && (positive_r[i] || (i_round_clear[i] && deficit_r[i] < 0))) begin
         deficit_nxt[i]  = '0;
         positive_nxt[i] = 1'b0;
         ample_nxt[i]    = 1'b0;
+        solvent_nxt[i]  = 1'b1;
       end else begin
         deficit_nxt[i]  = deficit_r[i];
         positive_nxt[i] = positive_r[i];
         ample_nxt[i]    = ample_r[i];
+        solvent_nxt[i]  = solvent_r[i];
       end
     end
   end
 
   // The round clear wins over a turn that starts in the same cycle, because
   // that turn belongs to the round that is closing.
-  assign had_nxt = (had_r | hit) & ~i_round_clear & ~i_clear;
-  assign early_nxt = (early_r | (i_backlog & ~backlog_r & ~had_r)) & i_backlog & ~hit & ~i_clear;
+  // an express grant starts no turn and moves no pointer
+  assign had_nxt = (had_r | (hit & {CLIENTS{!i_grant_express}})) & ~i_round_clear & ~i_clear;
 
-  assign after_nxt = (i_grant && i_pointer_group != '0) ?
+  assign pointer_move = i_grant && !i_grant_express && i_pointer_group != '0;
+  assign after_nxt = pointer_move ?
       (after_r & ~i_pointer_group) | (granted_below & i_pointer_group) : after_r;
-  assign last_nxt = (i_grant && i_pointer_group != '0) ?
+  assign last_nxt = pointer_move ?
       (last_r & ~i_pointer_group) | (i_grant_client & i_pointer_group) : last_r;
 
   always_ff @(posedge i_clk) begin
@@ -138,26 +154,24 @@ module vb_sched_credit
         deficit_r[i] <= '0;
       end
       had_r      <= '0;
-      early_r    <= '0;
+      solvent_r  <= '1;
       positive_r <= '0;
       ample_r    <= '0;
-      backlog_r  <= '0;
       after_r    <= '0;
       last_r     <= '0;
     end else begin
       deficit_r  <= deficit_nxt;
       had_r      <= had_nxt;
-      early_r    <= early_nxt;
+      solvent_r  <= solvent_nxt;
       positive_r <= positive_nxt;
       ample_r    <= ample_nxt;
-      backlog_r  <= i_backlog;
       after_r    <= after_nxt;
       last_r     <= last_nxt;
     end
   end
 
   assign o_had      = had_r;
-  assign o_early    = early_r;
+  assign o_solvent  = solvent_r;
   assign o_positive = positive_r;
   assign o_ample    = ample_r;
   assign o_after    = after_r;
@@ -167,7 +181,7 @@ module vb_sched_credit
   for (genvar i = 0; i < CLIENTS; i++) begin : g_check
     a_deficit_floor :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        deficit_r[i] > -deficit_t'(CHUNK_MAX_BYTES));
+        deficit_r[i] > -deficit_t'(3 * CHUNK_MAX_BYTES));
     a_deficit_ceiling :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         deficit_r[i] <= deficit_t'(2 * QUANTUM_MAX));
@@ -176,8 +190,13 @@ module vb_sched_credit
     a_ample_flag :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         ample_r[i] == (deficit_r[i] > AMPLE_LEVEL));
+    a_solvent_flag :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        solvent_r[i] == (deficit_r[i] > DEBT_LIMIT));
     a_grant_with_credit :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) hit[i] |-> !had_r[i] || positive_r[i]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        hit[i] && !i_grant_express |-> !had_r[i] || positive_r[i]);
+
   end
 
   a_grant_onehot :

@@ -2,7 +2,7 @@ module vb_sched_pick #(
     parameter int unsigned CLIENTS = 16
 ) (
     input  logic [CLIENTS-1:0] i_credit,
-    input  logic [CLIENTS-1:0] i_early,
+    input  logic [CLIENTS-1:0] i_express,
     input  logic [CLIENTS-1:0] i_fresh,
     input  logic [CLIENTS-1:0] i_after,
     input  logic [CLIENTS-1:0] i_last,
@@ -19,12 +19,12 @@ module vb_sched_pick #(
   logic [CLIENTS-1:0] below;
 
   // priority levels
-  // The holder keeps its turn. A late joiner comes next, ahead of other
-  // clients with credit left from a turn they started while the holder was
-  // blocked. New turns start after the last granted client.
-  assign level[0] = i_credit & i_last;
-  assign level[1] = i_early & i_after;
-  assign level[2] = i_early;
+  // An express client goes ahead of the holder, which keeps its turn.
+  // Clients with credit left from a turn they started while the holder was
+  // blocked come next. New turns start after the last granted client.
+  assign level[0] = i_express & i_after;
+  assign level[1] = i_express;
+  assign level[2] = i_credit & i_last;
   assign level[3] = i_credit & i_after;
   assign level[4] = i_credit;
   assign level[5] = i_fresh & i_after;
@@ -68,7 +68,7 @@ module vb_sched_pick #(
   always_comb begin
     a_pick_onehot : assert ($onehot0(o_pick));
     a_pick_valid : assert (o_valid == (o_pick != '0));
-    a_pick_member : assert ((o_pick & ~(i_credit | i_early | i_fresh)) == '0);
+    a_pick_member : assert ((o_pick & ~(i_credit | i_express | i_fresh)) == '0);
   end
 `endif
 

@@ -15,6 +15,7 @@ module tb_vb_sched
   localparam int unsigned TENANT_QUANTUM = 512;
   localparam int unsigned QUEUE_QUANTUM = 256;
   localparam int unsigned ZERO_CHARGE = 16;
+  localparam int unsigned EXPRESS_BUDGET = 2 * CHUNK_MAX_BYTES;
   localparam longint WINDOW_BYTES = 256 * 1024;
   localparam real SHARE_TOLERANCE = 0.05;
 
@@ -529,8 +530,11 @@ module tb_vb_sched
       "isolate": begin
         late_layout(12000, 2, 9000, 1);
         tenant_cfg[0].weight = 1;
-        // the holder's credit of up to two quanta, and three grants in flight
-        watch_limit[0] = (2 * 8 * TENANT_QUANTUM + CHUNK_MAX_BYTES - 1) / CHUNK_MAX_BYTES + 3;
+        // An idle tenant's first chunk is express, so only the three grants
+        // in flight pass it. The ringing queue's chunk is express only while
+        // the queue owes less than a chunk, otherwise it waits for the
+        // holder's credit of up to two quanta.
+        watch_limit[0] = 3;
         watch_limit[ring_queue] = (2 * 4 * QUEUE_QUANTUM + CHUNK_MAX_BYTES - 1) /
             CHUNK_MAX_BYTES + 3;
         run_cycles = 300000;
@@ -866,7 +870,8 @@ module tb_vb_sched
       $display("isolate: queue %0d rang %0d times, at most %0d grants passed it, limit %0d", w,
                watch_rings[w], watch_worst[w], watch_limit[w]);
       if (watch_rings[w] < 10) fail($sformatf("queue %0d rang only %0d times", w, watch_rings[w]));
-      if (watch_worst[w] > watch_limit[w]) fail($sformatf("late joiner %0d not served next", w));
+      if (watch_worst[w] > watch_limit[w])
+        fail($sformatf("idle client %0d not served ahead of the round", w));
     end
   endtask
 
@@ -959,6 +964,9 @@ module tb_vb_sched
         level_one += (rounds + 1) * turn_bytes(TENANT_QUANTUM, int'(tenant_cfg[t].weight));
         tenants++;
       end
+      // every tenant, the queue's own included, may take two chunks of
+      // express grants in each round
+      level_one += (rounds + 1) * (tenants + 1) * EXPRESS_BUDGET;
       periods = (rounds + 1) * tenants + 2 * siblings;
       grants  = (level_one + level_two) / charge_min + periods;
       bound   = (grants + 1) * longint'(hold_gap) + 1;
