@@ -191,6 +191,8 @@ given above, and the small whole build has not been run.
 | No layout has completed | `make pnr` of vb_err with input delays on all its inputs was still in global placement after two hours, held up by the timing updates described under Layout, and was stopped. It was restarted with delays on the loaded inputs only. vb_csr at 8 queues was started with the earlier SDC, which differs from the current one in 10 unloaded inputs. The other units have not been run through the flow. |
 | A tweak-key read can outlive its job | A tweak request already in flight when its job is dropped by an error or a tenant reset reads the key store a few cycles later. The tweak engines are not part of the free interlock, so if the slot were freed and loaded again inside that window the engine would encrypt with the new owner's tweak key. The result is discarded and never written. |
 | Zero-length chunks land twice | The data mover reports a zero-length chunk as landed two cycles after the mode unit has already counted it. The landing slot cannot be reused inside that window today, but the margin is only a few cycles. |
-| Destination mapping serves one request at a time | A request that waits for a destination SGL read holds up the write engine for every queue. The next element is prefetched, so the wait is rare. |
+| Destination mapping serves one request at a time | The specification (`doc/architecture.rst`, Destination mapping) parks a request that waits for a destination SGL read so that it holds up only its own queue. The mapper is not built that way yet: it takes one request at a time and answers in request order, so such a request holds up the write engine for every queue. The interface already carries the output slot in requests and segments and a ready bit per queue, which the mapper drives high for every queue but the one in progress. The write engine still matches segments to requests in order, which is correct only while the mapper answers in order. The next element is prefetched, so the wait is rare. |
+| The scheduler proofs were not rerun after the express rule | The express rule lets a deficit reach -768 bytes and keeps later chunks of an idle queue's job ahead of the round. The harness in `dv/formal/sched` still asserts a floor of -256 bytes, so its invariants must be updated before `make formal` can pass. The service bound constant was raised from 24 to 36 cycles for the express grants of two tenants, by estimate and not by proof. |
+| Tenant caps limit one tenant at reset | CAP_READ_TAGS, CAP_BUF_BYTES, CAP_JOBS and CAP_CACHE reset to three quarters of their pools (48 tags, 43,008 bytes, 144 entries and 12 cache entries in the default build), so a tenant left at the reset values can hold at most those amounts. Software that wants one tenant to use a whole pool must write 0 to the cap. |
 | Chunks retire in the order the write engine took them | A chunk with a slow B response delays the retirement of later chunks of other queues. |
 | The `measure` throughput figures vary between runs | Both are from seed 1, taken with different revisions of the scheduler. |
