@@ -514,6 +514,7 @@ module vb_sched
       .i_rst_n        (i_rst_n),
       .i_backlog      (tenant_backlog),
       .i_round_clear  ({NUM_TENANTS{tenant_round_end}}),
+      .i_forgive      ({NUM_TENANTS{tenant_round_end}}),
       .i_clear        (i_tenant_clear),
       .i_grant        (grant),
       .i_grant_express(cand_tenant_express_r),
@@ -530,7 +531,9 @@ module vb_sched
   );
 
   // Every queue is charged with the same chunk, and a queue is never the
-  // candidate in two cycles in a row, so its ample flag is not needed.
+  // candidate in two cycles in a row, so its ample flag is not needed. A
+  // tenant whose only queue is idle has no level two round ends, so an idle
+  // queue's debt is also dropped at the level one round end.
   /* verilator lint_off PINCONNECTEMPTY */
   vb_sched_credit #(
       .CLIENTS(NUM_QUEUES),
@@ -540,6 +543,7 @@ module vb_sched
       .i_rst_n        (i_rst_n),
       .i_backlog      (queue_backlog),
       .i_round_clear  (queue_round_clear),
+      .i_forgive      (queue_round_clear | {NUM_QUEUES{tenant_round_end}}),
       .i_clear        (queue_clear),
       .i_grant        (grant),
       .i_grant_express(cand_queue_express_r),

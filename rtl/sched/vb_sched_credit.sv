@@ -10,6 +10,7 @@ module vb_sched_credit
     input  logic                   i_rst_n,
     input  logic [    CLIENTS-1:0] i_backlog,
     input  logic [    CLIENTS-1:0] i_round_clear,
+    input  logic [    CLIENTS-1:0] i_forgive,
     input  logic [    CLIENTS-1:0] i_clear,
     // grant
     input  logic                   i_grant,
@@ -108,9 +109,9 @@ module vb_sched_credit
   end
 
   // next state
-  // A client that is idle drops its credit at once and its debt at the end
-  // of a round, so debt from express grants does not outlive the client's
-  // idle time.
+  // A client that is idle drops its credit at once and its debt when it is
+  // forgiven at a round end, so debt from express grants does not outlive the
+  // client's idle time.
   always_comb begin
     for (int i = 0; i < CLIENTS; i++) begin
       if (i_clear[i]) begin
@@ -123,7 +124,7 @@ module vb_sched_credit
         positive_nxt[i] = charged_positive;
         ample_nxt[i]    = charged_ample;
         solvent_nxt[i]  = charged_solvent;
-      end else if (!i_backlog[i] && (positive_r[i] || (i_round_clear[i] && deficit_r[i] < 0))) begin
+      end else if (!i_backlog[i] && (positive_r[i] || (i_forgive[i] && deficit_r[i] < 0))) begin
         deficit_nxt[i]  = '0;
         positive_nxt[i] = 1'b0;
         ample_nxt[i]    = 1'b0;
