@@ -485,7 +485,8 @@ start no turn, move no round pointer and do not restart the hold counters, so
 the holder keeps its turn.
 
 A client that is not backlogged at the end of a round drops its debt, as it
-drops positive credit at once. Otherwise a queue whose jobs all go out as
+drops positive credit at once. A queue also drops it at the end of a tenant
+round, because a tenant whose only queue is idle ends no queue rounds. Otherwise a queue whose jobs all go out as
 express grants would carry their charge forever and never be express again.
 The deficit stays above -768 (one chunk for the start of an express job and
 the 512-byte budget), which is the floor the credit registers are sized and
