@@ -113,8 +113,8 @@ Figures at 533 MHz. Each row names the target that measured it.
 | Key store proof, 4 slots: no slot written while a job references it | unbounded (abc pdr), passes | | `make formal` |
 | Ownership proof, round-key cache and pipe, 2, 4 and 8 entries | k-induction at depth 3, passes | | `make formal` |
 | Order proof, mode unit, 2 queues: every block leaves once and in order | undecided, k-induction at depth 1 fails, counts as a failure | | `make formal` |
-| Scheduler invariants, 3 queues in 2 tenants: grants, pins, credits and holds | k-induction at depth 4, passes | | `make formal` |
-| Scheduler service proof, same harness: queue 0 waits at most 24 cycles | bounded, 80 cycles from reset (abc bmc3), passes | | `make formal` |
+| Scheduler invariants, 3 queues in 2 tenants: grants, pins, credits and holds | k-induction at depth 4, passed before the express rule, not rerun since (see Known issues) | | `make formal` |
+| Scheduler service proof, same harness: queue 0 waits at most 24 cycles, now 36 | bounded, 80 cycles from reset (abc bmc3), passed at 24 before the express rule, not rerun since | | `make formal` |
 | `make formal`, all seven proofs | 6 pass and the order proof fails, 12 min 45 s wall time with JOBS=2 on a shared machine | | `make formal` |
 
 The figures of `make test` come from the top-level testbench with the
