@@ -305,10 +305,12 @@ module vb_sched
   // A tenant takes express grants while it has spent at most one chunk of its
   // budget in this round, so a round holds two chunks of them at most. A new
   // express job also needs the tenant to owe less than a chunk. The tenant
-  // being committed sits out, because its charge is not known yet.
+  // being committed sits out, because its charge is not known yet, and an
+  // express chunk being committed is not yet in the budget.
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      express_room[t] = express_bytes_r[t] <= EXPRESS_W'(CHUNK_MAX_BYTES);
+      express_room[t] = express_bytes_r[t] <= EXPRESS_W'(CHUNK_MAX_BYTES) &&
+          !(committing_tenant[t] && cand_queue_express_r);
       tenant_express[t] = |(queue_express & member[t]) && !committing_tenant[t] &&
           (tenant_solvent[t] || |(queue_express_more & member[t]));
     end
