@@ -876,8 +876,17 @@ module tb_vb_csr #(
     end
     for (int t = 0; t < NUM_TENANTS; t++) begin
       for (int offset = 0; offset <= 'h18; offset += 4) begin
+        logic [31:0] expected;
+        case (offset)
+          'h00: expected = 32'h1;
+          'h08: expected = 32'(RESET_READ_TAGS);
+          'h0C: expected = 32'(RESET_BUF_BYTES);
+          'h10: expected = 32'(RESET_JOBS);
+          'h14: expected = 32'(RESET_CACHE);
+          default: expected = '0;
+        endcase
         host_read(tenant_addr(t, 5'(offset)));
-        if (read_data != ((offset == 0) ? 32'h1 : 32'h0)) begin
+        if (read_data != expected) begin
           fail($sformatf("tenant register %h not at reset value", offset));
         end
       end
