@@ -300,7 +300,9 @@ module vb_sched
   assign committing_tenant = cand_tenant_oh_r & {NUM_TENANTS{cand_valid_r}};
   assign tenant_funded = (tenant_positive & ~committing_tenant) | (tenant_ample & committing_tenant);
   assign tenant_credit = tenant_ready & tenant_had & tenant_funded;
-  assign tenant_fresh = tenant_ready & ~tenant_had;
+  // A tenant whose turn is being started needs its first chunk to leave
+  // credit, which a tenant in debt from express grants may not.
+  assign tenant_fresh = tenant_ready & ~tenant_had & (~committing_tenant | tenant_solvent);
 
   // A tenant takes express grants while it has spent at most one chunk of its
   // budget in this round, so a round holds two chunks of them at most. A new
