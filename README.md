@@ -192,6 +192,7 @@ given above, and the small whole build has not been run.
 | A tweak-key read can outlive its job | A tweak request already in flight when its job is dropped by an error or a tenant reset reads the key store a few cycles later. The tweak engines are not part of the free interlock, so if the slot were freed and loaded again inside that window the engine would encrypt with the new owner's tweak key. The result is discarded and never written. |
 | Zero-length chunks land twice | The data mover reports a zero-length chunk as landed two cycles after the mode unit has already counted it. The landing slot cannot be reused inside that window today, but the margin is only a few cycles. |
 | Destination mapping serves one request at a time | The specification (`doc/architecture.rst`, Destination mapping) parks a request that waits for a destination SGL read so that it holds up only its own queue. The mapper is not built that way yet: it takes one request at a time and answers in request order, so such a request holds up the write engine for every queue. The interface already carries the output slot in requests and segments and a ready bit per queue, which the mapper drives high for every queue but the one in progress. The write engine still matches segments to requests in order, which is correct only while the mapper answers in order. The next element is prefetched, so the wait is rare. |
+| No top-level case has run since the fairness and express changes | The control read tags, fetch limits, cap reset values, express rule and destination interface were checked by the unit tests of the scheduler (legal, service, late, isolate), the descriptor engine (desc_smoke seed 1) and the register block (csr_q64, csr_q4), and by Verilator and slang lint and elaboration of the default top. The top-level build did not finish in the time available, so tb_measure_fair, tb_queues64_one_pipe, tb_measure_isolation_gcm, tb_measure_xts16 (which must stay at or above 100 Gb/s with the new cap reset values), tb_sgl, tb_sgl_small, tb_multi_queue, tb_caps, tb_treset, tb_abort and tb_errors are unverified on this tree. |
 | The scheduler proofs were not rerun after the express rule | The express rule lets a deficit reach -768 bytes and keeps later chunks of an idle queue's job ahead of the round. The harness in `dv/formal/sched` still asserts a floor of -256 bytes, so its invariants must be updated before `make formal` can pass. The service bound constant was raised from 24 to 36 cycles for the express grants of two tenants, by estimate and not by proof. |
 | Tenant caps limit one tenant at reset | CAP_READ_TAGS, CAP_BUF_BYTES, CAP_JOBS and CAP_CACHE reset to three quarters of their pools (48 tags, 43,008 bytes, 144 entries and 12 cache entries in the default build), so a tenant left at the reset values can hold at most those amounts. Software that wants one tenant to use a whole pool must write 0 to the cap. |
 | Chunks retire in the order the write engine took them | A chunk with a slow B response delays the retirement of later chunks of other queues. |
