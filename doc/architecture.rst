@@ -82,7 +82,7 @@ Landing slot                    64 x 256 bytes per pipe       grant, last byte u
 Output slot                     48 x 288 bytes per pipe       claim at dispatch start, last W beat
 Data write tag                  64                            AW, B
 Write record                    160                           take by the write engine, retirement
-Control read tag                16                            AR, last R beat
+Control read tag                32                            AR, last R beat
 Control write tag               8                             AW, B
 Cache entry pin                 one per granted chunk         grant, the chunk's last slot leaves the pipe
 Pipeline slot                   one per block in a pipe       dispatch, pipe exit
@@ -98,10 +98,43 @@ An output slot holds 18 blocks because a chunk completes at most 17 blocks (15
 carried bytes and 256 new bytes) and GCM encryption adds the tag block.
 
 Every queue owns one reserved job entry. The other entries are shared under
-the per-tenant job cap. Control read tags 1 to 7 are shared by descriptor and
-SGL reads. Tag 0 and tags 8 to 15 serve only the descriptor fetches of queues
-with no job in the table, so queues rung together fetch their first
-descriptors in parallel while the shared pool keeps its size.
+the per-tenant job cap. Control read tags 0 to 7 serve only the descriptor
+fetches of queues with no job in the table, so queues rung together fetch
+their first descriptors in parallel. Tags 8 to 31 are shared by descriptor and
+SGL reads. A queue may have at most 8 descriptor reads outstanding on shared
+tags and a tenant at most 12. SGL reads are not counted against these limits
+and are never refused by them, because a queue has at most one SGL read
+outstanding for its source and one for its destination. An SGL read waiting
+for a tag gets the last free one ahead of descriptor reads.
+
+Budget of a small-job tenant
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The resources above are sized by Little's law for the hardest case of the
+fairness target: a tenant of weight 1 beside tenants of weights 2, 4 and 8,
+sending 16-byte jobs on two queues while the others send 4 KiB jobs, with
+reads of 500 ns (267 cycles). At about 30 bytes per cycle for the engine, a
+share of 1/15 is 2 bytes per cycle, so the tenant must complete one job every
+8 cycles.
+
+=======================  =================================  =============  ==========
+Resource                 Held for                           Cycles         In use
+=======================  =================================  =============  ==========
+Job entry                descriptor arrival to completion   about 700      70 to 90
+Payload read tag         grant to last R beat               about 270      about 34
+Landing slot             grant to dispatch                  about 300      about 38
+Descriptor read          request to last R beat, 4 jobs     about 300      about 10
+Ungranted work           fetch decision to grant            about 350      about 700 bytes
+=======================  =================================  =============  ==========
+
+The three tenants of 4 KiB jobs complete one job every 146 cycles between
+them. Each of their queues holds its current job, one or two fetched jobs and
+the granted jobs whose writes are still outstanding, about 4 entries, and they
+need about 3 descriptor reads outstanding in all. The job table is therefore
+about 112 entries full, and 13 control reads are outstanding, which is why the
+shared control tags are 24 and no tenant may hold more than 12 of them. The
+reset values of the tenant caps (three quarters of each pool) are above the
+small-job tenant's needs in every row.
 
 Internal interfaces
 -------------------
@@ -296,24 +329,33 @@ or a destination SGL element. A segment with ``error`` set ends the request
 and carries the SGL read status, and the write engine writes nothing for it.
 
 vb_desc drives ``o_dst_queue_ready`` (packed, one bit per queue), high while it
-holds no request of the queue. The write engine sends a request only for a
-queue whose bit is high and picks among its output slots of such queues, so a
-queue that waits for a destination SGL read holds up only itself. Requests of
-one queue are sent in output order, and their segments come back in that
-order. Segments of requests of different queues may interleave, so the write
-engine keeps the byte offset of every output slot. vb_desc accepts one request
-and sends one segment per cycle.
+holds no request of the queue. Requests of one queue are sent in output order,
+and their segments come back in that order. Segments of requests of different
+queues may interleave, because a request that waits for a destination SGL read
+is parked and the next one is served. vb_desc accepts one request and sends
+one segment per cycle. The write engine must meet three rules so that a parked
+queue holds up only itself:
+
+- It matches every segment to its request by the output slot the segment
+  carries, and keeps the byte offset, the bytes left and the write record of
+  every output slot. Matching segments to requests in request order would
+  write one queue's data to another queue's addresses.
+- It sends a request only for a queue whose ``o_dst_queue_ready`` bit is high,
+  and it chooses among the output slots of ready queues, so a slot of a parked
+  queue never stands in front of the slots of other queues.
+- It can have a request of every queue in the mapper at once, and sizes its
+  records for that (one per queue on top of the writes in flight).
 
 Control transfers
 ~~~~~~~~~~~~~~~~~
 
-vb_desc issues control reads (``o_cr_req_*``: tag 0 to 15, 64-bit address, 1 to
+vb_desc issues control reads (``o_cr_req_*``: tag 0 to 31, 64-bit address, 1 to
 8 beats, no burst crosses 4 KiB) and takes every returned beat
 (``i_cr_rsp_*``: tag, data, last, resp) without backpressure, so it reserves
 the space before the request. Control writes (``o_cw_req_*`` for the address
 phase, ``o_cw_data_*`` for the beats in request order, ``i_cw_rsp_*`` for B)
-carry descriptors' completions. Control IDs on the bus are 64 to 79 for reads
-and 64 to 71 for writes.
+carry descriptors' completions. Control IDs on the bus are 64 plus the tag,
+64 to 95 for reads and 64 to 71 for writes.
 
 Key store
 ~~~~~~~~~
@@ -503,6 +545,166 @@ A slow write response therefore holds back only the later chunks of its own
 queue. Of the 160 entries, 64 cover a record for every burst in flight, 65 the
 held record and one request in the mapper per queue, and the rest finished
 chunks that wait for an older chunk of their queue.
+
+Descriptor engine
+-----------------
+
+Fetch
+~~~~~
+
+The fetch sequencer reads up to four descriptors of one queue per control read
+and allocates their job entries before the request, so every returned beat has
+a place. A queue may fetch while its ring holds unfetched descriptors, it is
+enabled, has no error and is not discarded, and the limits below allow it.
+
+Work fetched ahead of the scheduler is bounded in bytes, not in jobs. The
+charge of a job with ``r`` source bytes not yet cut into chunks is ``r``
+limited to the range 16 to 8,192, so a job with no source bytes is charged 16.
+Per queue the engine keeps in flip-flops:
+
+================  =====  ==================================================
+Register          Bits   Contents
+================  =====  ==================================================
+``ahead_r``       20     sum of the charges of the queue's admitted jobs
+``inflight_r``    7      descriptors requested and not yet admitted, at most
+                         64 because of the entry limit below
+``class_r``       4      size class of the last admitted job, the charge
+                         rounded up to a power of two (4 to 13), reset 8
+``ahead_ok_r``    1      ``ahead_r + (inflight_r << class_r)`` is below
+                         8,192
+================  =====  ==================================================
+
+Admission adds a job's charge once its key lookup has answered. A job that
+fails a check or its key lookup is charged 16. Every pass of the cutter that
+cuts a chunk or ends a job subtracts the drop in that job's charge, and the
+pass that ends a job (last chunk, zero-length chunk, a stop on an error or the
+skip of a failed job) subtracts all that is left of it. The sum therefore
+returns exactly to the charges of the other jobs, and a job longer than 8 KiB
+changes ``ahead_r`` only in its last 8 KiB. Because the cutter runs at most
+one chunk ahead of the grant, ``ahead_r`` counts at most 256 bytes that are
+cut but not granted. A fetch adds its count to ``inflight_r`` and an admission
+takes one off. The events are registered before they change the counts, and
+the flag is recomputed in the next cycle for the at most three queues they
+touched. A fetch request clears its queue's flag at once, so the queue is not
+picked again on a flag that does not yet include the request. Enable and
+clear set all four to their reset values.
+
+A fetch on a shared tag needs ``ahead_ok_r``, fewer than 64 entries for the
+queue, the tenant's job cap and the read limits above. Its count is the
+smallest of four, the ring end, the 4 KiB page, the free entries and
+``1 + ((8191 - ahead_r) >> class_r) - inflight_r`` (at least 1, from the
+values at the claim). A ring of 4 KiB jobs therefore holds its current job and
+one or two fetched jobs. A ring of 16-byte jobs is limited by the 64 entries
+and the tenant cap. The 8 KiB limit covers a descriptor read of about 300
+cycles at the rate of the whole engine, so one queue alone is never left
+without an offer.
+
+Job entries
+~~~~~~~~~~~
+
+Three round-robin arbiters choose the next queue to fetch, in this order:
+
+1. a queue with no job in the table, on a priority control tag;
+2. a queue holding fewer than ``NUM_JOBS / NUM_QUEUES`` (4) entries, those of
+   descriptors in flight included;
+3. any other queue that may fetch.
+
+When shared entries run short, every entry released goes first to a queue
+that holds fewer than four, so the backlogged queues share the table about
+equally and none is
+left with its reserved entry alone. Such a queue would offer one job and then
+nothing for a job's lifetime while its ring stays full, and it would lose its
+scheduler turns.
+
+Destination mapping
+~~~~~~~~~~~~~~~~~~~
+
+The mapper turns a write engine request into segments in three stages, and it
+holds at most one request per queue:
+
+=====  ========  ===========================================================
+Stage  Name      Work
+=====  ========  ===========================================================
+1      accept    a resumed request, else a new one, is taken, the queue is
+                 marked busy, the cursor RAM and the park RAM are read
+2      cursor    the cursor is loaded, or the job's descriptor is read from
+                 the store for its first request
+3      segment   one segment per cycle, limited by the page, the element and
+                 the bytes left, the next element taken from the queue's
+                 element buffer
+=====  ========  ===========================================================
+
+The next table beat of two elements is read while the current element is in
+use. When a request needs an element that has not arrived, the segment stage
+writes the cursor back, stores the output slot, job and bytes left in the park
+RAM, marks the queue parked and takes the next request. A parked queue
+resumes, ahead of new requests and round robin among queues, once its element
+buffer is filled or holds a read error. The last segment writes the cursor back
+and clears the busy bit. Because a queue has one request in the mapper at most,
+the cursor RAM needs no bypass. The only wait in stage 2 is for the
+descriptor store port, which is shared with admission.
+
+Scheduler
+---------
+
+The scheduler runs deficit weighted round robin at two levels, over tenants
+and, inside the chosen tenant, over its queues. A client's quantum is its
+weight times 512 bytes at the tenant level and times 256 bytes at the queue
+level, and a grant charges the chunk's source bytes (16 for a chunk of length
+zero). A turn starts with one quantum on top of the deficit carried from the
+last turn, at most two quanta in all, and lasts while the deficit is positive,
+so it ends at most one chunk below zero. A round ends when no eligible client
+may start or continue a turn. A holder between two offers keeps its turn for up
+to 8 blocked cycles.
+
+Clients are picked in this order at each level:
+
+1. an express client;
+2. the holder of the current turn;
+3. a client with credit left from an earlier turn in this round, the first
+   after the last granted client;
+4. a client that has not had its turn in this round, the first after the last
+   granted client.
+
+A client gains no rank by turning backlogged. When room is scarce, grants go
+out one at a time as landing slots and read tags free, and a rank given on
+every rising edge of the backlog would let a queue that pauses between jobs
+take each free slot ahead of a sibling that stays backlogged. Only the express
+rule below serves a newly active queue early, and it is limited per round.
+
+An express job starts on a queue that offers the first chunk of a job, has no
+granted chunk that has not retired and a deficit above -256. The later chunks
+of that job stay express until the queue gets a grant outside the express
+class. A queue that is idle therefore gets a whole short job ahead of the
+round, such as a 64-byte GCM decryption whose tag is a second chunk, or GCM
+with additional data in its own chunk. Skipping the tenant round saves up to
+15 tenant quanta behind busy tenants.
+
+Express grants are limited by a budget per tenant and tenant round. A tenant
+may take an express grant while it has spent at most 256 bytes of express
+grants in the round, so a round holds at most 512 bytes of them per tenant,
+both levels together. At level one a tenant is an express client if one of
+its queues is express and, for a new express job, its own deficit is above
+-256. The tenant being committed sits out a cycle, because its charge is not
+yet known. Express grants are charged to both deficits like any other. They
+start no turn, move no round pointer and do not restart the hold counters, so
+the holder keeps its turn.
+
+The inline port's level-one client is never express. Its parts come from
+sectors of 512 bytes or 4 KiB that arrive as a stream, with no job start the
+scheduler can see and no latency target of their own, and a sector of two to
+sixteen parts would spend the express budget on its first part or two.
+Express grants would only let storage traffic pass the host tenants' turns.
+The express term of the service bound therefore counts the 16 tenants only.
+
+A client that is not backlogged at the end of a round drops its debt, as it
+drops positive credit at once. A queue also drops it at the end of a tenant
+round, because a tenant whose only queue is idle ends no queue rounds.
+Otherwise a queue whose jobs all go out as express grants would carry their
+charge forever and never be express again.
+The deficit stays above -768 (one chunk for the start of an express job and
+the 512-byte budget), which is the floor the credit registers are sized and
+asserted for.
 
 Mode unit
 ---------
@@ -700,7 +902,7 @@ vb_sched has 17 level-one clients: the 16 tenants and the port. The port's
 client has its own deficit, quantum and weight (INLINE_CFG) and is skipped
 when it has no part to offer (``i_inline_offer_valid`` with the key slot and
 tenant of the part), no free output slot, no free landing slot of pipe 0, or
-its tenant is at a cap. Like a queue, the port rests for two cycles after a
+its tenant is at a cap. It takes turns only and is never an express client. Like a queue, the port rests for two cycles after a
 grant and waits for a retry period after a refused pin. A grant to the port
 raises ``o_inline_grant`` in place of ``o_grant.valid``, and the landing
 number and cache entry are in ``o_grant``. vb_desc does not see it. One cycle later the port broadcasts the chunk record to the mode

@@ -140,8 +140,8 @@ Figures at 533 MHz. Each row names the target that measured it.
 | Key store proof, 4 slots: no slot written while a job or a tweak request references it, key material only for the slot's owner | unbounded (abc pdr), passes | | `make formal` |
 | Ownership proof, round-key cache and pipe, 2, 4 and 8 entries, with cache fills and tweak key reads for the slot's owner | k-induction at depth 3, passes | | `make formal` |
 | Order proof, mode unit, 2 queues, ECB, CBC and CTR: every block leaves once and in order | undecided, listed as a known issue | | `make formal` |
-| Scheduler invariants, 3 queues in 2 tenants: grants, pins, credits and holds | k-induction at depth 4, passes | | `make formal` |
-| Scheduler service proof, same harness: queue 0 waits at most 24 cycles | bounded, 80 cycles from reset (abc bmc3), passes; not decided unbounded | | `make formal` |
+| Scheduler invariants, 3 queues in 2 tenants: grants, pins, credits and holds | k-induction at depth 4, passed before the express rule, not rerun since (see Known issues) | | `make formal` |
+| Scheduler service proof, same harness: queue 0 waits at most 24 cycles, now 36 | bounded, 80 cycles from reset (abc bmc3), passed at 24 before the express rule, not rerun since | | `make formal` |
 
 The figures of `make test` come from the top-level testbench with the
 behavioral memory described in `doc/verification.rst`, which also defines the
@@ -301,7 +301,7 @@ this check has not passed yet.
 |---|---|
 | The isolation latency target is missed at most seeds (tb_measure_isolation_ecb, tb_measure_isolation_gcm, tb_measure_isolation_gcm_xts) | With 63 queues of ECB and CTR the 64-byte ECB job from an idle queue takes 1,700 cycles and the GCM job 1,757 at seed 1, against 1,500. Before the inline port was merged the same seed gave 1,498 and 1,266. The port does not slow host jobs: at time zero every RAM model draws its random contents from the random stream the testbench also uses for bus delays, memory stalls and read return order, and the RAMs the port adds shift every later draw. The base design with 1,596 extra draws at time zero gives the merged figures to the cycle. Over 14 seeds the ECB job misses 1,500 cycles at 11 seeds with the port and 12 without it (1,142 to 2,691 cycles with the port), so the earlier pass was a low draw. The RAM contents should get their own random source and the target should be judged over several seeds. |
 | Seeds 8 and 11 of tb_measure_isolation_ecb stop on a RAM assertion at the end of reset | `a_write_range` of an output buffer bank RAM of pipe 1 in vb_dma fires at time 2,000 with and without the inline port, a write enable that is not held low while reset starts from random values. The inline port fixed the same fault in the mode unit and GHASH RAMs. Seed 1, which the suite runs, does not hit it. |
-| The fairness target is missed (tb_measure_fair, tb_measure_fair_w8) | The tenant of 16-byte jobs gets 64.9% less than its share over the span at weight 1 and 98.5% less at weight 8. The job table is filled by the rings of 4 KiB jobs, so the 16-byte queues fetch about one descriptor at a time. A change that bounds each queue's fetched work in bytes (8 KiB), gives queues with few entries the next free entry, raises the control read tags to 32 and replaces the early turn by an express grant for an idle queue was designed and reviewed, and passes the scheduler, descriptor and register block unit tests, but had not run at the top level, so it is not in this tree. |
+| The fairness target is missed (tb_measure_fair, tb_measure_fair_w8) | Figures of the tree before the fetch limits: the tenant of 16-byte jobs gets 64.9% less than its share over the span at weight 1 and 98.5% less at weight 8. The job table was filled by the rings of 4 KiB jobs, so the 16-byte queues fetched about one descriptor at a time. Work fetched ahead is now bounded at 8 KiB per queue, released entries go first to queues holding fewer than four, there are 24 shared control read tags, the tenant caps reset to three quarters of their pools and an idle queue's job is served by the express rule in place of the early turn (`doc/architecture.rst`, Descriptor engine and Scheduler). The cases have not been rerun on this tree. |
 | The inline port's share is missed (tb_measure_inline_fair) | The port at weight 4 beside four backlogged tenants weighted 1, 2, 4 and 8 gets 78.4% less than its share over the span. Every sector and job matches the model. A sector's output waits for all its parts, and consecutive 4 KiB sectors overlap only partly (10.7 bytes per cycle alone). |
 | A tenant with slow destination SGL tables slows the others (tb_measure_slow_sgl) | The destination mapper serves one request at a time, so a request waiting 5 us for an SGL read holds the write engine for every queue. The other tenants lose 87.6% of their throughput. The non-blocking mapper and the matching write engine interface (segments matched by output slot, a take that follows `o_dst_queue_ready`) are specified in `doc/architecture.rst` but not built. |
 | A tenant with slow write responses slows the others (tb_measure_slow_write) | Retirement is now per queue and matched by write ID, which took the others' loss from 59.3% to 15.6% of throughput and their latency rise from 225% to 24.0%, against 10% and 20%. Write tags held 5 us by the slow tenant still leave fewer tags for the others. |
@@ -310,8 +310,10 @@ this check has not passed yet.
 | No test resets a tenant while many of its records wait in the write engine's take, and the take's shares are not measured | tb_treset and tb_measure_treset run with the reset discard of the take, but neither queues many records of the tenant behind saturated writes, and no test compares the bytes taken per tenant with the weights. |
 | The ownership property does not include the inline port's slots | The formal and SVA ownership checks cover the round-key cache, the pipes, cache fills and tweak key reads. Inline sectors pin and read keys for the tenant latched at their first beat, which the inline unit test and tb_inline_free check, but the ownership harness does not drive inline chunks. |
 | The order proof is undecided and the service bound is proved to a depth only | The order proof (vb_mode, 2 queues, ECB, CBC and CTR chunks) fails its induction step at depth 1 and at depth 3, because the harness invariants still admit states that no run from reset reaches. It is listed as `formal:order/order` in `dv/known_issues.txt`, so `make formal` reports it as KNOWN. Even when closed it leaves out GCM, XTS and inline chunks, block data, queue discard and sizes above 2 queues. The service bound of 24 cycles is proved for the first 80 cycles after reset only: k-induction at depth 27 fails its step and abc pdr did not decide within 50 minutes. The order property and the service bound have no concurrent twin in the top-level builds. |
+| The scheduler proofs were not rerun after the express rule | The express rule lets a deficit reach -768 bytes and keeps later chunks of an idle queue's job ahead of the round. The harness in `dv/formal/sched` still asserts a floor of -256 bytes, so its invariants must be updated before `make formal` can pass. The service bound constant was raised from 24 to 36 cycles for the express grants of two tenants, by estimate and not by proof. |
 | Ten covergroup bins are missed | No case sends CBC or XTS jobs with lengths the mode rejects, an XTS job of one block or of zero length, a GCM job of exactly one chunk, or jobs of an unknown mode of most length classes. Each bin is listed as `cover:` in `dv/known_issues.txt`, so `make coverage` reports it and does not fail on it. |
 | Mutant M032 survives and is waived | It sets `last_write_valid_r` of vb_ghash in the first cycle after reset only, when the beat valid is still low, so the value is never written, compared or sent. No proof was written. |
 | The CI time targets are missed | lint and elab take about 4 minutes, the tests with coverage points 41 minutes and all five CI targets about an hour on 8 cores, against 10 and 30 minutes. The three top-level builds dominate, and the fairness and slow-tenant measurements each simulate for many minutes. No test was shortened. |
 | make pnr is only partly run | vb_sm4_round, vb_sm4_iter and vb_err pass. vb_csr at 8 queues was in the flow at the time of writing. vb_keycache, vb_ghash, vb_keystore, vb_dma, vb_sched, vb_desc, the parts of vb_mode, the inline unit and the small whole build have not been run. The Verilator gate-level test of the small build did not finish its build. |
 | The `measure` throughput figures vary between runs | They are from seed 1 and move with any change of the scheduler or the write engine. |
+| Tenant caps limit one tenant at reset | CAP_READ_TAGS, CAP_BUF_BYTES, CAP_JOBS and CAP_CACHE reset to three quarters of their pools (48 tags, 43,008 bytes, 144 entries and 12 cache entries in the default build), so a tenant left at the reset values can hold at most those amounts. Software that wants one tenant to use a whole pool must write 0 to the cap. |
