@@ -672,13 +672,20 @@ every rising edge of the backlog would let a queue that pauses between jobs
 take each free slot ahead of a sibling that stays backlogged. Only the express
 rule below serves a newly active queue early, and it is limited per round.
 
-An express job starts on a queue that offers the first chunk of a job, has no
-granted chunk that has not retired and a deficit above -256. The later chunks
+An express job starts on a queue that offers the first chunk of a job, has run
+out of work at least once since its last grant, has no granted chunk that has
+not retired and a deficit above -256. The later chunks
 of that job stay express until the queue gets a grant outside the express
 class. A queue that is idle therefore gets a whole short job ahead of the
 round, such as a 64-byte GCM decryption whose tag is a second chunk, or GCM
 with additional data in its own chunk. Skipping the tenant round saves up to
 15 tenant quanta behind busy tenants.
+
+The rule about running out of work keeps backlogged queues out of the express
+class. A queue of low weight beside heavier siblings is granted rarely, so its
+chunks retire between its turns, and without the rule every job it starts
+would go ahead of the round. Its share over a window would then swing by the
+express budget, while an idle queue that receives a doorbell always qualifies.
 
 Express grants are limited by a budget per tenant and tenant round. A tenant
 may take an express grant while it has spent at most 256 bytes of express
@@ -705,6 +712,13 @@ charge forever and never be express again.
 The deficit stays above -768 (one chunk for the start of an express job and
 the 512-byte budget), which is the floor the credit registers are sized and
 asserted for.
+
+vb_sched_count keeps the read tags, buffer slots and chunks each tenant holds.
+The cap room flags the picks read are registered from the next counts, so the
+count adders and the compares with the caps stay out of the pick path. The
+flags are computed with the caps of the cycle before. A tenant whose
+CAP_READ_TAGS or CAP_BUF_BYTES has just changed has no room for that cycle,
+so a grant never passes a cap that was lowered.
 
 Mode unit
 ---------

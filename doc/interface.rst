@@ -197,11 +197,13 @@ Scheduling
 Chunks of at most 256 source bytes are granted by deficit weighted round robin
 over tenants (quantum 512 bytes times the tenant weight) and, inside a tenant,
 over its queues (quantum 256 bytes times the queue weight). A chunk of length
-zero is charged 16 bytes. A queue that has no granted chunk outstanding gets
-its next job ahead of the round, up to 512 bytes of such grants per tenant and
-tenant round, and the chunks are charged as usual. The inline port is one more
-client at the tenant level (Inline port, Scheduling and caps) and is never
-served ahead of the round.
+zero is charged 16 bytes. A queue that has run out of work since its last
+grant and has no granted chunk outstanding gets its next job ahead of the
+round, up to 512 bytes of such grants per tenant and tenant round, and the
+chunks are charged as usual. The inline port is one more client at the tenant
+level (Inline port, Scheduling and caps) and is never served ahead of the
+round. A tenant gets no grant in the cycle after its CAP_READ_TAGS or
+CAP_BUF_BYTES is written.
 
 A queue is ready while the engine offers a chunk of it, the queue's pipe has a
 landing slot and a read tag, and its tenant is under its caps, except in the

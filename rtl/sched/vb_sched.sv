@@ -125,6 +125,8 @@ module vb_sched
   queue_vec_t                  queue_cap;
   queue_vec_t                  eligible;
   queue_vec_t                  queue_credit;
+  queue_vec_t                  queue_dry_r;
+  queue_vec_t                  queue_dry_nxt;
   queue_vec_t                  queue_express_start;
   queue_vec_t                  queue_express_more;
   queue_vec_t                  queue_express;
@@ -276,7 +278,21 @@ module vb_sched
     end
   end
 
-  assign queue_express_start = eligible & offer_first & queue_idle & queue_solvent;
+  // A queue that stays backlogged but is granted rarely retires its chunks
+  // between turns. It must have run dry since its last grant to start an
+  // express job, or every job of it would go ahead of the round.
+  assign queue_dry_nxt = (queue_dry_r & ~(cand_queue_oh_r & {NUM_QUEUES{queue_grant}})) |
+      ~queue_backlog;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queue_dry_r <= '1;
+    end else begin
+      queue_dry_r <= queue_dry_nxt;
+    end
+  end
+
+  assign queue_express_start = eligible & offer_first & queue_idle & queue_dry_r & queue_solvent;
   assign queue_express_more = eligible & ~offer_first & express_job_r;
   assign queue_express = (queue_express_start | queue_express_more) & queue_express_room;
   assign queue_credit = eligible & queue_had & queue_positive;

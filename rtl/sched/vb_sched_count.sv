@@ -56,6 +56,15 @@ module vb_sched_count
   logic         [            1:0] chunk_dec        [NUM_TENANTS];
   logic         [ SLOT_DEC_W-1:0] slot_dec         [NUM_TENANTS];
   chunk_count_t                   queue_chunks_r   [ NUM_QUEUES];
+  logic         [NUM_TENANTS-1:0] tag_room_r;
+  logic         [NUM_TENANTS-1:0] tag_room_nxt;
+  logic         [NUM_TENANTS-1:0] tag_room_zero_r;
+  logic         [NUM_TENANTS-1:0] tag_room_zero_nxt;
+  logic         [NUM_TENANTS-1:0] buf_room_r;
+  logic         [NUM_TENANTS-1:0] buf_room_nxt;
+  logic         [ CAP_TAGS_W-1:0] cap_tags_seen_r  [NUM_TENANTS];
+  logic         [BUF_BYTES_W-1:0] cap_bytes_seen_r [NUM_TENANTS];
+  logic         [NUM_TENANTS-1:0] cap_same;
   logic         [ NUM_QUEUES-1:0] queue_inc;
   logic         [ NUM_QUEUES-1:0] queue_dec;
 
@@ -122,15 +131,51 @@ module vb_sched_count
   end
 
   // cap room after one more grant
+  // The flags are registered from the next counts, which keeps the counts
+  // and their compares out of the picks. They are computed with the caps of
+  // the cycle before, so a tenant whose cap has just been written has no room
+  // for one cycle. The copies of the caps reset to zero, so after reset only
+  // a tenant without caps has room in the first cycle.
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      o_tag_room_zero[t] = i_tenant_cfg[t].cap_read_tags == '0 ||
-          tags_r[t] <= i_tenant_cfg[t].cap_read_tags;
-      o_tag_room[t] = i_tenant_cfg[t].cap_read_tags == '0 ||
-          tags_r[t] < i_tenant_cfg[t].cap_read_tags;
-      o_buf_room[t] = i_tenant_cfg[t].cap_buf_bytes == '0 ||
-          (SLOT_COUNT_W + 1)'(slots_r[t]) + (SLOT_COUNT_W + 1)'(SLOTS_PER_GRANT) <=
+      tag_room_zero_nxt[t] = i_tenant_cfg[t].cap_read_tags == '0 ||
+          tags_nxt[t] <= i_tenant_cfg[t].cap_read_tags;
+      tag_room_nxt[t] = i_tenant_cfg[t].cap_read_tags == '0 ||
+          tags_nxt[t] < i_tenant_cfg[t].cap_read_tags;
+      buf_room_nxt[t] = i_tenant_cfg[t].cap_buf_bytes == '0 ||
+          (SLOT_COUNT_W + 1)'(slots_nxt[t]) + (SLOT_COUNT_W + 1)'(SLOTS_PER_GRANT) <=
           (SLOT_COUNT_W + 1)'(i_tenant_cfg[t].cap_buf_bytes[BUF_BYTES_W-1:SLOT_SHIFT]);
+      cap_same[t] = cap_tags_seen_r[t] == i_tenant_cfg[t].cap_read_tags &&
+          cap_bytes_seen_r[t] == i_tenant_cfg[t].cap_buf_bytes;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tag_room_r <= '1;
+      tag_room_zero_r <= '1;
+      buf_room_r <= '1;
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        cap_tags_seen_r[t]  <= '0;
+        cap_bytes_seen_r[t] <= '0;
+      end
+    end else begin
+      tag_room_r <= tag_room_nxt;
+      tag_room_zero_r <= tag_room_zero_nxt;
+      buf_room_r <= buf_room_nxt;
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        cap_tags_seen_r[t]  <= i_tenant_cfg[t].cap_read_tags;
+        cap_bytes_seen_r[t] <= i_tenant_cfg[t].cap_buf_bytes;
+      end
+    end
+  end
+
+  assign o_tag_room = tag_room_r & cap_same;
+  assign o_tag_room_zero = tag_room_zero_r & cap_same;
+  assign o_buf_room = buf_room_r & cap_same;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
       o_tenant_busy[t] = tags_r[t] != '0 || slots_r[t] != '0 || tenant_chunks_r[t] != '0;
     end
   end
@@ -162,6 +207,22 @@ module vb_sched_count
     a_queue_overflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         queue_inc[q] |-> queue_chunks_r[q] != '1);
+  end
+
+  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_room_check
+    a_tag_room_exact :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_tag_room[t] == (cap_same[t] && (i_tenant_cfg[t].cap_read_tags == '0 ||
+        tags_r[t] < i_tenant_cfg[t].cap_read_tags)));
+    a_tag_room_zero_exact :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_tag_room_zero[t] == (cap_same[t] && (i_tenant_cfg[t].cap_read_tags == '0 ||
+        tags_r[t] <= i_tenant_cfg[t].cap_read_tags)));
+    a_buf_room_exact :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_buf_room[t] == (cap_same[t] && (i_tenant_cfg[t].cap_buf_bytes == '0 ||
+        (32'(slots_r[t]) + SLOTS_PER_GRANT) * SLOT_CHARGE_BYTES <=
+        32'(i_tenant_cfg[t].cap_buf_bytes) / SLOT_CHARGE_BYTES * SLOT_CHARGE_BYTES)));
   end
 
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_cap_check
