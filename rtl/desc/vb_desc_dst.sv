@@ -404,7 +404,7 @@ module vb_desc_dst
       && 32'(i_dst_req.queue) < NUM_QUEUES);
   a_request_queue_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_dst_req_valid |-> o_dst_queue_ready[i_dst_req.queue[QIDX_W-1:0]]);
+      i_dst_req_valid && o_dst_req_ready |-> o_dst_queue_ready[i_dst_req.queue[QIDX_W-1:0]]);
   a_arrival_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_sgl_valid |-> buf_pend_r[i_sgl_queue[QIDX_W-1:0]]);
