@@ -147,7 +147,9 @@ The figures of `make test` come from the top-level testbench with the
 behavioral memory described in `doc/verification.rst`, which also defines the
 events behind the latency and fairness figures. The synthesis figures
 are before placement, from Yosys and OpenSTA with the ASAP7 slow-corner
-libraries. Layout results are given under Layout.
+libraries. Layout results are given under Layout. The top-level figures were taken
+before the fetch limits, the 32 control read tags, the cap reset values and
+the express rule were merged, and have not been retaken since.
 
 ## Layout
 
@@ -301,12 +303,12 @@ this check has not passed yet.
 |---|---|
 | The isolation latency target is missed at most seeds (tb_measure_isolation_ecb, tb_measure_isolation_gcm, tb_measure_isolation_gcm_xts) | With 63 queues of ECB and CTR the 64-byte ECB job from an idle queue takes 1,700 cycles and the GCM job 1,757 at seed 1, against 1,500. Before the inline port was merged the same seed gave 1,498 and 1,266. The port does not slow host jobs: at time zero every RAM model draws its random contents from the random stream the testbench also uses for bus delays, memory stalls and read return order, and the RAMs the port adds shift every later draw. The base design with 1,596 extra draws at time zero gives the merged figures to the cycle. Over 14 seeds the ECB job misses 1,500 cycles at 11 seeds with the port and 12 without it (1,142 to 2,691 cycles with the port), so the earlier pass was a low draw. The RAM contents should get their own random source and the target should be judged over several seeds. |
 | Seeds 8 and 11 of tb_measure_isolation_ecb stop on a RAM assertion at the end of reset | `a_write_range` of an output buffer bank RAM of pipe 1 in vb_dma fires at time 2,000 with and without the inline port, a write enable that is not held low while reset starts from random values. The inline port fixed the same fault in the mode unit and GHASH RAMs. Seed 1, which the suite runs, does not hit it. |
-| The fairness target is missed (tb_measure_fair, tb_measure_fair_w8) | Figures of the tree before the fetch limits: the tenant of 16-byte jobs gets 64.9% less than its share over the span at weight 1 and 98.5% less at weight 8. The job table was filled by the rings of 4 KiB jobs, so the 16-byte queues fetched about one descriptor at a time. Work fetched ahead is now bounded at 8 KiB per queue, released entries go first to queues holding fewer than four, there are 24 shared control read tags, the tenant caps reset to three quarters of their pools and an idle queue's job is served by the express rule in place of the early turn (`doc/architecture.rst`, Descriptor engine and Scheduler). The cases have not been rerun on this tree. |
+| The fairness target is missed (tb_measure_fair, tb_measure_fair_w8) | Figures of the tree before the fetch limits: the tenant of 16-byte jobs gets 64.9% less than its share over the span at weight 1 and 98.5% less at weight 8. The job table was filled by the rings of 4 KiB jobs, so the 16-byte queues fetched about one descriptor at a time. Work fetched ahead is now bounded at 8 KiB per queue, released entries go first to queues holding fewer than four, there are 24 shared control read tags, the tenant caps reset to three quarters of their pools and an idle queue's job is served by the express rule in place of the early turn (`doc/architecture.rst`, Descriptor engine and Scheduler). In the scheduler unit test the four tenants of scenario fair8 stay within 2.54% of their shares in every 256 KiB window and every queue within 3.41%. The top-level cases have not been rerun on this tree. |
 | The inline port's share is missed (tb_measure_inline_fair) | The port at weight 4 beside four backlogged tenants weighted 1, 2, 4 and 8 gets 78.4% less than its share over the span. Every sector and job matches the model. A sector's output waits for all its parts, and consecutive 4 KiB sectors overlap only partly (10.7 bytes per cycle alone). |
 | A tenant with slow destination SGL tables slows the others (tb_measure_slow_sgl) | The destination mapper serves one request at a time, so a request waiting 5 us for an SGL read holds the write engine for every queue. The other tenants lose 87.6% of their throughput. The non-blocking mapper and the matching write engine interface (segments matched by output slot, a take that follows `o_dst_queue_ready`) are specified in `doc/architecture.rst` but not built. |
 | A tenant with slow write responses slows the others (tb_measure_slow_write) | Retirement is now per queue and matched by write ID, which took the others' loss from 59.3% to 15.6% of throughput and their latency rise from 225% to 24.0%, against 10% and 20%. Write tags held 5 us by the slow tenant still leave fewer tags for the others. |
 | The write engine's take misses its clock | `make synth UNIT=vb_dma_wr_take` gives -10,380 ps at 1,875 ps. The take picks a queue that writes nothing, or a tenant among 16 and then a queue among 64, and updates its lists in one cycle. The pick must be registered and split over two or three stages. The retirement pick over 160 record entries (vb_dma_records) has not been synthesized alone. |
-| The scheduler and the dispatcher miss the clock in the whole builds | In the whole small build a path from a per-tenant count of vb_sched_count through the cap check and both picks fails by 348.8 ps (641.0 ps in the default build), and a path from the chunk lookup of vb_mode_chunks into vb_mode_dispatch by 74.6 ps. The proposed fixes (registered room flags computed from the next counts, a registered next chunk entry) are not made. These builds predate the inline port and the write engine change. |
+| The scheduler and the dispatcher miss the clock in the whole builds | In the whole small build a path from a per-tenant count of vb_sched_count through the cap check and both picks failed by 348.8 ps (641.0 ps in the default build), and a path from the chunk lookup of vb_mode_chunks into vb_mode_dispatch by 74.6 ps. The room flags of vb_sched_count are now registered from the next counts, which takes the counts and the cap compares out of that path. The whole builds have not been synthesized since, so the remaining slack of the path through both picks is not known. The registered next chunk entry of the dispatcher is not made. |
 | No test resets a tenant while many of its records wait in the write engine's take, and the take's shares are not measured | tb_treset and tb_measure_treset run with the reset discard of the take, but neither queues many records of the tenant behind saturated writes, and no test compares the bytes taken per tenant with the weights. |
 | The ownership property does not include the inline port's slots | The formal and SVA ownership checks cover the round-key cache, the pipes, cache fills and tweak key reads. Inline sectors pin and read keys for the tenant latched at their first beat, which the inline unit test and tb_inline_free check, but the ownership harness does not drive inline chunks. |
 | The order proof is undecided and the service bound is proved to a depth only | The order proof (vb_mode, 2 queues, ECB, CBC and CTR chunks) fails its induction step at depth 1 and at depth 3, because the harness invariants still admit states that no run from reset reaches. It is listed as `formal:order/order` in `dv/known_issues.txt`, so `make formal` reports it as KNOWN. Even when closed it leaves out GCM, XTS and inline chunks, block data, queue discard and sizes above 2 queues. The service bound of 24 cycles is proved for the first 80 cycles after reset only: k-induction at depth 27 fails its step and abc pdr did not decide within 50 minutes. The order property and the service bound have no concurrent twin in the top-level builds. |
@@ -317,3 +319,5 @@ this check has not passed yet.
 | make pnr is only partly run | vb_sm4_round, vb_sm4_iter and vb_err pass. vb_csr at 8 queues was in the flow at the time of writing. vb_keycache, vb_ghash, vb_keystore, vb_dma, vb_sched, vb_desc, the parts of vb_mode, the inline unit and the small whole build have not been run. The Verilator gate-level test of the small build did not finish its build. |
 | The `measure` throughput figures vary between runs | They are from seed 1 and move with any change of the scheduler or the write engine. |
 | Tenant caps limit one tenant at reset | CAP_READ_TAGS, CAP_BUF_BYTES, CAP_JOBS and CAP_CACHE reset to three quarters of their pools (48 tags, 43,008 bytes, 144 entries and 12 cache entries in the default build), so a tenant left at the reset values can hold at most those amounts. Software that wants one tenant to use a whole pool must write 0 to the cap. |
+| No top-level case of the default build has run since the fairness and express changes | The control read tags, fetch limits, cap reset values, express rule and destination interface were checked by the unit tests of the scheduler, the descriptor engine and the register block and by lint and elaboration of the three top-level builds. The default testbench build was not finished in the time available, so tb_queues64_one_pipe, tb_queues64, tb_measure_fair, tb_measure_fair_w8, the isolation measurements, tb_measure_xts16 (which must stay at or above 100 Gb/s with the new cap reset values), tb_measure_treset, tb_measure_inline_fair, tb_inline_host and the treset, abort and sgl cases are unverified on this tree. |
+| The write engine does not follow `o_dst_queue_ready` | It holds a destination request of the queue the mapper is serving until the mapper is idle. This is correct while the mapper takes one request at a time, and the mapper's check of the ready bit covers accepted requests only. It must change when the parking mapper lands. |
