@@ -131,6 +131,7 @@ Figures at 533 MHz. Each row names the target that measured it.
 | SM4 pipe, slow corner | +447 ps slack, 46,916 cells | met | `make synth UNIT=vb_sm4_pipe` |
 | Round-key cache, 16 entries, two pipes | +129 ps slack, 98,381 cells | met, cells over the 60,000 planned | `make synth UNIT=vb_keycache FILELIST="rtl/common/common.f rtl/sm4/sm4.f rtl/keycache/keycache.f"` |
 | GHASH unit | +677 ps slack, 39,395 cells | met | `make synth UNIT=vb_ghash` |
+| Scheduler alone, 8 queues, one pipe, room flags registered | +27.8 ps slack, 19,320 cells, worst path from a cap input through the cap change check and both picks | met | `make synth UNIT=vb_sched PARAMS="NUM_QUEUES=8 NUM_PIPES=1"` |
 | Write engine take | -10,380 ps slack, 64,831 cells, missed | met | `make synth UNIT=vb_dma_wr_take FILELIST='rtl/common/common.f rtl/dma/dma.f'` |
 | Default whole build, hierarchy kept, tree before the inline port and the write engine change | 1,396,065 cells, -641.0 ps worst slack in vb_sched, missed | met | `make synth UNIT=vb_top HIERARCHY=1` |
 | Small whole build, same tree | 536,074 cells, -348.8 ps in vb_sched, missed | met | `make synth UNIT=vb_top HIERARCHY=1 SYNTH_NAME=vb_top_small PARAMS="..."` (see Layout) |
@@ -308,7 +309,7 @@ this check has not passed yet.
 | A tenant with slow destination SGL tables slows the others (tb_measure_slow_sgl) | The destination mapper serves one request at a time, so a request waiting 5 us for an SGL read holds the write engine for every queue. The other tenants lose 87.6% of their throughput. The non-blocking mapper and the matching write engine interface (segments matched by output slot, a take that follows `o_dst_queue_ready`) are specified in `doc/architecture.rst` but not built. |
 | A tenant with slow write responses slows the others (tb_measure_slow_write) | Retirement is now per queue and matched by write ID, which took the others' loss from 59.3% to 15.6% of throughput and their latency rise from 225% to 24.0%, against 10% and 20%. Write tags held 5 us by the slow tenant still leave fewer tags for the others. |
 | The write engine's take misses its clock | `make synth UNIT=vb_dma_wr_take` gives -10,380 ps at 1,875 ps. The take picks a queue that writes nothing, or a tenant among 16 and then a queue among 64, and updates its lists in one cycle. The pick must be registered and split over two or three stages. The retirement pick over 160 record entries (vb_dma_records) has not been synthesized alone. |
-| The scheduler and the dispatcher miss the clock in the whole builds | In the whole small build a path from a per-tenant count of vb_sched_count through the cap check and both picks failed by 348.8 ps (641.0 ps in the default build), and a path from the chunk lookup of vb_mode_chunks into vb_mode_dispatch by 74.6 ps. The room flags of vb_sched_count are now registered from the next counts, which takes the counts and the cap compares out of that path. The whole builds have not been synthesized since, so the remaining slack of the path through both picks is not known. The registered next chunk entry of the dispatcher is not made. |
+| The scheduler and the dispatcher miss the clock in the whole builds | In the whole small build a path from a per-tenant count of vb_sched_count through the cap check and both picks failed by 348.8 ps (641.0 ps in the default build), and a path from the chunk lookup of vb_mode_chunks into vb_mode_dispatch by 74.6 ps. The room flags of vb_sched_count are now registered from the next counts, which takes the counts and the cap compares out of that path. The scheduler alone at 8 queues and one pipe now meets the clock by 27.8 ps, with its worst path from a cap input through the check for a cap that has just changed and both picks. The whole builds and the scheduler at 64 queues have not been synthesized since, so their slack is not known. The registered next chunk entry of the dispatcher is not made. |
 | No test resets a tenant while many of its records wait in the write engine's take, and the take's shares are not measured | tb_treset and tb_measure_treset run with the reset discard of the take, but neither queues many records of the tenant behind saturated writes, and no test compares the bytes taken per tenant with the weights. |
 | The ownership property does not include the inline port's slots | The formal and SVA ownership checks cover the round-key cache, the pipes, cache fills and tweak key reads. Inline sectors pin and read keys for the tenant latched at their first beat, which the inline unit test and tb_inline_free check, but the ownership harness does not drive inline chunks. |
 | The order proof is undecided and the service bound is proved to a depth only | The order proof (vb_mode, 2 queues, ECB, CBC and CTR chunks) fails its induction step at depth 1 and at depth 3, because the harness invariants still admit states that no run from reset reaches. It is listed as `formal:order/order` in `dv/known_issues.txt`, so `make formal` reports it as KNOWN. Even when closed it leaves out GCM, XTS and inline chunks, block data, queue discard and sizes above 2 queues. The service bound of 24 cycles is proved for the first 80 cycles after reset only: k-induction at depth 27 fails its step and abc pdr did not decide within 50 minutes. The order property and the service bound have no concurrent twin in the top-level builds. |
@@ -319,5 +320,5 @@ this check has not passed yet.
 | make pnr is only partly run | vb_sm4_round, vb_sm4_iter and vb_err pass. vb_csr at 8 queues was in the flow at the time of writing. vb_keycache, vb_ghash, vb_keystore, vb_dma, vb_sched, vb_desc, the parts of vb_mode, the inline unit and the small whole build have not been run. The Verilator gate-level test of the small build did not finish its build. |
 | The `measure` throughput figures vary between runs | They are from seed 1 and move with any change of the scheduler or the write engine. |
 | Tenant caps limit one tenant at reset | CAP_READ_TAGS, CAP_BUF_BYTES, CAP_JOBS and CAP_CACHE reset to three quarters of their pools (48 tags, 43,008 bytes, 144 entries and 12 cache entries in the default build), so a tenant left at the reset values can hold at most those amounts. Software that wants one tenant to use a whole pool must write 0 to the cap. |
-| No top-level case of the default build has run since the fairness and express changes | The control read tags, fetch limits, cap reset values, express rule and destination interface were checked by the unit tests of the scheduler, the descriptor engine and the register block and by lint and elaboration of the three top-level builds. The default testbench build was not finished in the time available, so tb_queues64_one_pipe, tb_queues64, tb_measure_fair, tb_measure_fair_w8, the isolation measurements, tb_measure_xts16 (which must stay at or above 100 Gb/s with the new cap reset values), tb_measure_treset, tb_measure_inline_fair, tb_inline_host and the treset, abort and sgl cases are unverified on this tree. |
+| No top-level case of the default build has run since the fairness and express changes | The control read tags, fetch limits, cap reset values, express rule and destination interface were checked by the unit tests of the scheduler (all 28 runs), the descriptor engine and the register block, by lint and elaboration of the three top-level builds, and by the min build cases tb_ecb_one (seeds 1 and 2), tb_treset_min (reset in 358 cycles), tb_inline_smoke, tb_abort_min, tb_reset_traffic_min, tb_key_free_min (seeds 1 and 2) and tb_smoke_regs_min, which pass. These ran on the simulator of `make build/sim/tb_min/build.rc` with the seeds and arguments of their `make build/results/<test>.result` rules. The default testbench build was not finished in the time available, so tb_queues64_one_pipe, tb_queues64, tb_measure_fair, tb_measure_fair_w8, the isolation measurements, tb_measure_xts16 (which must stay at or above 100 Gb/s with the new cap reset values), tb_measure_treset, tb_measure_inline_fair, tb_inline_host and the treset, abort and sgl cases are unverified on this tree. |
 | The write engine does not follow `o_dst_queue_ready` | It holds a destination request of the queue the mapper is serving until the mapper is idle. This is correct while the mapper takes one request at a time, and the mapper's check of the ready bit covers accepted requests only. It must change when the parking mapper lands. |
