@@ -287,8 +287,12 @@ Findings
        bytes of express grants per tenant and tenant round. A client idle at
        a round end drops its debt, so the budget is not spent once and then
        lost. The service bounds and the deficit floor grow with the budget.
-     - scheduler unit test scenario isolate (at most the three grants in
-       flight pass an idle tenant), tb_measure_isolation_gcm for one chunk.
+       An express job also needs its queue to have had no backlog since its
+       last grant, so a backlogged queue of low weight does not start every
+       job ahead of the round.
+     - scheduler unit test scenarios isolate (at most the three grants in
+       flight pass an idle tenant) and fair8 (every queue within 5% of its
+       share in each window), tb_measure_isolation_gcm for one chunk.
        No top-level case yet for GCM decryption or additional data.
    * - T3
      - The per-queue and per-tenant limits on shared control reads also hold
