@@ -141,6 +141,15 @@ module vb_desc
   logic        [      COUNT_W-1:0] shared_free;
   logic        [      COUNT_W-1:0] shared_used        [   NUM_TENANTS];
 
+  // work fetched ahead
+  logic                            charge_valid;
+  queue_t                          charge_queue;
+  ahead_t                          charge_bytes;
+  logic        [      CLASS_W-1:0] charge_class;
+  logic                            release_valid;
+  queue_t                          release_queue;
+  ahead_t                          release_bytes;
+
   // control reads
   logic                            prio_tag_avail;
   ctrl_tag_t                       prio_tag;
@@ -149,6 +158,9 @@ module vb_desc
   logic                            claim_valid;
   ctrl_tag_t                       claim_tag;
   queue_t                          claim_queue;
+  tenant_t                         claim_tenant;
+  logic        [   NUM_QUEUES-1:0] queue_reads_ok;
+  logic        [  NUM_TENANTS-1:0] tenant_reads_ok;
   logic                            desc_req_valid;
   logic                            desc_req_ready;
   ctrl_tag_t                       desc_req_tag;
@@ -282,11 +294,20 @@ module vb_desc
       .i_jobs            (queue_jobs),
       .i_shared_free     (shared_free),
       .i_shared_used     (shared_used),
+      .i_charge_valid    (charge_valid),
+      .i_charge_queue    (charge_queue),
+      .i_charge_bytes    (charge_bytes),
+      .i_charge_class    (charge_class),
+      .i_release_valid   (release_valid),
+      .i_release_queue   (release_queue),
+      .i_release_bytes   (release_bytes),
       .i_alloc_ready     (alloc_ready),
       .i_alloc_job       (alloc_job),
       .o_alloc_valid     (alloc_valid),
       .o_alloc_queue     (alloc_queue),
       .o_alloc_tenant    (alloc_tenant),
+      .i_queue_reads_ok  (queue_reads_ok),
+      .i_tenant_reads_ok (tenant_reads_ok),
       .i_prio_tag_avail  (prio_tag_avail),
       .i_prio_tag        (prio_tag),
       .i_shared_tag_avail(shared_tag_avail),
@@ -294,6 +315,7 @@ module vb_desc
       .o_claim_valid     (claim_valid),
       .o_claim_tag       (claim_tag),
       .o_claim_queue     (claim_queue),
+      .o_claim_tenant    (claim_tenant),
       .o_req_valid       (desc_req_valid),
       .i_req_ready       (desc_req_ready),
       .o_req_tag         (desc_req_tag),
@@ -316,6 +338,9 @@ module vb_desc
       .i_claim_valid     (claim_valid),
       .i_claim_tag       (claim_tag),
       .i_claim_queue     (claim_queue),
+      .i_claim_tenant    (claim_tenant),
+      .o_queue_reads_ok  (queue_reads_ok),
+      .o_tenant_reads_ok (tenant_reads_ok),
       .i_desc_req_valid  (desc_req_valid),
       .o_desc_req_ready  (desc_req_ready),
       .i_desc_req_tag    (desc_req_tag),
@@ -408,7 +433,11 @@ module vb_desc
       .o_key_valid    (key_valid),
       .o_key_job      (key_job),
       .o_key_queue    (key_queue),
-      .o_key_ok       (key_ok)
+      .o_key_ok       (key_ok),
+      .o_charge_valid (charge_valid),
+      .o_charge_queue (charge_queue),
+      .o_charge_bytes (charge_bytes),
+      .o_charge_class (charge_class)
   );
 
   // job table
@@ -528,7 +557,10 @@ module vb_desc
       .o_cut_job        (cut_job),
       .o_cut_queue      (cut_queue),
       .o_cut_stop       (cut_stop),
-      .o_cut_status     (cut_status)
+      .o_cut_status     (cut_status),
+      .o_release_valid  (release_valid),
+      .o_release_queue  (release_queue),
+      .o_release_bytes  (release_bytes)
   );
 
   vb_desc_offer #(

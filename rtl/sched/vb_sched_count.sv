@@ -1,7 +1,8 @@
 module vb_sched_count
   import vb_pkg::*;
 #(
-    parameter int unsigned NUM_PIPES = 2
+    parameter int unsigned NUM_QUEUES = 64,
+    parameter int unsigned NUM_PIPES  = 2
 ) (
     input  logic                          i_clk,
     input  logic                          i_rst_n,
@@ -10,12 +11,15 @@ module vb_sched_count
     input  logic                          i_grant,
     input  tenant_t                       i_grant_tenant,
     input  logic                          i_grant_has_tag,
+    input  logic                          i_queue_grant,
+    input  queue_t                        i_grant_queue,
     // releases
     input  logic                          i_tag_free_valid,
     input  tenant_t                       i_tag_free_tenant,
     input  logic        [  NUM_PIPES-1:0] i_land_free_valid,
     input  tenant_t                       i_land_free_tenant    [  NUM_PIPES],
     input  logic                          i_retire_valid,
+    input  queue_t                        i_retire_queue,
     input  tenant_t                       i_retire_tenant,
     input  logic                          i_inline_retire_valid,
     input  tenant_t                       i_inline_retire_tenant,
@@ -23,7 +27,9 @@ module vb_sched_count
     output logic        [NUM_TENANTS-1:0] o_tag_room,
     output logic        [NUM_TENANTS-1:0] o_tag_room_zero,
     output logic        [NUM_TENANTS-1:0] o_buf_room,
-    output logic        [NUM_TENANTS-1:0] o_tenant_busy
+    output logic        [NUM_TENANTS-1:0] o_tenant_busy,
+    // queues with no chunk between grant and retirement
+    output logic        [ NUM_QUEUES-1:0] o_queue_idle
 );
 
   localparam int unsigned TAG_COUNT_W = CAP_TAGS_W;
@@ -49,6 +55,18 @@ module vb_sched_count
   logic         [NUM_TENANTS-1:0] chunk_inc;
   logic         [            1:0] chunk_dec        [NUM_TENANTS];
   logic         [ SLOT_DEC_W-1:0] slot_dec         [NUM_TENANTS];
+  chunk_count_t                   queue_chunks_r   [ NUM_QUEUES];
+  logic         [NUM_TENANTS-1:0] tag_room_r;
+  logic         [NUM_TENANTS-1:0] tag_room_nxt;
+  logic         [NUM_TENANTS-1:0] tag_room_zero_r;
+  logic         [NUM_TENANTS-1:0] tag_room_zero_nxt;
+  logic         [NUM_TENANTS-1:0] buf_room_r;
+  logic         [NUM_TENANTS-1:0] buf_room_nxt;
+  logic         [ CAP_TAGS_W-1:0] cap_tags_seen_r  [NUM_TENANTS];
+  logic         [BUF_BYTES_W-1:0] cap_bytes_seen_r [NUM_TENANTS];
+  logic         [NUM_TENANTS-1:0] cap_same;
+  logic         [ NUM_QUEUES-1:0] queue_inc;
+  logic         [ NUM_QUEUES-1:0] queue_dec;
 
   // tenant events
   always_comb begin
@@ -89,16 +107,75 @@ module vb_sched_count
     end
   end
 
+  // chunks in flight per queue
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      queue_inc[q] = i_queue_grant && i_grant_queue == queue_t'(q);
+      queue_dec[q] = i_retire_valid && i_retire_queue == queue_t'(q);
+      o_queue_idle[q] = queue_chunks_r[q] == '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        queue_chunks_r[q] <= '0;
+      end
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (queue_inc[q] != queue_dec[q]) begin
+          queue_chunks_r[q] <= queue_inc[q] ? queue_chunks_r[q] + 1'b1 : queue_chunks_r[q] - 1'b1;
+        end
+      end
+    end
+  end
+
   // cap room after one more grant
+  // The flags are registered from the next counts, which keeps the counts
+  // and their compares out of the picks. They are computed with the caps of
+  // the cycle before, so a tenant whose cap has just been written has no room
+  // for one cycle. The copies of the caps reset to zero, so after reset only
+  // a tenant without caps has room in the first cycle.
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      o_tag_room_zero[t] = i_tenant_cfg[t].cap_read_tags == '0 ||
-          tags_r[t] <= i_tenant_cfg[t].cap_read_tags;
-      o_tag_room[t] = i_tenant_cfg[t].cap_read_tags == '0 ||
-          tags_r[t] < i_tenant_cfg[t].cap_read_tags;
-      o_buf_room[t] = i_tenant_cfg[t].cap_buf_bytes == '0 ||
-          (SLOT_COUNT_W + 1)'(slots_r[t]) + (SLOT_COUNT_W + 1)'(SLOTS_PER_GRANT) <=
+      tag_room_zero_nxt[t] = i_tenant_cfg[t].cap_read_tags == '0 ||
+          tags_nxt[t] <= i_tenant_cfg[t].cap_read_tags;
+      tag_room_nxt[t] = i_tenant_cfg[t].cap_read_tags == '0 ||
+          tags_nxt[t] < i_tenant_cfg[t].cap_read_tags;
+      buf_room_nxt[t] = i_tenant_cfg[t].cap_buf_bytes == '0 ||
+          (SLOT_COUNT_W + 1)'(slots_nxt[t]) + (SLOT_COUNT_W + 1)'(SLOTS_PER_GRANT) <=
           (SLOT_COUNT_W + 1)'(i_tenant_cfg[t].cap_buf_bytes[BUF_BYTES_W-1:SLOT_SHIFT]);
+      cap_same[t] = cap_tags_seen_r[t] == i_tenant_cfg[t].cap_read_tags &&
+          cap_bytes_seen_r[t] == i_tenant_cfg[t].cap_buf_bytes;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tag_room_r <= '1;
+      tag_room_zero_r <= '1;
+      buf_room_r <= '1;
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        cap_tags_seen_r[t]  <= '0;
+        cap_bytes_seen_r[t] <= '0;
+      end
+    end else begin
+      tag_room_r <= tag_room_nxt;
+      tag_room_zero_r <= tag_room_zero_nxt;
+      buf_room_r <= buf_room_nxt;
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        cap_tags_seen_r[t]  <= i_tenant_cfg[t].cap_read_tags;
+        cap_bytes_seen_r[t] <= i_tenant_cfg[t].cap_buf_bytes;
+      end
+    end
+  end
+
+  assign o_tag_room = tag_room_r & cap_same;
+  assign o_tag_room_zero = tag_room_zero_r & cap_same;
+  assign o_buf_room = buf_room_r & cap_same;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
       o_tenant_busy[t] = tags_r[t] != '0 || slots_r[t] != '0 || tenant_chunks_r[t] != '0;
     end
   end
@@ -121,6 +198,31 @@ module vb_sched_count
     a_chunks_overflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         chunk_inc[t] |-> tenant_chunks_r[t] != '1);
+  end
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_check
+    a_queue_underflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        queue_dec[q] |-> queue_chunks_r[q] != '0);
+    a_queue_overflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        queue_inc[q] |-> queue_chunks_r[q] != '1);
+  end
+
+  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_room_check
+    a_tag_room_exact :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_tag_room[t] == (cap_same[t] && (i_tenant_cfg[t].cap_read_tags == '0 ||
+        tags_r[t] < i_tenant_cfg[t].cap_read_tags)));
+    a_tag_room_zero_exact :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_tag_room_zero[t] == (cap_same[t] && (i_tenant_cfg[t].cap_read_tags == '0 ||
+        tags_r[t] <= i_tenant_cfg[t].cap_read_tags)));
+    a_buf_room_exact :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_buf_room[t] == (cap_same[t] && (i_tenant_cfg[t].cap_buf_bytes == '0 ||
+        (32'(slots_r[t]) + SLOTS_PER_GRANT) * SLOT_CHARGE_BYTES <=
+        32'(i_tenant_cfg[t].cap_buf_bytes) / SLOT_CHARGE_BYTES * SLOT_CHARGE_BYTES)));
   end
 
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_cap_check

@@ -315,7 +315,9 @@ module vb_top
   vb_csr #(
       .NUM_QUEUES   (NUM_QUEUES),
       .NUM_KEY_SLOTS(NUM_KEY_SLOTS),
-      .NUM_PIPES    (NUM_PIPES)
+      .NUM_PIPES    (NUM_PIPES),
+      .NUM_JOBS     (NUM_JOBS),
+      .CACHE_ENTRIES(CACHE_ENTRIES)
   ) u_csr (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),

@@ -138,6 +138,7 @@ Figures at 533 MHz. Each row names the target that measured it.
 | SM4 pipe, slow corner | +447 ps slack, 46,916 cells | met | `make synth UNIT=vb_sm4_pipe` |
 | Round-key cache, 16 entries, two pipes | +129 ps slack, 98,381 cells | met, cells over the 60,000 planned | `make synth UNIT=vb_keycache FILELIST="rtl/common/common.f rtl/sm4/sm4.f rtl/keycache/keycache.f"` |
 | GHASH unit | +677 ps slack, 39,395 cells | met | `make synth UNIT=vb_ghash` |
+| Scheduler alone, 8 queues, one pipe, room flags registered | +27.8 ps slack, 19,320 cells, worst path from a cap input through the cap change check and both picks | met | `make synth UNIT=vb_sched PARAMS="NUM_QUEUES=8 NUM_PIPES=1"` |
 | Write engine take | +570.3 ps slack, 55,260 cells | met | `make synth UNIT=vb_dma_wr_take` |
 | Write engine record table, 160 entries | +525.2 ps slack, 53,784 cells | met | `make synth UNIT=vb_dma_records` |
 | Default whole build, hierarchy kept, tree before the inline port and the write engine change | 1,396,065 cells, -641.0 ps worst slack in vb_sched, missed | met | `make synth UNIT=vb_top HIERARCHY=1` |
@@ -156,7 +157,9 @@ The figures of `make test` come from the top-level testbench with the
 behavioral memory described in `doc/verification.rst`, which also defines the
 events behind the latency and fairness figures. The synthesis figures
 are before placement, from Yosys and OpenSTA with the ASAP7 slow-corner
-libraries. Layout results are given under Layout.
+libraries. Layout results are given under Layout. The top-level figures were taken
+before the fetch limits, the 32 control read tags, the cap reset values and
+the express rule were merged, and have not been retaken since.
 
 ## Layout
 
@@ -378,16 +381,17 @@ testbench. Its first pass would still need about 6 GB.
 | Issue | Reason |
 |---|---|
 | The isolation latency target is missed at most seeds (tb_measure_isolation_ecb, tb_measure_isolation_gcm, tb_measure_isolation_gcm_xts) | With 63 queues of ECB and CTR the 64-byte ECB job from an idle queue takes 1,700 cycles and the GCM job 1,757 at seed 1, against 1,500. Before the inline port was merged the same seed gave 1,498 and 1,266. The port does not slow host jobs: at time zero every RAM model draws its random contents from the random stream the testbench also uses for bus delays, memory stalls and read return order, and the RAMs the port adds shift every later draw. The base design with 1,596 extra draws at time zero gives the merged figures to the cycle. Over 14 seeds the ECB job misses 1,500 cycles at 11 seeds with the port and 12 without it (1,142 to 2,691 cycles with the port), so the earlier pass was a low draw. The RAM contents should get their own random source and the target should be judged over several seeds. |
-| The fairness target is missed (tb_measure_fair, tb_measure_fair_w8) | The tenant of 16-byte jobs gets 64.9% less than its share over the span at weight 1 and 98.5% less at weight 8. The job table is filled by the rings of 4 KiB jobs, so the 16-byte queues fetch about one descriptor at a time. A change that bounds each queue's fetched work in bytes (8 KiB), gives queues with few entries the next free entry, raises the control read tags to 32 and replaces the early turn by an express grant for an idle queue was designed and reviewed, and passes the scheduler, descriptor and register block unit tests, but had not run at the top level, so it is not in this tree. |
+| The fairness target is missed (tb_measure_fair, tb_measure_fair_w8) | Figures of the tree before the fetch limits: the tenant of 16-byte jobs gets 64.9% less than its share over the span at weight 1 and 98.5% less at weight 8. The job table was filled by the rings of 4 KiB jobs, so the 16-byte queues fetched about one descriptor at a time. Work fetched ahead is now bounded at 8 KiB per queue, released entries go first to queues holding fewer than four, there are 24 shared control read tags, the tenant caps reset to three quarters of their pools and an idle queue's job is served by the express rule in place of the early turn (`doc/architecture.rst`, Descriptor engine and Scheduler). In the scheduler unit test the four tenants of scenario fair8 stay within 2.54% of their shares in every 256 KiB window and every queue within 3.41%. The top-level cases have not been rerun on this tree. |
 | The inline port's share is missed (tb_measure_inline_fair) | The port at weight 4 beside four backlogged tenants weighted 1, 2, 4 and 8 gets 28.3% less than its share over the span. Every sector and job matches the model. In 82% of the cycles in which the port offers a part, pipe 0 has no free landing slot, because host chunks hold all 64 during their memory reads, while the host tenants are served on pipe 1. A few landing slots of pipe 0 kept back for the port in vb_dma and vb_sched would remove the wait. |
 | A tenant with slow destination SGL tables slows the others (tb_measure_slow_sgl) | The destination mapper in vb_desc serves one request at a time, so a request waiting 5 us for an SGL read holds the write engine for every queue. The other tenants lost 87.6% of their throughput before the write engine change and this case has not been run since. The write engine side of the non-blocking interface is built (segments matched by output slot, a take that follows `o_dst_queue_ready`, one request per queue), and vb_dma_dst_order fits the present mapper to it. The non-blocking mapper is not built. |
-| lint and elab report the output slot of the destination segments in vb_desc | The mapper in vb_desc does not drive the `slot` field that `dst_seg_t` gained with the non-blocking interface. Verilator reports the undriven bits of its segment register and elab finds them tied to X in the vb_desc and vb_top jobs. vb_dma_dst_order replaces the field, so simulation is not affected. |
 | A tenant with slow write responses slows the others (tb_measure_slow_write) | Retirement is now per queue and matched by write ID, which took the others' loss from 59.3% to 15.6% of throughput and their latency rise from 225% to 24.0%, against 10% and 20%. Write tags held 5 us by the slow tenant still leave fewer tags for the others. |
 | The scheduler misses the clock in the whole builds | In the whole small build a path from a per-tenant count of vb_sched_count through the cap check and both picks fails by 348.8 ps (641.0 ps in the default build). The proposed fix (registered room flags computed from the next counts) is not made. These builds predate the inline port and the write engine change. A path from the chunk lookup of vb_mode_chunks into vb_mode_dispatch failed by 74.6 ps there. The second entry of every chunk list is now a register, so the load after a pop reads one landing-slot table instead of two. This is not yet confirmed by synthesis: vb_mode of the small build's pipe 0 alone (8 queues, the inline stream, flattened) meets the clock both before and after the change (+223.9 ps and +156.9 ps worst slack, each on a path from an input port, `make synth UNIT=vb_mode PARAMS="NUM_QUEUES=8 INLINE=1"`), so it does not show the path, and the whole build has not been synthesized again. |
 | A tenant reset behind a stalled W channel takes longer than 3,000 cycles (tb_treset_writes) | With all 64 queues of 16 tenants busy and the W channel stalled in 30% of the cycles, so that payload writes are the bottleneck, the reset of tenant 7 takes 13,509 cycles with write responses 250 cycles after the data (27,058 and 12,737 at seeds 2 and 3) and 9,588 cycles with responses after 10 to 40 cycles. Without W stalls and with 500 ns writes it takes 806 cycles (tb_treset_writes_500ns). Every other tenant's output matches the model in each run. |
 | Payload writes are not shared by weight when they are the bottleneck (tb_measure_fair_writes) | Four backlogged tenants weighted 1, 2, 4 and 8 with 4 KiB jobs and a W channel stalled in 30% of the cycles: over the span the weight-1 tenant gets 11.3% more than its share and up to 23.1% more in a 256 KiB window, the weight-2 tenant up to 11.3% more and the weight-8 tenant up to 4.6% less, against 5%. The same jobs with writes answered after 10 to 40 cycles and no W stall deviate further (weight 1 up to 42.1% above its share, weight 4 up to 40.3% below), so the shares are already missed in the grants and the take does not add the deviation. |
 | The order proof is undecided and the service bound is proved unbounded only for 256-byte chunks | The order proof (vb_mode, 2 queues, ECB, CBC and CTR chunks) does not close its induction step at depth 1. The last step that ended failed from a state that no run from reset reaches, and with the last invariant added the step had not ended after 13 minutes of solving. It is listed as `formal:order/order` in `dv/known_issues.txt`, so `make formal` reports it as KNOWN. Even when closed it leaves out GCM, XTS and inline chunks, block data, queue discard and sizes above 2 queues. The service bound of 24 cycles is proved from every reachable state only when every chunk is 256 bytes long (`sched_bound`). With chunks of 128 to 256 bytes it is proved for the first 80 cycles after reset only, because k-induction at depth 27 fails its step and abc pdr did not decide within 50 minutes. The top-level service checker uses a starvation bound of 4,096 cycles, not the proved 24 cycles, and the top-level key store checker does not follow tweak requests. |
+| The scheduler proofs were not rerun after the express rule | The express rule lets a deficit reach -768 bytes and keeps later chunks of an idle queue's job ahead of the round. The harness in `dv/formal/sched` still asserts a floor of -256 bytes, so its invariants must be updated before `make formal` can pass. The service bound constant was raised from 24 to 36 cycles for the express grants of two tenants, by estimate and not by proof. |
 | Mutant M032 survives and is waived | It sets `last_write_valid_r` of vb_ghash in the first cycle after reset only, when the beat valid is still low, so the value is never written, compared or sent. No proof was written. |
 | The CI time targets are missed | In the last full CI run lint and elab took about 4 minutes, the tests with coverage points 41 minutes and all five CI targets about an hour on 8 cores, against 10 and 30 minutes. The three top-level builds dominated. In that run each of them compiled its C++ in its own compiler jobs beside the other builds, and every build compiled its own Verilator runtime. The builds now share the `JOBS` slots and one runtime, but `make coverage` has not been timed on 8 cores since. No test was shortened. |
 | make pnr is only partly run, and the Verilator gate-level test does not fit in memory | vb_sm4_round, vb_sm4_iter and vb_err pass. vb_csr at 8 queues stalled in detailed routing on a 120 by 120 µm die and is queued again on a 180 by 180 µm die with its pins four tracks apart. vb_keycache was in the flow at the time of writing, and vb_keystore, vb_ghash, vb_csr, vb_sched, vb_inline and the parts of vb_desc, vb_dma and vb_mode are queued and have not completed. The rest of vb_dma_wr_ctrl (33,788 cells) and the small whole build are not laid out. The Verilator build of the small build's netlist (643,892 cells) needs about 10 GB and was killed when the machine ran out of memory. In the Icarus check of the current netlist the three valids of the memory port are unknown from the ninth cycle after reset, starting from deficit bits of vb_dma_wr_take whose mapped reset logic X simulation cannot resolve. |
 | The `measure` throughput figures vary between runs | They are from seed 1 and move with any change of the scheduler or the write engine. |
+| Tenant caps limit one tenant at reset | CAP_READ_TAGS, CAP_BUF_BYTES, CAP_JOBS and CAP_CACHE reset to three quarters of their pools (48 tags, 43,008 bytes, 144 entries and 12 cache entries in the default build), so a tenant left at the reset values can hold at most those amounts. Software that wants one tenant to use a whole pool must write 0 to the cap. |
