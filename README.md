@@ -115,11 +115,11 @@ Figures at 533 MHz. Each row names the target that measured it.
 | Inline port at weight 4 beside four tenants weighted 1, 2, 4 and 8 | the port 78.4% below its share over the span, missed | within 5% in every window | tb_measure_inline_fair, on the port's branch before the merge |
 | 64-byte GCM encryption from an idle queue, 63 queues of ECB and CTR, 500 ns reads and writes | 1,757 cycles, missed | 1,500 cycles | `make coverage` (CI test run), tb_measure_isolation_gcm |
 | The same job beside 63 queues of XTS, of GCM and of CBC encryption | 1,757, 1,438 and 1,177 cycles | 1,500 cycles | `make coverage` (CI test run), tb_measure_isolation_gcm_xts, _gcm, _cbc |
-| 64-byte ECB job, then 64-byte CTR job, from an idle queue, 63 queues of ECB and CTR | 1,700 and 1,409 cycles, ECB missed | 1,500 cycles (for GCM) | `make coverage` (CI test run), tb_measure_isolation_ecb |
+| 64-byte ECB job, then 64-byte CTR job, from an idle queue, 63 queues of ECB and CTR | 1,830 and 1,763 cycles, missed | 1,500 cycles (for GCM) | `make build/results/tb_measure_isolation_ecb_s1.result`, tb_measure_isolation_ecb |
 | 64-byte ECB job, then 64-byte CTR job, from an idle queue, 63 queues of CBC encryption | 1,046 and 1,029 cycles | 1,500 cycles (for GCM) | `make coverage` (CI test run), tb_measure_isolation_cbc |
 | 64-byte ECB job, then 64-byte CTR job, on an idle engine | 913 and 915 cycles | none | `make coverage` (CI test run), tb_measure_latency_idle |
 | Six tenants beside a tenant whose destination SGL tables answer after 5 us, against the same jobs alone | throughput -87.6%, mean completion latency +1,073%, missed | -10% and +20% | `make coverage` (CI test run), tb_measure_slow_sgl |
-| Six tenants beside a tenant whose destinations answer writes after 5 us, against the same jobs alone | throughput -15.6%, mean completion latency +24.0%, missed | -10% and +20% | `make coverage` (CI test run), tb_measure_slow_write |
+| Six tenants beside a tenant whose destinations answer writes after 5 us, against the same jobs alone | throughput -11.48%, mean completion latency +10.76%, throughput missed | -10% and +20% | `make build/results/tb_measure_slow_write_s1.result`, tb_measure_slow_write |
 | XTS pipe occupancy, 16 streams of 4 KiB sectors on one pipe | 100.0% | none | `make test` (mode_xts_load_16) |
 | CBC encryption pipe occupancy, 32 and 48 streams on one pipe | 91.3% and 99.0% | none | `make test` (mode_cbc_load_32, mode_cbc_load_48) |
 | GCM encryption pipe occupancy, 32 streams of 2 KiB jobs on one pipe | 97.5% payload blocks | none | `make test` (mode_gcm_load) |
@@ -300,12 +300,13 @@ this check has not passed yet.
 
 | Issue | Reason |
 |---|---|
-| The isolation latency target is missed at most seeds (tb_measure_isolation_ecb, tb_measure_isolation_gcm, tb_measure_isolation_gcm_xts) | With 63 queues of ECB and CTR the 64-byte ECB job from an idle queue takes 1,700 cycles and the GCM job 1,757 at seed 1, against 1,500. Before the inline port was merged the same seed gave 1,498 and 1,266. The port does not slow host jobs: at time zero every RAM model draws its random contents from the random stream the testbench also uses for bus delays, memory stalls and read return order, and the RAMs the port adds shift every later draw. The base design with 1,596 extra draws at time zero gives the merged figures to the cycle. Over 14 seeds the ECB job misses 1,500 cycles at 11 seeds with the port and 12 without it (1,142 to 2,691 cycles with the port), so the earlier pass was a low draw. The RAM contents should get their own random source and the target should be judged over several seeds. |
+| The isolation latency target is missed at most seeds, and the write engine change may have raised the figures (tb_measure_isolation_ecb, tb_measure_isolation_gcm, tb_measure_isolation_gcm_xts) | After the change to slot matching, the pipelined take and the write tag limit, seeds 1, 8 and 11 give 1,830, 2,037 and 1,104 cycles for the ECB job and 1,763, 1,733 and 2,023 for the CTR job, against 1,700, 1,147 and 1,767 and 1,409, 1,596 and 1,266 on the tree before it. The change adds flops that draw from the shared random stream, so three seeds do not tell a slower write path from a shifted stream. The GCM cases were not run after the change. |
+| The isolation latency target is missed at most seeds (before the write engine change) | With 63 queues of ECB and CTR the 64-byte ECB job from an idle queue takes 1,700 cycles and the GCM job 1,757 at seed 1, against 1,500. Before the inline port was merged the same seed gave 1,498 and 1,266. The port does not slow host jobs: at time zero every RAM model draws its random contents from the random stream the testbench also uses for bus delays, memory stalls and read return order, and the RAMs the port adds shift every later draw. The base design with 1,596 extra draws at time zero gives the merged figures to the cycle. Over 14 seeds the ECB job misses 1,500 cycles at 11 seeds with the port and 12 without it (1,142 to 2,691 cycles with the port), so the earlier pass was a low draw. The RAM contents should get their own random source and the target should be judged over several seeds. |
 | The fairness target is missed (tb_measure_fair, tb_measure_fair_w8) | The tenant of 16-byte jobs gets 64.9% less than its share over the span at weight 1 and 98.5% less at weight 8. The job table is filled by the rings of 4 KiB jobs, so the 16-byte queues fetch about one descriptor at a time. A change that bounds each queue's fetched work in bytes (8 KiB), gives queues with few entries the next free entry, raises the control read tags to 32 and replaces the early turn by an express grant for an idle queue was designed and reviewed, and passes the scheduler, descriptor and register block unit tests, but had not run at the top level, so it is not in this tree. |
 | The inline port's share is missed (tb_measure_inline_fair) | The port at weight 4 beside four backlogged tenants weighted 1, 2, 4 and 8 gets 78.4% less than its share over the span. Every sector and job matches the model. A sector's output waits for all its parts, and consecutive 4 KiB sectors overlap only partly (10.7 bytes per cycle alone). |
 | A tenant with slow destination SGL tables slows the others (tb_measure_slow_sgl) | The destination mapper in vb_desc serves one request at a time, so a request waiting 5 us for an SGL read holds the write engine for every queue. The other tenants lost 87.6% of their throughput before the write engine change and this case has not been run since. The write engine side of the non-blocking interface is built (segments matched by output slot, a take that follows `o_dst_queue_ready`, one request per queue), and vb_dma_dst_order fits the present mapper to it. The non-blocking mapper is not built. |
 | lint and elab report the output slot of the destination segments in vb_desc | The mapper in vb_desc does not drive the `slot` field that `dst_seg_t` gained with the non-blocking interface. Verilator reports the undriven bits of its segment register and elab finds them tied to X in the vb_desc and vb_top jobs. vb_dma_dst_order replaces the field, so simulation is not affected. |
-| A tenant with slow write responses slows the others (tb_measure_slow_write) | Retirement is now per queue and matched by write ID, which took the others' loss from 59.3% to 15.6% of throughput and their latency rise from 225% to 24.0%, against 10% and 20%. Write tags held 5 us by the slow tenant still leave fewer tags for the others. |
+| A tenant with slow write responses slows the others (tb_measure_slow_write) | A tenant holding 32 of the 64 write tags gets no new record taken, which took the others' loss from 15.6% to 11.48% of throughput and their latency rise from 24.0% to 10.76%, against 10% and 20%. The slow tenant's records already taken still hold tags past the limit. |
 | The scheduler and the dispatcher miss the clock in the whole builds | In the whole small build a path from a per-tenant count of vb_sched_count through the cap check and both picks fails by 348.8 ps (641.0 ps in the default build), and a path from the chunk lookup of vb_mode_chunks into vb_mode_dispatch by 74.6 ps. The proposed fixes (registered room flags computed from the next counts, a registered next chunk entry) are not made. These builds predate the inline port and the write engine change. |
 | No test resets a tenant while many of its records wait in the write engine's take, and the take's shares are not measured | tb_treset and tb_measure_treset run with the reset discard of the take, but neither queues many records of the tenant behind saturated writes, and no test compares the bytes taken per tenant with the weights. |
 | The ownership property does not include the inline port's slots | The formal and SVA ownership checks cover the round-key cache, the pipes, cache fills and tweak key reads. Inline sectors pin and read keys for the tenant latched at their first beat, which the inline unit test and tb_inline_free check, but the ownership harness does not drive inline chunks. |
