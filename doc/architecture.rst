@@ -508,6 +508,10 @@ to nine beats and the registered response). Sixty-four tags of 256-byte bursts
 then carry about 58 bytes per cycle, above the 32 bytes per cycle of the W
 channel, so the tags do not limit the write bandwidth at that latency.
 
+The write engine counts the tags each tenant holds. A tenant at 32 tags is left
+out of the tenant stage of the take until a response brings it below, so a
+tenant whose writes are answered slowly cannot hold every tag.
+
 Retirement
 ~~~~~~~~~~
 
