@@ -102,7 +102,7 @@ Figures at 533 MHz. Each row names the target that measured it.
 
 | Result | Figure | Requirement | Measured by |
 |---|---|---|---|
-| SM4-XTS, 16 queues, 4 KiB sectors, 500 ns reads, 4 MiB | 118.3 Gb/s | 100 Gb/s | `make coverage` (CI test run), tb_measure_xts16 |
+| SM4-XTS, 16 queues, 4 KiB sectors, 500 ns reads, 4 MiB | 130.5 Gb/s | 100 Gb/s | `make build/results/tb_measure_xts16_s1.result`, tb_measure_xts16 |
 | ECB, 16 queues of 4 KiB jobs, 500 ns reads, 1 MiB | 127.8 Gb/s | none | `make coverage` (CI test run), tb_measure_ecb16 |
 | CBC encryption, 32 queues of 4 KiB jobs, 500 ns reads, 1 MiB | 57.6 Gb/s | none | `make coverage` (CI test run), tb_measure_cbc32 |
 | Inline port alone, 4 KiB sectors, no output backpressure | 10.69 bytes per cycle (66.8% of pipe 0), 45.6 Gb/s | none | `make coverage` (CI test run), tb_measure_inline |
