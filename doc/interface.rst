@@ -209,7 +209,7 @@ round, up to 512 bytes of such grants per tenant and tenant round, and the
 chunks are charged as usual. The inline port is one more client at the tenant
 level (Inline port, Scheduling and caps) and is never served ahead of the
 round. A tenant gets no grant in the cycle after its CAP_READ_TAGS or
-CAP_BUF_BYTES is written.
+CAP_BUF_BYTES changes value.
 
 A queue is ready while the engine offers a chunk of it, the queue's pipe has a
 landing slot and a read tag, and its tenant is under its caps, except in the
