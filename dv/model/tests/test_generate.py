@@ -658,3 +658,42 @@ def test_first_access_follows_the_abort_and_the_tenant_reset():
         if command == "csr_poll" and (int(args[0], 16) >= 0x3000 or (int(args[0], 16) - 0x1000) % 0x40 == 0x1C):
             following = lines[index + 1] if lines[index + 1][0] != "measure" else lines[index + 2]
             assert following[0] == "csr_w" and (int(following[1][0], 16) - 0x1000) % 0x40 == 0x00
+
+
+def register_writes(text):
+    return [(int(args[0], 16), int(args[1], 16)) for name, args in commands(text) if name == "csr_w"]
+
+
+def test_drawn_weights_and_caps_stay_in_range_and_follow_the_seed():
+    case = {
+        "tenant": [{"id_range": [0, 15], "weight": [1, 8]}, {"ids": [2, 7], "cap_jobs": [1, 3]}],
+        "key": [{"slot": 5, "owner": 0}],
+        "queue": [{"id_range": [0, 3], "weight": [2, 4]}],
+    }
+    drawn = []
+    for seed in (1, 2, 3, 4):
+        writes = register_writes(generate(case, seed))
+        # tenant t at 0x3000 + 0x20 * t, WEIGHT at 0x00 and CAP_JOBS at 0x10
+        tenant_weights = [data for address, data in writes if 0x3000 <= address < 0x3200 and address % 0x20 == 0x00]
+        caps = {(address - 0x3010) // 0x20: data for address, data in writes if 0x3000 <= address < 0x3200 and address % 0x20 == 0x10}
+        # queue q at 0x1000 + 0x40 * q, WEIGHT at 0x18
+        queue_weights = [data for address, data in writes if 0x1000 <= address < 0x1100 and address % 0x40 == 0x18]
+        assert len(tenant_weights) == 16 and all(1 <= weight <= 8 for weight in tenant_weights)
+        assert sorted(caps) == [2, 7] and all(1 <= cap <= 3 for cap in caps.values())
+        assert len(queue_weights) == 4 and all(2 <= weight <= 4 for weight in queue_weights)
+        drawn.append(tuple(tenant_weights))
+    assert len(set(drawn)) > 1
+
+
+def test_fairness_shares_use_the_drawn_weights():
+    case = {
+        "tenant": [{"ids": [0, 1], "weight": [2, 9]}],
+        "key": [{"slot": 5, "owner": 0}, {"slot": 6, "owner": 1}],
+        "queue": [{"id": 0, "tenant": 0}, {"id": 1, "tenant": 1}],
+        "jobs": [{"queues": [0, 1], "count": 2, "modes": ["ecb"], "length": [64, 256]}],
+        "step": [{"step": 0, "fairness": "f"}],
+    }
+    text = generate(case, 3)
+    writes = dict(register_writes(text))
+    shares = {int(args[0]): int(args[1]) for name, args in commands(text) if name == "share"}
+    assert shares == {0: writes[0x3000], 1: writes[0x3020]}

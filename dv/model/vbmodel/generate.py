@@ -245,6 +245,7 @@ class Generator:
         self.key_values = {}
         self.freed = {}
         self.queue_config = {}
+        self.tenant_weights = {}
         self.rotation = {}
         self.dst_ranges = {}
         self.read_ranges = {}
@@ -284,7 +285,7 @@ class Generator:
 
     def setup(self):
         p = self.program
-        for tenant in self.case.get("tenant", []):
+        for tenant in expand(self.case.get("tenant", []), "id", "ids", None, None):
             self.setup_tenant(tenant)
         for key in expand(self.case.get("key", []), "slot", "slots", "owner", "owners"):
             self.load_key(key)
@@ -306,7 +307,10 @@ class Generator:
         }
         for name, offset in fields.items():
             if name in tenant:
-                self.program.csr_w(tenant_register(number, offset), tenant[name])
+                value = pick_range(self.rng, tenant[name])
+                self.program.csr_w(tenant_register(number, offset), value)
+                if name == "weight":
+                    self.tenant_weights[number] = value
 
     def load_key(self, key):
         p = self.program
@@ -358,7 +362,7 @@ class Generator:
         p.csr_w(queue_register(number, regs.Q_RING_SIZE), sq_log2 | cq_log2 << 8)
         p.csr_w(queue_register(number, regs.Q_TENANT), tenant)
         if "weight" in queue:
-            p.csr_w(queue_register(number, regs.Q_WEIGHT), queue["weight"])
+            p.csr_w(queue_register(number, regs.Q_WEIGHT), pick_range(self.rng, queue["weight"]))
         if "irq_coal" in queue:
             p.csr_w(queue_register(number, regs.Q_IRQ_COAL), queue["irq_coal"])
         p.csr_w(queue_register(number, regs.Q_CTRL), regs.Q_CTRL_ENABLE | regs.Q_CTRL_IRQ_ENABLE * queue.get("irq", 0))
@@ -489,7 +493,7 @@ class Generator:
         p = self.program
         if any(pending.values()):
             raise CaseError("a fairness step must fit its rings in one batch")
-        weights = {tenant["id"]: tenant.get("weight", 1) for tenant in self.case.get("tenant", [])}
+        weights = self.tenant_weights
         tenants = sorted({self.queue_config[queue]["tenant"] for queue, jobs in batch.items() if jobs})
         for tenant in tenants:
             p.emit("share", tenant, weights.get(tenant, 1) or 1)
