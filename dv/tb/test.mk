@@ -111,6 +111,11 @@ $(eval $(call tb_generated,abort_min,min,1))
 $(eval $(call tb_generated,key_free_min,min,1 2))
 $(eval $(call tb_generated,tweak_window,default,1 2))
 
+# random traffic of every mode with mid-run events
+$(eval $(call tb_generated,stress_mix,default,1 2 3))
+$(eval $(call tb_generated,stress_events,default,1 2 3))
+$(eval $(call tb_generated,stress_bursts,default,1 2 3))
+
 # corner cases of the modes
 $(eval $(call tb_generated,xts_tail,default,1))
 $(eval $(call tb_generated,gcm_corners,default,1))
