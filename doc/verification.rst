@@ -588,6 +588,46 @@ completion, in which each queue is granted about 500 more bytes. The check
 fails when a queue trails queue 63 by more than about 3,400 bytes.
 ``tb_queues64_one_pipe_s1`` passes this check.
 
+Random stress
+~~~~~~~~~~~~~
+
+Three cases run random traffic of every mode on the default build, 64 queues
+of 16 tenants on two pipes. Jobs are ECB, CBC, CTR, GCM and XTS in both
+directions, from 0 to 6 KiB, with GCM additional data, tags of 4 to 16 bytes
+and about a third of the GCM decryptions carrying a wrong tag, CTR lengths
+that end inside a block, and XTS data units of 512 bytes and 4 KiB with tails.
+About 40 % of the sources and 60 % of the destinations are SGLs of 16- to
+64-byte elements, so destination table reads are frequent, and the tables of
+some groups lie in a range that answers reads after 2,665 cycles (5 us).
+Tenant and queue weights and some tenant caps are drawn per seed. Each case
+runs in steps, so queues fall idle between bursts and wake beside busy ones.
+
+======================  ==========================================================
+Test                    Content
+======================  ==========================================================
+``tb_stress_mix``       three bursts: 48 queues, then the 16 idle queues beside
+                        three GCM and XTS queues on slow tables, then every queue
+``tb_stress_events``    aborts of three queues with doorbells held over the abort
+                        and a configuration write to an enabled queue, a reset of
+                        tenant 5 beside 16 busy queues, slot 500 freed under its
+                        jobs and loaded for tenant 12, then a burst on every queue
+``tb_stress_bursts``    a long queue beside 32 short ones, aborts and a tenant
+                        reset of idle queues, an abort and a tenant reset each
+                        followed at once by new rings, then the stopped queues
+                        again
+======================  ==========================================================
+
+Every destination byte and every completion entry is compared with the
+model, including the completion order within each queue and the CQ_TAIL of
+every queue. Destinations are filled with random bytes first, and every
+strobed byte of every write must lie in the destination of an admitted job or
+in a completion ring (``allow``). A write into the gap around a destination
+therefore fails the test. A write into another job's destination fails the
+byte compare, unless the owner's own write of those bytes lands after it and
+hides it. A queue
+that is starved fails its CQ_TAIL poll, whose budget is 20,000 cycles plus 24
+per byte of the batch.
+
 Inline port
 ~~~~~~~~~~~
 
