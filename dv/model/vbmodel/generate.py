@@ -665,8 +665,9 @@ class Generator:
         """Abort queues while their jobs run, once the engine has fetched every descriptor rung so far."""
         p = self.program
         queues = [queue for queue in options["abort"] if batch.get(queue)]
+        # a queue whose tenant is at its job cap fetches only as the tenant's jobs end
         for queue in queues:
-            p.csr_poll(queue_register(queue, regs.Q_SQ_HEAD), 0xFFFF, 20000)
+            p.csr_poll(queue_register(queue, regs.Q_SQ_HEAD), 0xFFFF, cycles)
         if "abort_wait" in options:
             p.emit("wait", pick_range(self.rng, options["abort_wait"]))
         for queue in queues:
