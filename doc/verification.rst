@@ -624,9 +624,27 @@ strobed byte of every write must lie in the destination of an admitted job or
 in a completion ring (``allow``). A write into the gap around a destination
 therefore fails the test. A write into another job's destination fails the
 byte compare, unless the owner's own write of those bytes lands after it and
-hides it. A queue
-that is starved fails its CQ_TAIL poll, whose budget is 20,000 cycles plus 24
-per byte of the batch.
+hides it. A queue that is starved fails its CQ_TAIL poll, whose budget is
+20,000 cycles plus 24 per byte of the batch. The budget is loose (several
+hundred thousand to about 2,000,000 cycles for these batches), so it catches
+a queue that never runs rather than one that runs late.
+
+Results on the tree of this document, in wall time on a machine at a load of
+about 25 on 8 cores:
+
+==========================  =================  ===========  ==============
+Test                        Simulated cycles   Wall time    Result
+==========================  =================  ===========  ==============
+``tb_stress_mix_s1``        626,353            708 s        pass
+``tb_stress_mix_s2``        772,774            737 s        pass
+``tb_stress_events_s1``     245,823            238 s        pass
+``tb_stress_events_s2``     170,957            146 s        pass
+``tb_stress_bursts_s1``     426,246            491 s        pass
+==========================  =================  ===========  ==============
+
+The other seeds listed in ``dv/tb/test.mk`` (``tb_stress_mix_s3``,
+``tb_stress_events_s3``, ``tb_stress_bursts_s2`` and ``tb_stress_bursts_s3``)
+were not run.
 
 Inline port
 ~~~~~~~~~~~
