@@ -639,12 +639,13 @@ Test                        Simulated cycles   Wall time    Result
 ``tb_stress_mix_s2``        772,774            737 s        pass
 ``tb_stress_events_s1``     245,823            238 s        pass
 ``tb_stress_events_s2``     170,957            146 s        pass
+``tb_stress_events_s3``     245,813            229 s        pass
 ``tb_stress_bursts_s1``     426,246            491 s        pass
+``tb_stress_bursts_s2``     777,624            649 s        pass
 ==========================  =================  ===========  ==============
 
-The other seeds listed in ``dv/tb/test.mk`` (``tb_stress_mix_s3``,
-``tb_stress_events_s3``, ``tb_stress_bursts_s2`` and ``tb_stress_bursts_s3``)
-were not run.
+``tb_stress_mix_s3`` and ``tb_stress_bursts_s3``, also listed in
+``dv/tb/test.mk``, were not run.
 
 Inline port
 ~~~~~~~~~~~
