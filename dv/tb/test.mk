@@ -114,6 +114,11 @@ $(eval $(call tb_generated,tweak_window,default,1 2))
 $(eval $(call tb_generated,treset_writes,default,1))
 $(eval $(call tb_generated,treset_writes_500ns,default,1))
 
+# random traffic of every mode with mid-run events
+$(eval $(call tb_generated,stress_mix,default,1))
+$(eval $(call tb_generated,stress_events,default,1 2))
+$(eval $(call tb_generated,stress_bursts,default,1))
+
 # corner cases of the modes
 $(eval $(call tb_generated,xts_tail,default,1))
 $(eval $(call tb_generated,gcm_corners,default,1))
