@@ -720,8 +720,7 @@ Test                        Simulated cycles   Wall time    Result
 These results were taken on the tree before the destination mapper, write
 engine and scheduler changes. ``make test`` runs ``tb_stress_mix_s1``,
 ``tb_stress_events_s1``, ``tb_stress_events_s2`` and ``tb_stress_bursts_s1``,
-which keeps the suite's time within the CI budget. The other seeds are run by
-naming their result target.
+which keeps the suite's time within the CI budget.
 
 Inline port
 ~~~~~~~~~~~
