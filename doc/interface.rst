@@ -221,8 +221,8 @@ than:
 Queues                                          Bound in bytes
 ==============================================  ===============================
 same tenant, equal weight ``w``                 ``256 * w + 1280``
-different tenants of equal weight ``W``, equal  ``(512 * W + 1280) / n +
-weight ``w``, ``n`` ready queues in each        2 * (256 * w + 1280)``
+different tenants of equal weight ``W``, equal  ``(512 * W + 1280) / n``
+weight ``w``, ``n`` ready queues in each        ``+ 2 * (256 * w + 1280)``
 ==============================================  ===============================
 
 With every weight 1 and four ready queues per tenant the second bound is 3,520
@@ -470,7 +470,7 @@ Jobs of one queue on two pipes            cannot happen: a queue keeps its pipe 
                                           job, and completions stay in submission order
 Two queues writing one address            the order of the writes is free
 Host write and key port write             independent, no shared register
-FREE of a slot and a tweak key read of   the FREE zeroes the slot after the read has been
+FREE of a slot and a tweak key read of    the FREE zeroes the slot after the read has been
 a job that has ended                      answered, the read's result is discarded
 Inline sector and host job, one key slot  both use the key and neither waits, see the
                                           inline port section
