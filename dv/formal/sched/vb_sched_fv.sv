@@ -17,10 +17,13 @@ module vb_sched_fv
     input logic      [ NUM_PIPES-1:0] i_land_avail,
     input land_t                      i_land_id   [ NUM_PIPES],
     input logic                       i_pin_ack,
-    input entry_t                     i_pin_entry
+    input entry_t                     i_pin_entry,
+    input logic                       i_share_start
 );
 
   localparam int unsigned WAIT_W = $clog2(BOUND + 2);
+  localparam int unsigned SHARE_W = 16;
+  localparam int SAME_TENANT_BOUND = 256 + 1280;
 
   logic        [            1:0] reset_count_r = '0;
   logic                          rst_n;
@@ -47,6 +50,13 @@ module vb_sched_fv
   logic        [  NUM_PIPES-1:0] alloc_has_tag_r;
   logic                          watch_ready;
   logic        [     WAIT_W-1:0] wait_r;
+  logic        [ NUM_QUEUES-1:0] queue_ready;
+  logic                          share_pinned;
+  logic                          share_window;
+  logic                          share_on_r;
+  logic                          share_done_r;
+  logic signed [    SHARE_W-1:0] share_diff_r;
+  logic signed [    SHARE_W-1:0] share_step;
 
   // reset for the first two cycles
   always_ff @(posedge i_clk) begin
@@ -150,6 +160,37 @@ module vb_sched_fv
     end
   end
 
+  // granted bytes of queues 0 and 1 over an interval in which both are ready
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_ready
+    assign queue_ready[q] = (i_offer[q].valid && i_land_avail[0] && i_tag_avail[0]) ||
+        granted1_r[q] || granted2_r[q];
+  end
+
+  // A pin the cache refuses for queue 0 or 1 ends the interval, because the
+  // harness may refuse the pins of queue 1 for ever.
+  assign share_pinned = !(pin_req_valid && pin_req_slot <= key_slot_t'(1) && !i_pin_ack);
+  assign share_window = (share_on_r || i_share_start) && !share_done_r && queue_ready[0] &&
+      queue_ready[1] && share_pinned;
+
+  always_comb begin
+    share_step = '0;
+    if (granted[0]) share_step = share_step + SHARE_W'(i_offer[0].len);
+    if (granted[1]) share_step = share_step - SHARE_W'(i_offer[1].len);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      share_on_r <= 1'b0;
+      share_done_r <= 1'b0;
+      share_diff_r <= '0;
+    end else if (share_window) begin
+      share_on_r <= 1'b1;
+      share_diff_r <= share_diff_r + share_step;
+    end else if (share_on_r) begin
+      share_done_r <= 1'b1;
+    end
+  end
+
 `ifdef FORMAL
   // environment
   always_comb begin
@@ -185,29 +226,54 @@ module vb_sched_fv
   always_comb begin
     if (rst_n) begin
       a_service_bound : assert (wait_r <= WAIT_W'(BOUND));
+      a_share_bound :
+      assert (int'(share_diff_r) <= SAME_TENANT_BOUND && int'(share_diff_r) >= -SAME_TENANT_BOUND);
       a_grant_offer : assert ((granted & ~offer_valid) == '0);
       a_pin_commit : assert (pin_commit == grant.valid && (!pin_commit || i_pin_ack));
     end
   end
 
-  // Invariants that make the bound inductive. Credit stays between minus one
-  // chunk and two quanta, the flags follow the deficits, the counters stay in
-  // range and the candidate is a real chunk.
+  // Invariants that make the bound inductive. Credit stays between the
+  // deficit floor and two quanta, the flags follow the deficits, the express
+  // budget and counters stay in range and the candidate is a real chunk.
   localparam int TENANT_CREDIT_MAX = 2 * 512;
   localparam int QUEUE_CREDIT_MAX = 2 * 256;
+  localparam int DEFICIT_FLOOR = -768;
+  localparam int EXPRESS_MAX = 2 * CHUNK_MAX_BYTES;
   localparam int ACTIVE_TENANTS = (NUM_QUEUES + 1) / 2;
+
+  function automatic logic [NUM_QUEUES-1:0] tenant_queues(int tenant);
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      tenant_queues[q] = q / 2 == tenant;
+    end
+  endfunction
 
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_tenant
     if (t < ACTIVE_TENANTS) begin : g_active
       always_comb begin
         if (rst_n) begin
-          a_floor : assert (int'(u_dut.u_tenant_credit.deficit_r[t]) > -int'(CHUNK_MAX_BYTES));
+          a_floor : assert (int'(u_dut.u_tenant_credit.deficit_r[t]) > DEFICIT_FLOOR);
           a_ceiling : assert (int'(u_dut.u_tenant_credit.deficit_r[t]) <= TENANT_CREDIT_MAX);
           a_positive :
           assert (u_dut.tenant_positive[t] == (int'(u_dut.u_tenant_credit.deficit_r[t]) > 0));
           a_ample :
           assert (u_dut.tenant_ample[t] ==
               (int'(u_dut.u_tenant_credit.deficit_r[t]) > int'(CHUNK_MAX_BYTES)));
+          a_solvent :
+          assert (u_dut.tenant_solvent[t] ==
+              (int'(u_dut.u_tenant_credit.deficit_r[t]) > -int'(CHUNK_MAX_BYTES)));
+          a_express_budget : assert (32'(u_dut.express_bytes_r[t]) <= EXPRESS_MAX);
+          if ((u_dut.express_job_r & tenant_queues(t)) != '0) begin
+            a_express_debt :
+            assert (int'(u_dut.u_tenant_credit.deficit_r[t]) >
+                -int'(CHUNK_MAX_BYTES) - int'(u_dut.express_bytes_r[t]));
+          end
+          if (u_dut.cand_valid_r && u_dut.cand_tenant_oh_r[t] && u_dut.cand_tenant_express_r) begin
+            a_express_pick :
+            assert (int'(u_dut.u_tenant_credit.deficit_r[t]) >
+                -int'(CHUNK_MAX_BYTES) - int'(u_dut.express_bytes_r[t]) &&
+                32'(u_dut.express_bytes_r[t]) <= CHUNK_MAX_BYTES);
+          end
           a_queue_hold : assert (u_dut.queue_hold_r[t] <= ROUND_HOLD_CYCLES);
         end
       end
@@ -216,7 +282,7 @@ module vb_sched_fv
         if (rst_n) begin
           a_idle :
           assert (!u_dut.tenant_positive[t] && !u_dut.tenant_ample[t] &&
-              !u_dut.cand_tenant_oh_r[t]);
+              !u_dut.cand_tenant_oh_r[t] && u_dut.express_bytes_r[t] == '0);
         end
       end
     end
@@ -225,10 +291,22 @@ module vb_sched_fv
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
     always_comb begin
       if (rst_n) begin
-        a_floor : assert (int'(u_dut.u_queue_credit.deficit_r[q]) > -int'(CHUNK_MAX_BYTES));
+        a_floor : assert (int'(u_dut.u_queue_credit.deficit_r[q]) > DEFICIT_FLOOR);
         a_ceiling : assert (int'(u_dut.u_queue_credit.deficit_r[q]) <= QUEUE_CREDIT_MAX);
         a_positive :
         assert (u_dut.queue_positive[q] == (int'(u_dut.u_queue_credit.deficit_r[q]) > 0));
+        a_queue_solvent :
+        assert (u_dut.queue_solvent[q] ==
+            (int'(u_dut.u_queue_credit.deficit_r[q]) > -int'(CHUNK_MAX_BYTES)));
+        if (u_dut.express_job_r[q] ||
+            (u_dut.cand_valid_r && u_dut.cand_queue_oh_r[q] && u_dut.cand_queue_express_r)) begin
+          a_queue_express_debt :
+          assert (int'(u_dut.u_queue_credit.deficit_r[q]) >
+              -int'(CHUNK_MAX_BYTES) - int'(u_dut.express_bytes_r[q/2]));
+        end
+        if (u_dut.cand_valid_r && u_dut.cand_queue_oh_r[q] && u_dut.cand_queue_express_r) begin
+          a_queue_express_pick : assert (32'(u_dut.express_bytes_r[q/2]) <= CHUNK_MAX_BYTES);
+        end
       end
     end
   end
