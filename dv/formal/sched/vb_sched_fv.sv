@@ -10,12 +10,12 @@ module vb_sched_fv
     parameter int unsigned ROUND_HOLD_CYCLES = 8
 ) (
     input logic                       i_clk,
-    input offer_t                     i_offer     [NUM_QUEUES],
+    input offer_t                     i_offer      [NUM_QUEUES],
     input logic      [NUM_QUEUES-1:0] i_backlog,
     input logic      [ NUM_PIPES-1:0] i_tag_avail,
-    input read_tag_t                  i_tag_id    [ NUM_PIPES],
+    input read_tag_t                  i_tag_id     [ NUM_PIPES],
     input logic      [ NUM_PIPES-1:0] i_land_avail,
-    input land_t                      i_land_id   [ NUM_PIPES],
+    input land_t                      i_land_id    [ NUM_PIPES],
     input logic                       i_pin_ack,
     input entry_t                     i_pin_entry,
     input logic                       i_share_start
@@ -88,33 +88,33 @@ module vb_sched_fv
       .PIN_RETRY_CYCLES (PIN_RETRY_CYCLES),
       .ROUND_HOLD_CYCLES(ROUND_HOLD_CYCLES)
   ) u_dut (
-      .i_clk             (i_clk),
-      .i_rst_n           (rst_n),
-      .i_queue_cfg       (queue_cfg),
-      .i_tenant_cfg      (tenant_cfg),
-      .i_queue_discard   ('0),
-      .i_tenant_clear    ('0),
-      .i_offer           (i_offer),
-      .i_backlog         (i_backlog),
-      .o_grant           (grant),
-      .i_tag_avail       (i_tag_avail),
-      .i_tag_id          (i_tag_id),
-      .i_land_avail      (i_land_avail),
-      .i_land_id         (i_land_id),
-      .o_alloc           (alloc),
-      .o_alloc_has_tag   (alloc_has_tag),
-      .o_pin_req_valid   (pin_req_valid),
-      .o_pin_req_slot    (pin_req_slot),
-      .o_pin_req_tenant  (pin_req_tenant),
-      .i_pin_ack         (i_pin_ack),
-      .i_pin_entry       (i_pin_entry),
-      .o_pin_commit      (pin_commit),
-      .i_tag_free_valid  (1'b0),
-      .i_tag_free_tenant ('0),
-      .i_land_free_valid ('0),
-      .i_land_free_tenant(land_free_tenant),
-      .i_retire_valid    (1'b0),
-      .i_retire          ('0),
+      .i_clk                 (i_clk),
+      .i_rst_n               (rst_n),
+      .i_queue_cfg           (queue_cfg),
+      .i_tenant_cfg          (tenant_cfg),
+      .i_queue_discard       ('0),
+      .i_tenant_clear        ('0),
+      .i_offer               (i_offer),
+      .i_backlog             (i_backlog),
+      .o_grant               (grant),
+      .i_tag_avail           (i_tag_avail),
+      .i_tag_id              (i_tag_id),
+      .i_land_avail          (i_land_avail),
+      .i_land_id             (i_land_id),
+      .o_alloc               (alloc),
+      .o_alloc_has_tag       (alloc_has_tag),
+      .o_pin_req_valid       (pin_req_valid),
+      .o_pin_req_slot        (pin_req_slot),
+      .o_pin_req_tenant      (pin_req_tenant),
+      .i_pin_ack             (i_pin_ack),
+      .i_pin_entry           (i_pin_entry),
+      .o_pin_commit          (pin_commit),
+      .i_tag_free_valid      (1'b0),
+      .i_tag_free_tenant     ('0),
+      .i_land_free_valid     ('0),
+      .i_land_free_tenant    (land_free_tenant),
+      .i_retire_valid        (1'b0),
+      .i_retire              ('0),
       .i_inline_tenant       ('0),
       .i_inline_weight       ('0),
       .i_inline_offer_valid  (1'b0),
@@ -123,7 +123,7 @@ module vb_sched_fv
       .o_inline_grant        (),
       .i_inline_retire_valid (1'b0),
       .i_inline_retire_tenant('0),
-      .o_tenant_busy     (tenant_busy)
+      .o_tenant_busy         (tenant_busy)
   );
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_granted
@@ -180,11 +180,11 @@ module vb_sched_fv
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
-      share_on_r <= 1'b0;
+      share_on_r   <= 1'b0;
       share_done_r <= 1'b0;
       share_diff_r <= '0;
     end else if (share_window) begin
-      share_on_r <= 1'b1;
+      share_on_r   <= 1'b1;
       share_diff_r <= share_diff_r + share_step;
     end else if (share_on_r) begin
       share_done_r <= 1'b1;

@@ -1,0 +1,19 @@
+[options]
+mode bmc
+depth 40
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -DFORMAL vb_pkg.sv vb_sched_pick.sv vb_sched_credit.sv vb_sched_count.sv vb_sched.sv vb_sched_fv.sv --top vb_sched_fv -G NUM_QUEUES=3 -G PIN_RETRY_CYCLES=2 -G ROUND_HOLD_CYCLES=2 -G BOUND=36
+prep -top vb_sched_fv
+chformal -assert -remove c:a_service_bound
+
+[files]
+rtl/common/vb_pkg.sv
+rtl/sched/vb_sched_pick.sv
+rtl/sched/vb_sched_credit.sv
+rtl/sched/vb_sched_count.sv
+rtl/sched/vb_sched.sv
+dv/formal/sched/vb_sched_fv.sv
