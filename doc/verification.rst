@@ -964,13 +964,21 @@ Proof                   Property                            Size                
                         its queue, ECB, CBC and CTR only    bytes                       known issue
 ``sched_safety``        grants go only to offering queues,  3 queues in 2 tenants       k-induction, depth 4
                         a pin is committed exactly with
-                        its grant, credits and hold
-                        counters stay in range
-``sched``               queue 0 waits at most 24 cycles     3 queues in 2 tenants,      bounded, 80 cycles from
-                        while it has an offer, a landing    chunks of 128 to 256 bytes  reset (abc bmc3)
-                        slot and a read tag
-``sched_bound``         the same bound                      3 queues in 2 tenants,      abc pdr, unbounded
-                                                            chunks of 256 bytes
+                        its grant, deficits stay above
+                        -768 bytes and within two quanta,
+                        express bytes and hold counters
+                        stay in range
+``sched``               queue 0 waits at most 36 cycles     3 queues in 2 tenants,      bounded, 80 cycles from
+                        while it has an offer, a landing    chunks of 128 to 256 bytes  reset (abc bmc3), fails
+                        slot and a read tag                                             at 51 cycles, listed as
+                                                                                        a known issue
+``sched_share``         queues 0 and 1, ready over an       3 queues in 2 tenants,      bounded, 40 cycles from
+                        interval, are granted source bytes  chunks of 128 to 256 bytes  reset (abc bmc3), fails
+                        that differ by at most 1,536                                    at 35 cycles, listed as
+                                                                                        a known issue
+``sched_bound``         the bound of 36 cycles              3 queues in 2 tenants,      abc pdr, unbounded,
+                                                            chunks of 256 bytes         undecided, listed as a
+                                                                                        known issue
 ======================  ==================================  ==========================  ========================
 
 The key store harness takes tweak requests per pipe for slots with a job in the
@@ -994,22 +1002,56 @@ answer, so only the record keeps the slot's owner from changing under them.
 The scheduler harness puts queues 0 and 1 in tenant 0 and queue 2 in tenant
 1, so requests collide at both levels of the round robin. Every weight is
 one, the pin retry period and the round hold are two cycles each, and the
-round-key cache may refuse the pins of queues 1 and 2 in any cycle. With
-chunks of 128 to 256 bytes and a bound of 22 cycles the search finds a wait
-of 23 cycles that ends 34 cycles after reset, so the stated bound is at most
-one cycle above the longest wait. At that size the bound of 24 cycles is
-proved only for the first 80 cycles after reset. k-induction at depth 27
-fails its induction step on ``a_service_bound``, and abc pdr did not decide
-within 50 minutes, nor within 45 minutes with the invariants of
-``sched_safety`` turned into assumptions.
+round-key cache may refuse the pins of queues 1 and 2 in any cycle. The
+results in the table are for the scheduler with the express rule.
 
-``sched_bound`` proves the bound of 24 cycles from every reachable state
+The invariants of ``sched_safety`` keep every deficit above -768 bytes and
+the express bytes of a tenant in a round at 512 or less. A queue with an
+express job, or with an express chunk being committed, owes less than one
+chunk plus its tenant's express bytes of the round, and so does a tenant
+with an express job among its queues. These relations close the induction,
+because an express chunk may be charged to a deficit that is already
+negative.
+
+The service bound of the interface specification is given in bytes.
+``sched_share`` checks its first row for queues 0 and 1 at weight 1, which is
+1,536 bytes. The interval starts at a free input of the harness and ends in
+the first cycle in which either queue is not ready. A queue counts as ready
+while it has an offer, a landing slot and a read tag, and in the two cycles
+after each of its own grants. A pin refused for queue 0 or 1 also ends the
+interval, because the harness may refuse every pin of queue 1, which the
+bound does not allow for. Without that rule bmc found a difference above
+1,536 bytes 31 cycles after reset. The bound between tenants is not checked,
+because the two tenants of the harness have different numbers of queues.
+
+With that rule ``sched_share`` still fails by one byte. Over cycles 4 to 34
+queue 0 is granted 1,955 bytes, two express chunks of 256 bytes among them,
+and queue 1 is granted 418 bytes in chunks of 128 to 162 bytes. Twice queue
+1 reports no backlog in the two cycles after one of its grants, which the
+specification counts as ready, and the scheduler then drops its remaining
+credit of 128 and 94 bytes. Whether the scheduler or the stated bound is at
+fault is open.
+
+The wait of 36 cycles in ``sched`` and ``sched_bound`` is the harness's own
+figure, taken for the express grants of two tenants and not derived from
+the specification. ``sched`` fails it with a wait of 37 cycles that ends 51
+cycles after reset. Queue 0 spends two express chunks early and then owes
+512 bytes. From cycle 14 on, queue 1 holds an express job whose pins the
+cache refuses four times, and after each refusal and retry period queue 1
+is picked again ahead of queue 0, while tenant 1 takes most of the other
+cycles. A refused pin spends no express budget, so nothing limits these
+picks. Queue 0 is granted in cycle 51. Whether this is a fault of the
+scheduler or only a low estimate is open, because the specification states
+no bound in cycles. Before the express rule a search found a wait of 23
+cycles against the bound of 24 cycles used then, and k-induction at depth 27
+and abc pdr (50 minutes) did not decide that bound for chunks of 128 to 256
+bytes. Neither was repeated.
+
+``sched_bound`` checks the bound of 36 cycles from every reachable state
 when every chunk is 256 bytes long (``LEN_MIN=256``), so every grant charges
-a full chunk. abc pdr decides it in about 8 minutes of processor time. At
-this size a search over the first 50 cycles after reset finds a wait of 9
-cycles and none of 17, so the proved bound is not tight there. Chunks
-shorter than 256 bytes, and so credit left between two grants of a turn,
-remain covered by the bounded proof only.
+a full chunk. abc pdr had not decided it after 32 minutes, when the
+run was stopped. Before the express rule it proved the bound of 24 cycles in
+about 8 minutes of processor time.
 
 The order harness accepts ECB, CBC and CTR chunks and chunks of a mode the
 unit rejects, lands them in any order, and models the pipe as a 34-cycle delay

@@ -149,9 +149,10 @@ Figures at 533 MHz. Each row names the target that measured it.
 | Key store proof, 4 slots: no slot written while a job or a tweak request references it, key material only for the slot's owner | unbounded (abc pdr), passes | | `make formal` |
 | Ownership proof, round-key cache and pipe, 2, 4 and 8 entries, with cache fills and tweak key reads for the slot's owner, host chunks and the parts of two inline sector records | k-induction at depth 3, passes | | `make formal` |
 | Order proof, mode unit, 2 queues, ECB, CBC and CTR: every block leaves once and in order | undecided, listed as a known issue | | `make formal` |
-| Scheduler invariants, 3 queues in 2 tenants: grants, pins, credits and holds | k-induction at depth 4, passes | | `make formal` |
-| Scheduler service proof, same harness, chunks of 128 to 256 bytes: queue 0 waits at most 24 cycles | bounded, 80 cycles from reset (abc bmc3), passes; not decided unbounded | | `make formal` |
-| Scheduler service proof, same harness, chunks of 256 bytes: queue 0 waits at most 24 cycles | unbounded (abc pdr), passes | | `make formal` |
+| Scheduler invariants with the express rule, 3 queues in 2 tenants: grants, pins, deficits above -768 bytes, express bytes and holds | k-induction at depth 4, passes | | `make formal` |
+| Scheduler service proof with the express rule, same harness, chunks of 128 to 256 bytes: queue 0 waits at most 36 cycles | bounded, 80 cycles from reset (abc bmc3), fails: a wait of 37 cycles ends 51 cycles after reset, listed as a known issue | | `make formal` |
+| Scheduler share proof with the express rule, same harness, chunks of 128 to 256 bytes: queues 0 and 1 of one tenant, ready over an interval, are granted bytes within 1,536 of each other | bounded, 40 cycles from reset (abc bmc3), fails: a difference of 1,537 bytes 35 cycles after reset, listed as a known issue | | `make formal` |
+| Scheduler service proof with the express rule, same harness, chunks of 256 bytes: queue 0 waits at most 36 cycles | unbounded (abc pdr), undecided after 32 minutes, listed as a known issue | | `make formal` |
 
 The figures of `make test` come from the top-level testbench with the
 behavioral memory described in `doc/verification.rst`, which also defines the
@@ -388,8 +389,8 @@ testbench. Its first pass would still need about 6 GB.
 | The scheduler misses the clock in the whole builds | In the whole small build a path from a per-tenant count of vb_sched_count through the cap check and both picks fails by 348.8 ps (641.0 ps in the default build). The proposed fix (registered room flags computed from the next counts) is not made. These builds predate the inline port and the write engine change. A path from the chunk lookup of vb_mode_chunks into vb_mode_dispatch failed by 74.6 ps there. The second entry of every chunk list is now a register, so the load after a pop reads one landing-slot table instead of two. This is not yet confirmed by synthesis: vb_mode of the small build's pipe 0 alone (8 queues, the inline stream, flattened) meets the clock both before and after the change (+223.9 ps and +156.9 ps worst slack, each on a path from an input port, `make synth UNIT=vb_mode PARAMS="NUM_QUEUES=8 INLINE=1"`), so it does not show the path, and the whole build has not been synthesized again. |
 | A tenant reset behind a stalled W channel takes longer than 3,000 cycles (tb_treset_writes) | With all 64 queues of 16 tenants busy and the W channel stalled in 30% of the cycles, so that payload writes are the bottleneck, the reset of tenant 7 takes 13,509 cycles with write responses 250 cycles after the data (27,058 and 12,737 at seeds 2 and 3) and 9,588 cycles with responses after 10 to 40 cycles. Without W stalls and with 500 ns writes it takes 806 cycles (tb_treset_writes_500ns). Every other tenant's output matches the model in each run. |
 | Payload writes are not shared by weight when they are the bottleneck (tb_measure_fair_writes) | Four backlogged tenants weighted 1, 2, 4 and 8 with 4 KiB jobs and a W channel stalled in 30% of the cycles: over the span the weight-1 tenant gets 11.3% more than its share and up to 23.1% more in a 256 KiB window, the weight-2 tenant up to 11.3% more and the weight-8 tenant up to 4.6% less, against 5%. The same jobs with writes answered after 10 to 40 cycles and no W stall deviate further (weight 1 up to 42.1% above its share, weight 4 up to 40.3% below), so the shares are already missed in the grants and the take does not add the deviation. |
-| The order proof is undecided and the service bound is proved unbounded only for 256-byte chunks | The order proof (vb_mode, 2 queues, ECB, CBC and CTR chunks) does not close its induction step at depth 1. The last step that ended failed from a state that no run from reset reaches, and with the last invariant added the step had not ended after 13 minutes of solving. It is listed as `formal:order/order` in `dv/known_issues.txt`, so `make formal` reports it as KNOWN. Even when closed it leaves out GCM, XTS and inline chunks, block data, queue discard and sizes above 2 queues. The service bound of 24 cycles is proved from every reachable state only when every chunk is 256 bytes long (`sched_bound`). With chunks of 128 to 256 bytes it is proved for the first 80 cycles after reset only, because k-induction at depth 27 fails its step and abc pdr did not decide within 50 minutes. The top-level service checker uses a starvation bound of 4,096 cycles, not the proved 24 cycles, and the top-level key store checker does not follow tweak requests. |
-| The scheduler proofs were not rerun after the express rule | The express rule lets a deficit reach -768 bytes and keeps later chunks of an idle queue's job ahead of the round. The harness in `dv/formal/sched` still asserts a floor of -256 bytes, so its invariants must be updated before `make formal` can pass. The service bound constant was raised from 24 to 36 cycles for the express grants of two tenants, by estimate and not by proof. |
+| The order proof is undecided | The order proof (vb_mode, 2 queues, ECB, CBC and CTR chunks) does not close its induction step at depth 1. The last step that ended failed from a state that no run from reset reaches, and with the last invariant added the step had not ended after 13 minutes of solving. It is listed as `formal:order/order` in `dv/known_issues.txt`, so `make formal` reports it as KNOWN. Even when closed it leaves out GCM, XTS and inline chunks, block data, queue discard and sizes above 2 queues. The top-level service checker uses a starvation bound of 4,096 cycles, not the harness's wait bound, and the top-level key store checker does not follow tweak requests. |
+| The scheduler's wait and share proofs fail with the express rule, and its unbounded wait proof is undecided | With the express rule `sched` (3 queues in 2 tenants, chunks of 128 to 256 bytes, abc bmc3) finds a wait of 37 cycles against the harness's bound of 36 cycles, ending 51 cycles after reset. Queue 1 holds an express job whose pins the cache refuses, and after every retry period it is picked again ahead of queue 0, because a refused pin spends no express budget. The specification states its service bound in bytes, so it is open whether this is a fault or a low estimate. It is listed as `formal:sched/sched`. `sched_share` checks the byte bound between two queues of one tenant only, and fails it by one byte 35 cycles after reset: queue 1 reports no backlog in the two cycles after its grant, which the specification counts as ready, and the scheduler drops its remaining credit. It is listed as `formal:sched/sched_share`. `sched_bound` (abc pdr, 256-byte chunks, wait of 36 cycles) did not decide within 32 minutes and is listed as `formal:sched/sched_bound`. |
 | Mutant M032 survives and is waived | It sets `last_write_valid_r` of vb_ghash in the first cycle after reset only, when the beat valid is still low, so the value is never written, compared or sent. No proof was written. |
 | The CI time targets are missed | In the last full CI run lint and elab took about 4 minutes, the tests with coverage points 41 minutes and all five CI targets about an hour on 8 cores, against 10 and 30 minutes. The three top-level builds dominated. In that run each of them compiled its C++ in its own compiler jobs beside the other builds, and every build compiled its own Verilator runtime. The builds now share the `JOBS` slots and one runtime, but `make coverage` has not been timed on 8 cores since. No test was shortened. |
 | make pnr is only partly run, and the Verilator gate-level test does not fit in memory | vb_sm4_round, vb_sm4_iter and vb_err pass. vb_csr at 8 queues stalled in detailed routing on a 120 by 120 µm die and is queued again on a 180 by 180 µm die with its pins four tracks apart. vb_keycache was in the flow at the time of writing, and vb_keystore, vb_ghash, vb_csr, vb_sched, vb_inline and the parts of vb_desc, vb_dma and vb_mode are queued and have not completed. The rest of vb_dma_wr_ctrl (33,788 cells) and the small whole build are not laid out. The Verilator build of the small build's netlist (643,892 cells) needs about 10 GB and was killed when the machine ran out of memory. In the Icarus check of the current netlist the three valids of the memory port are unknown from the ninth cycle after reset, starting from deficit bits of vb_dma_wr_take whose mapped reset logic X simulation cannot resolve. |
