@@ -639,9 +639,7 @@ The request carries the record's output slot, and every segment returns it.
 Segments of different requests may interleave, so the byte offset, the record
 entry and the queue are kept per output slot, written when the request is sent
 and read by every segment. Up to NUM_QUEUES requests can be outstanding, one
-per queue. vb_dma_dst_order fits a mapper that answers one request at a time
-in order to this interface. It shows every queue ready but the one whose
-request the mapper holds, and gives the segments the slot of that request.
+per queue.
 
 Every segment with bytes takes a data write tag and becomes one burst with the
 tag as its AXI ID. A tag is held from the address phase to the write response,
@@ -679,9 +677,32 @@ retirement             round robin over the entries that are the oldest of
 =====================  =========================================================
 
 A slow write response therefore holds back only the later chunks of its own
-queue. Of the 160 entries, 64 cover a record for every burst in flight, 65 the
-held record and one request in the mapper per queue, and the rest finished
-chunks that wait for an older chunk of their queue.
+queue, but those chunks keep their entries after their own writes are
+answered. The tag limit does not bound them, and the bytes one tenant may have
+in flight allow more chunks than the table has entries. The take therefore
+counts the entries of each tenant from its queue stage to retirement, which
+includes the records in the update stage, the held register and the held
+FIFO.
+
+=======================  ======  ==============================================
+Parameter                Value   Use
+=======================  ======  ==============================================
+TENANT_ENTRIES_KEPT      4       entries every tenant can always get
+SHARED_ENTRIES           96      entries above the kept ones, shared by all
+                                 tenants
+TENANT_ENTRIES_MAX       80      entries one tenant may hold
+=======================  ======  ==============================================
+
+A tenant that holds at least TENANT_ENTRIES_KEPT entries while the shared
+entries are used up, or that holds TENANT_ENTRIES_MAX, is left out of both the
+writing and the no-write pick of the take. The limits are registered from the
+next counts, so every pick sees the one before it. The counted records never
+exceed the 160 entries, so a record that reaches the in-order held FIFO always
+finds a free entry and never stops the records of another tenant behind it.
+A tenant whose chunks wait for a slow response holds at most half the table,
+and the other half is left to the other tenants. Every tenant keeps its four
+entries even when several tenants wait at once, so its retirement never stops,
+although it may slow down to four chunks in flight.
 
 Descriptor engine
 -----------------

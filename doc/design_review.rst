@@ -150,6 +150,23 @@ Findings
        in the held register.
      - none yet. tb_treset runs with the fix, but no test queues many
        records of a resetting tenant behind saturated writes.
+   * - R16
+     - Only the oldest entry of a queue retires, so the later chunks of a
+       queue whose first burst waits for a slow write response keep their
+       record entries after their own writes are answered. Neither the tag
+       limit nor the byte cap bounds them, so one tenant fills the 160
+       entries. The head of the in-order held FIFO then waits for an entry,
+       and every other tenant's retirement stops until the slow response.
+     - isolation breach
+     - The take counts each tenant's entries from its queue stage to
+       retirement. Every tenant keeps 4 entries, the other 96 are shared, and
+       one tenant holds at most 80. A tenant at its limit is left out of the
+       writing and the no-write pick, so the held FIFO never waits for an
+       entry.
+     - dma unit test slowb (the first write response of tenant 0 answered
+       after 4,000 cycles, tenant 1 retires in every 1,000-cycle window),
+       assertions on the counts in vb_dma_wr_take and on table space at the
+       held FIFO in vb_dma_wr_ctrl.
    * - S1
      - A queue counts as idle between two chunks of one long job, is rebound
        to the other pipe and continues there with stale stream state.

@@ -425,7 +425,11 @@ be written in one burst. CQ_TAIL can run ahead of the entries in memory, so
 software finds new entries by their phase bit. A job's completion is written only after every one
 of its payload writes has been acknowledged, and after its tag check.
 Completions of different queues are not ordered, and a write response that
-one queue still waits for never holds back the completions of another.
+one queue still waits for never holds back the completions of another. Chunks
+that wait for an earlier chunk of their queue keep an entry of the write
+engine's record table of 160 entries. One tenant holds at most 80 entries, and
+4 entries are kept for every tenant, so the chunks of a tenant with a slow
+write response leave entries to the other tenants.
 
 Errors, abort and tenant reset
 ------------------------------

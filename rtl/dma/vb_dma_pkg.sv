@@ -23,6 +23,12 @@ package vb_dma_pkg;
   // write tags one tenant may hold before its records are no longer taken
   localparam int unsigned TENANT_WRITE_TAGS = DATA_WRITE_TAGS / 2;
   localparam int unsigned TAG_COUNT_W = $clog2(DATA_WRITE_TAGS + 1);
+  // record entries kept for every tenant, the pool shared above them, and
+  // the most one tenant may hold
+  localparam int unsigned TENANT_ENTRIES_KEPT = 4;
+  localparam int unsigned SHARED_ENTRIES = RECORD_COUNT - NUM_TENANTS * TENANT_ENTRIES_KEPT;
+  localparam int unsigned TENANT_ENTRIES_MAX = RECORD_COUNT / 2;
+  localparam int unsigned ENTRY_COUNT_W = $clog2(RECORD_COUNT + 1);
   // requests end at the held register or at their last segment
   localparam int unsigned TAKE_RELEASES = 2;
 

@@ -148,6 +148,8 @@ module vb_dma_wr_ctrl
       .i_tenant_cfg     (i_tenant_cfg),
       .i_treset_active  (i_treset_active),
       .i_tenant_full    (tenant_full_r),
+      .i_retire_valid   (o_retire_valid),
+      .i_retire_tenant  (o_retire.tenant),
       .i_dst_queue_ready(i_dst_queue_ready),
       .i_release_valid  (release_valid),
       .i_release_queue  (release_queue),
@@ -560,6 +562,9 @@ module vb_dma_wr_ctrl
       tags_held + 32'(tag_free_count) + 32'(tag_push_r) == DATA_WRITE_TAGS);
   a_held_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) read_valid |-> unused_held_ready);
+  // the take counts entries, so a record never waits for table space
+  a_held_space :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_valid |-> record_space);
   a_record_bytes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       held_valid |-> 32'(held.bytes) <= OUT_BYTES && 32'(held.slot) < OUT_SLOTS);

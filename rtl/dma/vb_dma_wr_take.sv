@@ -14,6 +14,9 @@ module vb_dma_wr_take
     input  logic        [  NUM_TENANTS-1:0] i_treset_active,
     // tenants at their write tag limit
     input  logic        [  NUM_TENANTS-1:0] i_tenant_full,
+    // retired records
+    input  logic                            i_retire_valid,
+    input  tenant_t                         i_retire_tenant,
     // queues the destination mapper can take a request of
     input  logic        [   MAX_QUEUES-1:0] i_dst_queue_ready,
     // requests that ended, by their last segment or by writing nothing
@@ -74,6 +77,14 @@ module vb_dma_wr_take
   logic          [   NUM_TENANTS-1:0] tenant_append;
   logic          [   NUM_TENANTS-1:0] tenant_busy;
 
+  // record entries per tenant, from the queue stage until retirement
+  logic          [ ENTRY_COUNT_W-1:0] tenant_entries_r     [NUM_TENANTS];
+  logic          [ ENTRY_COUNT_W-1:0] shared_entries_r;
+  logic          [   NUM_TENANTS-1:0] entries_kept_r;
+  logic          [   NUM_TENANTS-1:0] entry_limit_r;
+  logic                               take_shared;
+  logic                               retire_shared;
+
   // tenant stage
   logic          [   NUM_TENANTS-1:0] tenant_open;
   logic          [   NUM_TENANTS-1:0] tenant_req;
@@ -96,6 +107,8 @@ module vb_dma_wr_take
   logic                               write_any;
   logic                               queue_load;
   logic                               queue_write;
+  logic                               queue_take;
+  tenant_t                            take_tenant;
   logic                               pick_valid_r;
   logic                               pick_write_r;
   queue_t                             pick_queue_r;
@@ -258,7 +271,7 @@ module vb_dma_wr_take
   // Tenant stage, deficit round robin over the tenants with a ready queue. A
   // tenant on its way to the update stage is left out, so a charge is never
   // made against a deficit that an earlier take has not yet lowered.
-  assign tenant_open = tenant_ready_r & ~i_tenant_full;
+  assign tenant_open = tenant_ready_r & ~i_tenant_full & ~entry_limit_r;
   assign tenant_req  = tenant_open & tenant_credit & ~tenant_busy;
 
   vb_rr_arb #(
@@ -307,14 +320,16 @@ module vb_dma_wr_take
   // The chosen tenant may have lost its ready queue since its mask was taken,
   // and is then dropped for this round.
   for (genvar q = 0; q < MAX_QUEUES; q++) begin : g_chosen_req
-    assign nowrite_open[q] = nowrite_req_r[q] && !claimed[q];
+    assign nowrite_open[q] = nowrite_req_r[q] && !claimed[q] && !entry_limit_r[queue_tenant_r[q]];
     assign chosen_req[q] = write_req_r[q] && !claimed[q] && (queue_tenant_r[q] == chosen_tenant_r);
   end
 
   assign write_index = first_from(chosen_req, chosen_upper_r);
-  assign write_any   = chosen_valid_r && (chosen_req != '0);
+  assign write_any   = chosen_valid_r && !entry_limit_r[chosen_tenant_r] && (chosen_req != '0);
   assign queue_load  = !pick_valid_r || pick;
   assign queue_write = !nowrite_any && write_any;
+  assign queue_take  = queue_load && (nowrite_any || write_any);
+  assign take_tenant = nowrite_any ? queue_tenant_r[nowrite_index] : chosen_tenant_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -328,7 +343,41 @@ module vb_dma_wr_take
     if (queue_load) begin
       pick_write_r  <= queue_write;
       pick_queue_r  <= queue_t'(nowrite_any ? nowrite_index : write_index);
-      pick_tenant_r <= chosen_tenant_r;
+      pick_tenant_r <= take_tenant;
+    end
+  end
+
+  // Entries are counted from the queue stage, so the held FIFO never holds a
+  // record that finds the table full. Every tenant keeps TENANT_ENTRIES_KEPT
+  // entries and the rest are shared up to TENANT_ENTRIES_MAX per tenant. The
+  // limits are registered from the next counts, so the pick sees them exactly.
+  assign take_shared = queue_take && entries_kept_r[take_tenant] &&
+      !(i_retire_valid && (i_retire_tenant == take_tenant));
+  assign retire_shared = i_retire_valid &&
+      (32'(tenant_entries_r[i_retire_tenant]) > TENANT_ENTRIES_KEPT) &&
+      !(queue_take && (i_retire_tenant == take_tenant));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        tenant_entries_r[t] <= '0;
+      end
+      shared_entries_r <= '0;
+      entries_kept_r <= '0;
+      entry_limit_r <= '0;
+    end else begin
+      logic [ENTRY_COUNT_W-1:0] shared;
+      shared = shared_entries_r + ENTRY_COUNT_W'(take_shared) - ENTRY_COUNT_W'(retire_shared);
+      shared_entries_r <= shared;
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        logic [ENTRY_COUNT_W-1:0] entries;
+        entries = tenant_entries_r[t] + ENTRY_COUNT_W'(queue_take && (take_tenant == tenant_t'(t))) -
+            ENTRY_COUNT_W'(i_retire_valid && (i_retire_tenant == tenant_t'(t)));
+        tenant_entries_r[t] <= entries;
+        entries_kept_r[t] <= 32'(entries) >= TENANT_ENTRIES_KEPT;
+        entry_limit_r[t] <= (32'(entries) >= TENANT_ENTRIES_MAX) ||
+            ((32'(entries) >= TENANT_ENTRIES_KEPT) && (32'(shared) >= SHARED_ENTRIES));
+      end
     end
   end
 
@@ -458,7 +507,50 @@ module vb_dma_wr_take
     end
   end
 
+  // entries taken past the queue stage, for the checks only
+  int unsigned entries_past_r[NUM_TENANTS];
+  int unsigned shared_sum;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        entries_past_r[t] <= 0;
+      end
+    end else begin
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        entries_past_r[t] <= entries_past_r[t] + 32'(pick && (pick_tenant_r == tenant_t'(t))) -
+            32'(i_retire_valid && (i_retire_tenant == tenant_t'(t)));
+      end
+    end
+  end
+
+  always_comb begin
+    shared_sum = 0;
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      if (32'(tenant_entries_r[t]) > TENANT_ENTRIES_KEPT) begin
+        shared_sum = shared_sum + 32'(tenant_entries_r[t]) - TENANT_ENTRIES_KEPT;
+      end
+    end
+  end
+
+  a_shared_entries :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(shared_entries_r) == shared_sum && 32'(shared_entries_r) <= SHARED_ENTRIES);
+  a_take_below_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      queue_take |-> !entry_limit_r[take_tenant]);
+
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_tenant_checks
+    a_entries_max :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        32'(tenant_entries_r[t]) <= TENANT_ENTRIES_MAX);
+    a_entries_counted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        32'(tenant_entries_r[t]) == entries_past_r[t] +
+        32'(pick_valid_r && (pick_tenant_r == tenant_t'(t))));
+    a_retire_counted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_retire_valid && (i_retire_tenant == tenant_t'(t)) |-> entries_past_r[t] != 0);
     a_deficit_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         deficit_r[t] >= -deficit_t'(OUT_BYTES - 1) &&

@@ -267,6 +267,11 @@ module vb_axi_mem
         end
         wt.resp  = write_response(wt.addr);
         wt.ready = mem_cycle + latency();
+        if (slow_first_b != 0 && !slow_used) begin
+          slow_used = 1;
+          wt.ready  = mem_cycle + slow_first_b;
+          $display("slow B for id %0d at mem cycle %0d", wt.id, mem_cycle);
+        end
         responses[wt.id].push_back(wt);
       end
 

@@ -524,6 +524,22 @@ module vb_dma_tb;
         rgap_pct = 0;
         bgap_pct = 0;
       end
+      "slowb": begin
+        record_target = 1500;
+        record_open_max = 4;
+        out_wr_pct = 100;
+        dst_req_ready_pct = 100;
+        dst_seg_valid_pct = 100;
+        aligned_only = 1'b1;
+        latency_fixed = 100;
+        slow_first_b = 4000;
+        two_queues = 1'b1;
+        arready_pct = 100;
+        awready_pct = 100;
+        wready_pct = 100;
+        rgap_pct = 0;
+        bgap_pct = 0;
+      end
       "bw_write", "bw_write_short": begin
         record_target = 2000;
         record_open_max = 4;
@@ -692,6 +708,42 @@ module vb_dma_tb;
     end
   end
 
+  // While the slow write response is outstanding, tenant 1 must keep
+  // retiring in every window. The W channel carries 125 records of 256 bytes
+  // per window and tenant 0 keeps writing, so the bound is 80% of half of it.
+  localparam int unsigned SLOW_WINDOW = 1000;
+  localparam int unsigned SLOW_WINDOW_RECORDS = 50;
+  bit          slow_seen;
+  int unsigned slow_start;
+  int unsigned slow_window_retired;
+  int unsigned slow_windows;
+
+  always @(posedge clk) begin
+    if (rst_n && slow_first_b != 0) begin
+      if (slow_used && !slow_seen) begin
+        slow_seen = 1'b1;
+        slow_start = cycle;
+        slow_window_retired = 0;
+      end
+      if (slow_seen && cycle < slow_start + (slow_first_b / SLOW_WINDOW) * SLOW_WINDOW) begin
+        if (retire_valid && retire.tenant == tenant_t'(1)) begin
+          slow_window_retired++;
+        end
+        if ((cycle - slow_start) % SLOW_WINDOW == SLOW_WINDOW - 1) begin
+          $display("slow window %0d: tenant 1 retired %0d records", slow_windows,
+                   slow_window_retired);
+          check(slow_window_retired >= SLOW_WINDOW_RECORDS, $sformatf(
+                "tenant 1 retired %0d records in window %0d of the slow response",
+                slow_window_retired,
+                slow_windows
+                ));
+          slow_windows++;
+          slow_window_retired = 0;
+        end
+      end
+    end
+  end
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "smoke";
@@ -742,6 +794,10 @@ module vb_dma_tb;
     check(tenant_busy == '0, "a tenant is busy at the end");
     check(!m_awvalid && !m_wvalid && !m_arvalid, "bus not idle at the end");
     check(u_mem.protocol_errors == 0, "memory model found protocol errors");
+    if (slow_first_b != 0) begin
+      check(slow_windows == slow_first_b / SLOW_WINDOW, $sformatf(
+            "%0d of %0d slow response windows checked", slow_windows, slow_first_b / SLOW_WINDOW));
+    end
     check_memory();
     $display("chunks %0d landed, %0d landing bytes compared", chunks_landed, bytes_checked);
     $display("records %0d retired, %0d written in %0d segments", records_retired,

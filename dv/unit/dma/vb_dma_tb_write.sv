@@ -208,6 +208,7 @@ module vb_dma_tb_write
     j.id = free_jobs.pop_front();
     // a queue stays on one pipe and with one tenant, as the scheduler binds it
     j.queue = pick(64 / NUM_PIPES) * NUM_PIPES + pipe;
+    if (two_queues) j.queue = (pipe == 0) ? 0 : 3;
     j.tenant = (j.queue / NUM_PIPES) % NUM_TENANTS;
     j.records_total = 1 + pick(6);
     j.records_made = 0;
