@@ -4,7 +4,10 @@ Design review
 The plan was reviewed against the requirements before design, and again by a
 second reading of the plan. Rows T1 to T4 come from a later review of the
 fairness, isolation and destination mapping changes together with the write
-path. Each finding below was worked as a concrete case
+path. Rows R16 and R17 come from a review of the inline port's output
+space, the write engine's pipelined take and slot matching and the
+scheduler's registered room flags, made after their RTL was written, which
+found no fault in the inline port. Each finding below was worked as a concrete case
 and the plan was changed. The last column names the test or run that covers
 the case, or says that none does yet.
 
@@ -167,6 +170,16 @@ Findings
        after 4,000 cycles, tenant 1 retires in every 1,000-cycle window),
        assertions on the counts in vb_dma_wr_take and on table space at the
        held FIFO in vb_dma_wr_ctrl.
+   * - R17
+     - A cap written with the value it already holds. The interface said
+       that any write of CAP_READ_TAGS or CAP_BUF_BYTES blocks the tenant's
+       next grant, but the counters compare the cap with its value of the
+       cycle before, so an unchanged value blocks nothing.
+     - documentation
+     - The interface states that a change of value blocks the next grant,
+       as the architecture already did.
+     - None yet: no scheduler unit scenario writes an unchanged and then a
+       changed cap while the tenant is backlogged.
    * - S1
      - A queue counts as idle between two chunks of one long job, is rebound
        to the other pipe and continues there with stale stream state.
@@ -293,7 +306,11 @@ Findings
        is high and sizes its records for one request per queue in the mapper.
        Until both sides land, the mapper takes one request at a time and
        answers in request order.
-     - None yet: the parking mapper and the matching by slot are not built.
+     - desc unit test desc_dst (a parked queue passed by another queue's
+       requests, aborts and failed table reads, 400 random jobs), dma unit
+       test park (a model mapper that parks requests and interleaves
+       segments, every byte checked at its address), tb_sgl, tb_sgl_small
+       and the random stress cases with destination SGLs of 16 to 64 bytes.
    * - T2
      - Express service covers only the first chunk of a job. A 64-byte GCM
        decryption (payload and tag chunks) or a GCM job with additional data
