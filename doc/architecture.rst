@@ -1124,7 +1124,8 @@ pipe 0, ``tb_measure_inline``, formerly 10.69). Its entry queue is then empty
 in 85 % of the cycles, and ``o_in_tready`` is high in 40 % of them although
 the source offers a beat in 99 %, so the eight input parts, which are held
 until pipe 0 has read them, are the next limit. Beside four backlogged tenants (``tb_measure_inline_fair``)
-the port gets 28.3 % less than its share over the span (formerly 78.4 %). In
+the port got 28.3 % less than its share over the span (formerly 78.4 %) on
+the tree before the scheduler's express rule, and 25.3 % less with it. In
 82 % of the cycles in which it offers a part, pipe 0 has no free landing slot,
 because host chunks hold all 64 during their memory reads. The host tenants
 are then served on pipe 1, level-one rounds end while the port waits, and the

@@ -124,8 +124,9 @@ Findings
        never reported.
      - dma_p2_bw_write_s1 (0.968 beats per cycle at 500 ns), the landing
        assertions of vb_dma in every dma unit test, tb_measure_isolation_gcm
-       (1,266 cycles before the inline port was added, 1,757 after it, which
-       is listed as a known issue).
+       (1,266 cycles before the inline port was added, 1,757 after it and
+       1,404 after the fetch limits, the express rule and the slot matching,
+       at seed 1).
    * - R14
      - The mapper parks a request whose destination SGL element is still
        being read and serves another queue, so segments of two requests
@@ -304,8 +305,6 @@ Findings
      - Every segment carries the output slot of its request, and the write
        engine matches by slot, takes requests only for queues whose ready bit
        is high and sizes its records for one request per queue in the mapper.
-       Until both sides land, the mapper takes one request at a time and
-       answers in request order.
      - desc unit test desc_dst (a parked queue passed by another queue's
        requests, aborts and failed table reads, 400 random jobs), dma unit
        test park (a model mapper that parks requests and interleaves
