@@ -204,10 +204,12 @@ not known, and the pin density is the likely cause. vb_csr is now laid out on a
 0.45.
 
 Only part of `make pnr` has been run. The units are taken one at a time,
-smallest expected first. When these figures were taken, vb_keycache (4 cache
-entries) was in detailed routing after 62 minutes of global routing, and vb_keystore, vb_ghash and vb_csr were
-queued behind it, followed by the parts below from the smallest to the
-largest. None of them had completed. The small whole build has not been run.
+smallest expected first. vb_keycache (4 cache entries) ran for 3 hours 13
+minutes, 62 of them in global routing, and was stopped in detailed routing
+at 30% of a later pass with 9,736 violations and 14 GB of memory in use, to
+leave the memory to a test run. vb_keystore, vb_ghash and vb_csr are queued
+next, followed by the parts below from the smallest to the largest. None of
+them has completed. The small whole build has not been run.
 
 A unit of up to 40,000 cells is laid out whole at its default size. The larger
 units are laid out at the sizes of the small whole build or by their parts at
@@ -395,6 +397,6 @@ testbench. Its first pass would still need about 6 GB.
 | The scheduler's wait and share proofs fail with the express rule, and its unbounded wait proof is undecided | With the express rule `sched` (3 queues in 2 tenants, chunks of 128 to 256 bytes, abc bmc3) finds a wait of 37 cycles against the harness's bound of 36 cycles, ending 51 cycles after reset. Queue 1 holds an express job whose pins the cache refuses, and after every retry period it is picked again ahead of queue 0, because a refused pin spends no express budget. The specification states its service bound in bytes, so it is open whether this is a fault or a low estimate. It is listed as `formal:sched/sched`. `sched_share` checks the byte bound between two queues of one tenant only, and fails it by one byte 35 cycles after reset: queue 1 reports no backlog in the two cycles after its grant, which the specification counts as ready, and the scheduler drops its remaining credit. It is listed as `formal:sched/sched_share`. `sched_bound` (abc pdr, 256-byte chunks, wait of 36 cycles) did not decide within 32 minutes, stops at a timeout of 10 minutes and is listed as `formal:sched/sched_bound`. |
 | Mutant M032 survives and is waived | It sets `last_write_valid_r` of vb_ghash in the first cycle after reset only, when the beat valid is still low, so the value is never written, compared or sent. No proof was written. |
 | The CI time targets are missed | In the last full CI run lint and elab took about 4 minutes, the tests with coverage points 41 minutes and all five CI targets about an hour on 8 cores, against 10 and 30 minutes. The three top-level builds dominated. In that run each of them compiled its C++ in its own compiler jobs beside the other builds, and every build compiled its own Verilator runtime. The builds now share the `JOBS` slots and one runtime, but `make coverage` has not been timed on 8 cores since. No test was shortened. |
-| make pnr is only partly run, and the Verilator gate-level test does not fit in memory | vb_sm4_round, vb_sm4_iter and vb_err pass. vb_csr at 8 queues stalled in detailed routing on a 120 by 120 µm die and is queued again on a 180 by 180 µm die with its pins four tracks apart. vb_keycache was in the flow at the time of writing, and vb_keystore, vb_ghash, vb_csr, vb_sched, vb_inline and the parts of vb_desc, vb_dma and vb_mode are queued and have not completed. The rest of vb_dma_wr_ctrl (33,788 cells) and the small whole build are not laid out. The Verilator build of the small build's netlist (643,892 cells) needs about 10 GB and was killed when the machine ran out of memory. In the Icarus check of the current netlist the three valids of the memory port are unknown from the ninth cycle after reset, starting from deficit bits of vb_dma_wr_take whose mapped reset logic X simulation cannot resolve. |
+| make pnr is only partly run, and the Verilator gate-level test does not fit in memory | vb_sm4_round, vb_sm4_iter and vb_err pass. vb_csr at 8 queues stalled in detailed routing on a 120 by 120 µm die and is queued again on a 180 by 180 µm die with its pins four tracks apart. vb_keycache was stopped in detailed routing after 3 hours with 9,736 violations, and vb_keystore, vb_ghash, vb_csr, vb_sched, vb_inline and the parts of vb_desc, vb_dma and vb_mode are queued and have not completed. The rest of vb_dma_wr_ctrl (33,788 cells) and the small whole build are not laid out. The Verilator build of the small build's netlist (643,892 cells) needs about 10 GB and was killed when the machine ran out of memory. In the Icarus check of the current netlist the three valids of the memory port are unknown from the ninth cycle after reset, starting from deficit bits of vb_dma_wr_take whose mapped reset logic X simulation cannot resolve. |
 | The `measure` throughput figures vary between runs | They are from seed 1 and move with any change of the scheduler or the write engine. |
 | Tenant caps limit one tenant at reset | CAP_READ_TAGS, CAP_BUF_BYTES, CAP_JOBS and CAP_CACHE reset to three quarters of their pools (48 tags, 43,008 bytes, 144 entries and 12 cache entries in the default build), so a tenant left at the reset values can hold at most those amounts. Software that wants one tenant to use a whole pool must write 0 to the cap. |
