@@ -106,34 +106,34 @@ Figures at 533 MHz. Each row names the target that measured it.
 
 | Result | Figure | Requirement | Measured by |
 |---|---|---|---|
-| SM4-XTS, 16 queues, 4 KiB sectors, 500 ns reads, 4 MiB | 118.1 Gb/s | 100 Gb/s | `make test`, merged tree before the record limit, tb_measure_xts16 |
-| ECB, 16 queues of 4 KiB jobs, 500 ns reads, 1 MiB | 126.7 Gb/s | none | `make test`, merged tree before the record limit, tb_measure_ecb16 |
-| CBC encryption, 32 queues of 4 KiB jobs, 500 ns reads, 1 MiB | 46.3 Gb/s | none | `make test`, merged tree before the record limit, tb_measure_cbc32 |
-| Inline port alone, 4 KiB sectors, no output backpressure | 12.38 bytes per cycle (77.4% of pipe 0), 52.8 Gb/s | none | `make test`, merged tree before the record limit, tb_measure_inline |
+| SM4-XTS, 16 queues, 4 KiB sectors, 500 ns reads, 4 MiB | 118.1 Gb/s | 100 Gb/s | `make coverage` (CI test run), tb_measure_xts16 |
+| ECB, 16 queues of 4 KiB jobs, 500 ns reads, 1 MiB | 126.7 Gb/s | none | `make coverage` (CI test run), tb_measure_ecb16 |
+| CBC encryption, 32 queues of 4 KiB jobs, 500 ns reads, 1 MiB | 46.3 Gb/s | none | `make coverage` (CI test run), tb_measure_cbc32 |
+| Inline port alone, 4 KiB sectors, no output backpressure | 12.38 bytes per cycle (77.4% of pipe 0), 52.8 Gb/s | none | `make coverage` (CI test run), tb_measure_inline |
 | Payload read bandwidth, 500 ns reads, 16 reads per pipe | 27.8 bytes per cycle | 23.5 for 100 Gb/s | `make test` (dma_p2_bw_read_s1), before this tree |
 | Payload write bandwidth, 500 ns writes, 64 write tags | 0.968 beats per cycle (31.0 bytes per cycle) | 23.5 for 100 Gb/s | `make test-dma` (dma_p2_bw_write_s1) |
-| Tenant reset duration, min build | 353 cycles | 3,000 cycles | `make test`, merged tree before the record limit, tb_treset_min |
-| Tenant reset duration, default build, 32 queues of all 16 tenants busy, 500 ns reads and writes | 703 cycles, other tenants' output unchanged | 3,000 cycles | `make test`, merged tree before the record limit, tb_measure_treset |
-| Tenant reset duration, default build, 64 queues of all 16 tenants busy, payload writes the bottleneck through a W channel stalled in 30% of the cycles | above 3,000 cycles, other tenants' output unchanged, missed (13,509 cycles on the tree before the destination mapper and write engine changes, from a copy of the program that polls longer) | 3,000 cycles | `make test`, merged tree before the record limit, tb_treset_writes |
-| The same with 500 ns writes and no W stall | 432 cycles, other tenants' output unchanged | 3,000 cycles | `make test`, merged tree before the record limit, tb_treset_writes_500ns |
-| Bytes per tenant, weights 1:2:4:8, 16-byte jobs at weight 1, 500 ns reads and writes, over the measured span | weight 1 -40.8%, weight 2 +34.8%, weight 4 +32.8%, weight 8 -20.0%, missed | within 5% of the share in every 256 KiB window | `make test`, merged tree before the record limit, tb_measure_fair |
-| The same with the 16-byte jobs at weight 8 | weight 8 -88.0%, weight 1 +233.1%, weight 2 +229.3%, weight 4 +3.2%, missed | within 5% in every window | `make test`, merged tree before the record limit, tb_measure_fair_w8 |
-| Bytes written per tenant, weights 1:2:4:8, 4 KiB jobs, payload writes the bottleneck (W stalled in 30% of the cycles) | over the span weight 1 +179.1%, weight 2 +103.0%, weight 4 +8.4%, weight 8 -52.3%, a span shorter than one window, missed | within 5% in every window | `make test`, merged tree before the record limit, tb_measure_fair_writes |
-| Inline port at weight 4 beside four tenants weighted 1, 2, 4 and 8 | the port 25.3% below its share over the span, weight 1 +147.6%, weight 2 +133.0%, weight 4 +26.3%, weight 8 -52.2%, missed | within 5% in every window | `make test`, merged tree before the record limit, tb_measure_inline_fair |
-| 64-byte GCM encryption from an idle queue, 63 queues of ECB and CTR, 500 ns reads and writes | 1,404 cycles | 1,500 cycles | `make test`, merged tree before the record limit, tb_measure_isolation_gcm |
-| The same job beside 63 queues of XTS, of GCM and of CBC encryption | 1,404, 1,702 and 1,011 cycles, GCM missed | 1,500 cycles | `make test`, merged tree before the record limit, tb_measure_isolation_gcm_xts, _gcm, _cbc |
-| 64-byte ECB job, then 64-byte CTR job, from an idle queue, 63 queues of ECB and CTR | 1,324 and 1,166 cycles | 1,500 cycles (for GCM) | `make test`, merged tree before the record limit, tb_measure_isolation_ecb |
-| 64-byte ECB job, then 64-byte CTR job, from an idle queue, 63 queues of CBC encryption | 930 and 986 cycles | 1,500 cycles (for GCM) | `make test`, merged tree before the record limit, tb_measure_isolation_cbc |
-| 64-byte ECB job, then 64-byte CTR job, on an idle engine | 920 and 920 cycles | none | `make test`, merged tree before the record limit, tb_measure_latency_idle |
-| Six tenants beside a tenant whose destination SGL tables answer after 5 us, against the same jobs alone | throughput -78.1%, mean completion latency +299.6%, missed | -10% and +20% | `make test`, merged tree before the record limit, tb_measure_slow_sgl |
-| Six tenants beside a tenant whose destinations answer writes after 5 us, against the same jobs alone | throughput -7.5%, mean completion latency +7.6% | -10% and +20% | `make test`, merged tree before the record limit, tb_measure_slow_write |
+| Tenant reset duration, min build | 353 cycles | 3,000 cycles | `make coverage` (CI test run), tb_treset_min |
+| Tenant reset duration, default build, 32 queues of all 16 tenants busy, 500 ns reads and writes | 703 cycles, other tenants' output unchanged | 3,000 cycles | `make coverage` (CI test run), tb_measure_treset |
+| Tenant reset duration, default build, 64 queues of all 16 tenants busy, payload writes the bottleneck through a W channel stalled in 30% of the cycles | above 3,000 cycles, other tenants' output unchanged, missed (13,509 cycles on the tree before the destination mapper and write engine changes, from a copy of the program that polls longer) | 3,000 cycles | `make coverage` (CI test run), tb_treset_writes |
+| The same with 500 ns writes and no W stall | 432 cycles, other tenants' output unchanged | 3,000 cycles | `make coverage` (CI test run), tb_treset_writes_500ns |
+| Bytes per tenant, weights 1:2:4:8, 16-byte jobs at weight 1, 500 ns reads and writes, over the measured span | weight 1 -40.8%, weight 2 +34.8%, weight 4 +32.8%, weight 8 -20.0%, missed | within 5% of the share in every 256 KiB window | `make coverage` (CI test run), tb_measure_fair |
+| The same with the 16-byte jobs at weight 8 | weight 8 -88.0%, weight 1 +233.1%, weight 2 +229.3%, weight 4 +3.2%, missed | within 5% in every window | `make coverage` (CI test run), tb_measure_fair_w8 |
+| Bytes written per tenant, weights 1:2:4:8, 4 KiB jobs, payload writes the bottleneck (W stalled in 30% of the cycles) | over the span weight 1 +179.1%, weight 2 +103.0%, weight 4 +8.4%, weight 8 -52.3%, a span shorter than one window, missed | within 5% in every window | `make coverage` (CI test run), tb_measure_fair_writes |
+| Inline port at weight 4 beside four tenants weighted 1, 2, 4 and 8 | the port 25.3% below its share over the span, weight 1 +147.6%, weight 2 +133.0%, weight 4 +26.3%, weight 8 -52.2%, missed | within 5% in every window | `make coverage` (CI test run), tb_measure_inline_fair |
+| 64-byte GCM encryption from an idle queue, 63 queues of ECB and CTR, 500 ns reads and writes | 1,404 cycles | 1,500 cycles | `make coverage` (CI test run), tb_measure_isolation_gcm |
+| The same job beside 63 queues of XTS, of GCM and of CBC encryption | 1,404, 1,702 and 1,011 cycles, GCM missed | 1,500 cycles | `make coverage` (CI test run), tb_measure_isolation_gcm_xts, _gcm, _cbc |
+| 64-byte ECB job, then 64-byte CTR job, from an idle queue, 63 queues of ECB and CTR | 1,324 and 1,166 cycles | 1,500 cycles (for GCM) | `make coverage` (CI test run), tb_measure_isolation_ecb |
+| 64-byte ECB job, then 64-byte CTR job, from an idle queue, 63 queues of CBC encryption | 930 and 986 cycles | 1,500 cycles (for GCM) | `make coverage` (CI test run), tb_measure_isolation_cbc |
+| 64-byte ECB job, then 64-byte CTR job, on an idle engine | 920 and 920 cycles | none | `make coverage` (CI test run), tb_measure_latency_idle |
+| Six tenants beside a tenant whose destination SGL tables answer after 5 us, against the same jobs alone | throughput -78.1%, mean completion latency +299.6%, missed | -10% and +20% | `make coverage` (CI test run), tb_measure_slow_sgl |
+| Six tenants beside a tenant whose destinations answer writes after 5 us, against the same jobs alone | throughput -7.5%, mean completion latency +7.6% | -10% and +20% | `make coverage` (CI test run), tb_measure_slow_write |
 | XTS pipe occupancy, 16 streams of 4 KiB sectors on one pipe | 100.0% | none | `make test` (mode_xts_load_16) |
 | CBC encryption pipe occupancy, 32 and 48 streams on one pipe | 91.3% and 99.0% | none | `make test` (mode_cbc_load_32, mode_cbc_load_48) |
 | GCM encryption pipe occupancy, 32 streams of 2 KiB jobs on one pipe | 97.5% payload blocks | none | `make test` (mode_gcm_load) |
-| RTL lines and branch arms hit, 240 of 244 tests (the four order harness runs failed on a harness port, fixed since) | 99.8% of lines, 99.6% of branch arms | 90% each | `make coverage` (CI test run) |
-| Covergroup bins hit, same run | 166 of 176, the 10 missed listed as known issues | every bin | `make coverage` (CI test run) |
-| `make lint` and `make elab`, quiet machine | 1 min 12 s and 3 min 4 s | lint, elab and test in 10 min | `.ci/run` |
-| `make coverage`, all tests with coverage points, 8 cores | 40 min 50 s | lint, elab and test in 10 min, missed | `.ci/run` |
+| RTL lines and branch arms hit, all 263 tests | 99.8% of lines, 99.7% of branch arms | 90% each | `make coverage` (CI test run) |
+| Covergroup bins hit, same run | 176 of 176 | every bin | `make coverage` (CI test run) |
+| `make lint` and `make elab` | 1 min 20 s and 1 min 51 s | lint, elab and test in 10 min | `.ci/run` |
+| `make coverage`, all tests with coverage points, 8 cores | 21 min 32 s | lint, elab and test in 10 min, missed | `.ci/run` |
 | Round stage, slow corner, 1,875 ps | +518 ps slack, 1,816 cells | met | `make synth UNIT=vb_sm4_round` |
 | SM4 pipe, slow corner | +447 ps slack, 46,916 cells | met | `make synth UNIT=vb_sm4_pipe` |
 | Round-key cache, 16 entries, two pipes | +129 ps slack, 98,381 cells | met, cells over the 60,000 planned | `make synth UNIT=vb_keycache FILELIST="rtl/common/common.f rtl/sm4/sm4.f rtl/keycache/keycache.f"` |
@@ -158,10 +158,8 @@ The figures of `make test` come from the top-level testbench with the
 behavioral memory described in `doc/verification.rst`, which also defines the
 events behind the latency and fairness figures. The synthesis figures
 are before placement, from Yosys and OpenSTA with the ASAP7 slow-corner
-libraries. Layout results are given under Layout. The rows marked "merged
-tree before the record limit" come from one `make test` run of this tree
-without the write engine's per-tenant record limit, which was merged after it
-(seed 1 throughout).
+libraries. Layout results are given under Layout. The top-level figures are
+from seed 1.
 
 ## Layout
 
@@ -385,13 +383,12 @@ testbench. Its first pass would still need about 6 GB.
 | Issue | Reason |
 |---|---|
 | The isolation latency target is missed beside 63 GCM queues, and the other isolation figures are from one seed (tb_measure_isolation_gcm_gcm) | The 64-byte GCM job beside 63 queues of GCM jobs takes 1,702 cycles at seed 1, against 1,500, where the tree before the fetch limits, the express rule, the destination mapper and the write engine changes took 1,438. The cause of the rise was not traced. The other isolation cases now meet 1,500 cycles at seed 1 (ECB 1,324 and GCM 1,404 beside ECB and CTR load, GCM 1,404 beside XTS and 1,011 beside CBC), where they took 1,700, 1,757 and 1,757 before. These figures varied by hundreds of cycles between seeds on the earlier tree, the ECB job missing at 11 of 14 seeds, and no seed sweep was run on this tree, so the passing cases stay listed in `dv/known_issues.txt`. The RAM models now fill their random contents from a generator of their own, so a RAM added to the design no longer shifts the testbench's random choices. |
-| The fairness target is missed (tb_measure_fair, tb_measure_fair_w8) | With the 8 KiB fetch bound per queue, the job entry rules, 32 control read tags, the cap reset values and the express rule, the tenant of 16-byte jobs gets 40.8% less than its share over the span at weight 1 (64.9% less before) and 88.0% less at weight 8 (98.5% before). The scheduler proof `sched_share` shows one likely cause: a queue whose backlog drops in the two cycles after its own grant, before its next job is offered, loses the rest of its credit, so a ring of one-chunk jobs keeps little of its quantum. This was not confirmed by a trace at the top level. In the scheduler unit test the four tenants of scenario fair8 stay within 2.54% of their shares in every 256 KiB window. |
+| The fairness target is missed (tb_measure_fair, tb_measure_fair_w8) | With the 8 KiB fetch bound per queue, the job entry rules, 32 control read tags, the cap reset values and the express rule, the tenant of 16-byte jobs gets 40.8% less than its share over the span at weight 1 (64.9% less before) and 88.0% less at weight 8 (98.5% before). The scheduler proof `sched_share` shows one likely cause: a queue whose backlog drops in the two cycles after its own grant, before its next job is offered, loses the rest of its credit, so a ring of one-chunk jobs keeps little of its quantum. This was not confirmed by a trace at the top level. In the scheduler unit test every queue of scenario fair8 stays within 3.41% of its share in every 256 KiB window. |
 | The inline port's share is missed (tb_measure_inline_fair) | The port at weight 4 beside four backlogged tenants weighted 1, 2, 4 and 8 gets 25.3% less than its share over the span (78.4% less before the port kept its offer up through the scheduler's rest and returned output slot numbers at hand-over), and the tenants weighted 1 and 2 get 148% and 133% more than theirs. Every sector and job matches the model. On the port's own tree, before the scheduler changes, pipe 0 had no free landing slot in 82% of the cycles in which the port offered a part. |
 | A tenant with slow destination SGL tables slows the others (tb_measure_slow_sgl) | The destination mapper now parks a queue that waits for its SGL read and serves the other queues, and the write engine matches segments by output slot. The six other tenants still lose 78.1% of their throughput and their latency rises by 300%, against 10% and 20%. With the mapper and the write engine change alone, before the scheduler changes, the loss was 38.7%. The remaining cause was not traced. |
 | The scheduler and the dispatcher have not been timed in a whole build since their fixes | In the last whole small build a path from a per-tenant count of vb_sched_count through the cap check and both picks failed by 348.8 ps (641.0 ps in the default build), and a path from the chunk lookup of vb_mode_chunks into vb_mode_dispatch by 74.6 ps. The room flags are now registered from the next counts (vb_sched alone at 8 queues and one pipe: +27.8 ps) and the second entry of every chunk list is a register (vb_mode alone meets the clock before and after, so it does not show the path). The write engine take meets +194.7 ps alone. No whole build has been synthesized since. |
 | A tenant reset behind a stalled W channel takes longer than 3,000 cycles (tb_treset_writes) | With all 64 queues of 16 tenants busy and the W channel stalled in 30% of the cycles, so that payload writes are the bottleneck, the reset of tenant 7 does not end within 3,000 cycles. On the tree before the destination mapper and write engine changes a copy of the program that polls longer measured 13,509 cycles with write responses 250 cycles after the data (27,058 and 12,737 at seeds 2 and 3). With 500 ns writes and no W stall it takes 432 cycles (tb_treset_writes_500ns). Every other tenant's output matches the model in each run. |
 | Payload writes are not shared by weight when they are the bottleneck (tb_measure_fair_writes) | Four backlogged tenants weighted 1, 2, 4 and 8 with 4 KiB jobs and a W channel stalled in 30% of the cycles: over the span the weight-1 tenant gets 179% more than its share, the weight-2 tenant 103% more and the weight-8 tenant 52.3% less, against 5%. The span of 206,400 bytes holds no whole 256 KiB window. |
-| The write engine's record limit has no top-level run | The per-tenant limit on record entries (80 of 160, 4 kept for every tenant) was merged after the last `make test` run of this tree and is checked by the dma unit tests (slowb among them); the top-level tests run it only in CI. |
 | The slow-write case passes with little margin (tb_measure_slow_write) | With a limit of 32 write tags per tenant the six tenants beside a tenant whose writes are answered after 5 us lose 7.5% of their throughput and their latency rises by 7.6%, against 10% and 20%, at seed 1. With 2.5 points of margin the figure moves with any change of the write engine, so the case stays listed in `dv/known_issues.txt`. |
 | The order proof is undecided | The order proof (vb_mode, 2 queues, ECB, CBC and CTR chunks) does not close its induction step at depth 1. The last step that ended failed from a state that no run from reset reaches, and with the last invariant added the step had not ended after 13 minutes of solving, so the proof now stops at a timeout of 10 minutes. It is listed as `formal:order/order` in `dv/known_issues.txt`, so `make formal` reports it as KNOWN. Even when closed it leaves out GCM, XTS and inline chunks, block data, queue discard and sizes above 2 queues. The top-level service checker uses a starvation bound of 4,096 cycles, not the harness's wait bound, and the top-level key store checker does not follow tweak requests. |
 | The scheduler's wait and share proofs fail with the express rule, and its unbounded wait proof is undecided | With the express rule `sched` (3 queues in 2 tenants, chunks of 128 to 256 bytes, abc bmc3) finds a wait of 37 cycles against the harness's bound of 36 cycles, ending 51 cycles after reset. Queue 1 holds an express job whose pins the cache refuses, and after every retry period it is picked again ahead of queue 0, because a refused pin spends no express budget. The specification states its service bound in bytes, so it is open whether this is a fault or a low estimate. It is listed as `formal:sched/sched`. `sched_share` checks the byte bound between two queues of one tenant only, and fails it by one byte 35 cycles after reset: queue 1 reports no backlog in the two cycles after its grant, which the specification counts as ready, and the scheduler drops its remaining credit. It is listed as `formal:sched/sched_share`. `sched_bound` (abc pdr, 256-byte chunks, wait of 36 cycles) did not decide within 32 minutes, stops at a timeout of 10 minutes and is listed as `formal:sched/sched_bound`. |
