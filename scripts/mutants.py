@@ -2,6 +2,7 @@
 import argparse
 import os
 import re
+import select
 import shutil
 import signal
 import subprocess
@@ -211,7 +212,14 @@ class Slots:
         os.write(self.write, b"+" * count)
 
     def take(self):
-        os.read(self.read, 1)
+        # make 4.4 sets the shared read end non-blocking, so wait until a
+        # slot is free and read again
+        while True:
+            try:
+                if os.read(self.read, 1):
+                    return
+            except BlockingIOError:
+                select.select([self.read], [], [])
 
     def give(self):
         os.write(self.write, b"+")
