@@ -308,23 +308,30 @@ coverage-report:
 
 # formal: every .sby under dv/formal must end in PASS
 SBY_FILES := $(sort $(shell find dv/formal -name '*.sby' 2>/dev/null))
-FORMAL_JOBS := $(subst /,__,$(patsubst dv/formal/%.sby,%,$(SBY_FILES)))
 
 # A proof listed as formal:<folder>/<name> in the known issues is reported,
 # never passed.
 FORMAL_TIMEOUT ?= 3600
 
+# The proofs run at once in the JOBS slots, longest first by the times of the
+# last run, so that the target takes about as long as its longest proof.
+formal_ordered = $(subst /,__,$(patsubst dv/formal/%.sby,%,$(shell $(PYTHON) scripts/report.py \
+  formal-order --results $(BUILD)/formal $(SBY_FILES))))
+
 formal:
 	@if [ -z "$(SBY_FILES)" ]; then echo "formal: no .sby files under dv/formal"; exit 1; fi
-	@$(MAKE) -j$(JOBS) -k $(addprefix formal.,$(FORMAL_JOBS)) || true
+	@start=$$(date +%s); \
+	$(MAKE) -j$(JOBS) -k $(addprefix formal.,$(call formal_ordered)) || true; \
+	echo "formal: $$(($$(date +%s) - start)) s wall time with JOBS=$(JOBS)"
 	@$(PYTHON) scripts/report.py formal --results $(BUILD)/formal --known $(KNOWN_ISSUES) $(SBY_FILES)
 
 formal.%: FORCE
 	@sby_file=dv/formal/$(subst __,/,$*).sby; dir=$(BUILD)/formal/$*; \
 	rm -rf $$dir; mkdir -p $(BUILD)/formal; start=$$(date +%s); \
 	timeout -k 10 $(FORMAL_TIMEOUT) $(SBY) -f -d $$dir $$sby_file > $(BUILD)/formal/$*.log 2>&1 || true; \
+	seconds=$$(($$(date +%s) - start)); echo $$seconds > $(BUILD)/formal/$*.seconds; \
 	status=$$(awk '{print $$1}' $$dir/status 2>/dev/null || true); \
-	echo "$${status:-no status} $$sby_file $$(($$(date +%s) - start)) s"; \
+	echo "$${status:-no status} $$sby_file $$seconds s"; \
 	if [ "$$status" != PASS ]; then tail -n 20 $(BUILD)/formal/$*.log; exit 1; fi
 
 # synth: one module to ASAP7 gates at the slow corner, timed with OpenSTA

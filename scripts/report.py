@@ -349,6 +349,27 @@ def proof_method(sby):
     return f"{mode}, depth {depth} ({engine})"
 
 
+def order_proofs(args):
+    # Longest first, by the seconds of the last run. A proof with no time yet
+    # goes first, those with a time limit of their own ahead of the others,
+    # because a proof that is left undecided runs until its limit, and then
+    # the deepest.
+    def cost(indexed):
+        index, sby = indexed
+        name = Path(sby).with_suffix("").relative_to("dv/formal").as_posix().replace("/", "__")
+        seconds = Path(args.results) / f"{name}.seconds"
+        words = seconds.read_text().split() if seconds.exists() else []
+        if words and words[0].isdigit():
+            return (0, int(words[0]), 0, -index)
+        text = Path(sby).read_text()
+        limit = re.search(r"^timeout\s+(\d+)", text, re.M)
+        depth = re.search(r"^depth\s+(\d+)", text, re.M)
+        return (1, int(limit.group(1)) if limit else 0, int(depth.group(1)) if depth else 0, -index)
+
+    print(" ".join(sby for _, sby in sorted(enumerate(args.proofs), key=cost, reverse=True)))
+    return 0
+
+
 def report_formal(args):
     known = read_known_issues(Path(args.known))
     blocking = passed = 0
@@ -393,6 +414,9 @@ def main():
     formal.add_argument("--results", required=True)
     formal.add_argument("--known", required=True)
     formal.add_argument("proofs", nargs="*")
+    formal_order = commands.add_parser("formal-order")
+    formal_order.add_argument("--results", required=True)
+    formal_order.add_argument("proofs", nargs="*")
     order = commands.add_parser("order")
     order.add_argument("--results", required=True)
     order.add_argument("tests", nargs="*")
@@ -403,7 +427,8 @@ def main():
     synth.add_argument("--params", default="")
     args = parser.parse_args()
     handlers = {"test": report_tests, "coverage": report_coverage, "synth": report_synth,
-                "formal": report_formal, "order": order_tests}
+                "formal": report_formal, "formal-order": order_proofs,
+                "order": order_tests}
     sys.exit(handlers[args.command](args))
 
 
