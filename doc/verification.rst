@@ -938,7 +938,7 @@ M028   vb_desc_ctrl_rd.sv:296        retire compare != to ==         killed by d
 M029   vb_desc_store.sv:51           free half inversion dropped     killed by desc_smoke_s1
 M030   vb_desc_jobs.sv:184           push select reset 0 to 1        killed by desc_smoke_s1
 M031   vb_mode_dispatch.sv:679       slot count AND to OR            killed by mode_mixed_s1
-M032   vb_ghash.sv:257               write valid reset 0 to 1        survives, waived
+M032   vb_ghash.sv:257               write valid reset 0 to 1        equivalent, ``M032.sby``
 M033   vb_ghash.sv:169               bypass stream == to !=          killed by ghash_random_s1
 M034   vb_skid.sv:40                 skid valid clear 0 to 1         killed by common_skid_s1
 M035   vb_skid.sv:56                 reset condition inverted        killed by common_skid_s1
@@ -964,11 +964,16 @@ not equivalent (the wait count for M006, an ID one higher for M015), and
 neither passed. A bounded run of the miter found a difference 8 cycles after
 reset, and eqy reported the ID partitions as not equivalent.
 
-M032 is waived. It sets ``last_write_valid_r`` of ``vb_ghash`` in the first
-cycle after reset only. In that cycle ``beat_valid_r`` is still low, so the
-bypassed value goes into the multiplier with its valid low and is never
-written back, compared or sent, and in the next cycle the register holds the
-multiplier's valid again. No proof was written for it.
+``M032.sby`` holds ``vb_ghash`` at 2 streams, where every RAM is built of
+flops. The fault sets ``last_write_valid_r`` at a reset edge only, so the
+two copies differ in the cycle after a reset edge at most. In that cycle
+``beat_valid_r`` is low in both, so no lane value is folded and the
+multiplier's data registers, which load only with a valid beat, keep their
+values. The miter asserts that the outputs, every register and every RAM word
+are equal in both copies and that the bypass valids differ only while
+``beat_valid_r`` is low. k-induction at depth 2 closes it. The same miter was
+run on a fault that is not equivalent (the bypass valid set in every cycle)
+and its induction step failed.
 
 M019 left the table when the GCM change rewrote its line, M020 when the
 tenant-checked key reads rewrote its line, and M037 when the inline port
@@ -980,10 +985,13 @@ level in place of M037, each with ``scripts/mutants.py draw``. The top level
 and the inline unit offered no control line that was not taken, so their rows
 are datapath rows. The table holds 39 rows, 19 control and 20 datapath.
 
-``make mutants`` ran the whole table in one go, eight rows at a time, inside
-``.ci/run`` on a machine with a layout running beside it, in 16 min 39 s. 35
-rows were killed by their tests, M006 and M015 were proved equivalent and M032
-is waived as above. Rows of unit tests took 22 s to 253 s each. M042 survived
+``make mutants JOBS=3`` ran the whole table in one go in 69 min, three rows at
+a time, on 8 cores that other jobs kept at a load average of about 35. M016,
+M023 to M028 and M040 to M042 ran at the lines they moved to in the last
+change of the RTL. 36 rows were killed by their tests, and M006, M015 and M032
+were proved equivalent. Rows of unit tests took 16 s to 748 s each and M042
+took 976 s. An earlier run, eight rows at a time inside ``.ci/run``, took 16
+min 39 s with a layout running beside it. M042 survived
 its first test, tb_inline_smoke_s1, which runs no host job and so never reads a
 landing slot through the data mover. Its row now names tb_ecb_one_s1, a host
 job on the same min build, which ``make mutants IDS=M042`` ran afterwards.
@@ -997,7 +1005,12 @@ interfaces. Each states its property as immediate assertions and asserts the
 helper invariants of its proof in the same run, so the invariants are proved
 as well. ``make formal`` runs every ``.sby`` file under ``dv/formal``, each
 under a time limit of one hour (``FORMAL_TIMEOUT``), and prints every proof
-with its method and depth. A proof passes only when SymbiYosys ends in PASS. A
+with its method and depth. The proofs run at once in ``JOBS`` slots, which
+SymbiYosys shares with the solver processes it starts. They start longest
+first, by their times in the build folder from the last run. Without
+times, the proofs with a time limit of their own start first and then the
+deepest. With enough slots the target takes about as long as its longest
+proof. A proof passes only when SymbiYosys ends in PASS. A
 proof that fails, stays undecided or runs out of time fails the target, unless
 it is listed as ``formal:<folder>/<name>`` with its reason in
 ``dv/known_issues.txt``. A listed proof is still run and reported as KNOWN,
@@ -1021,7 +1034,7 @@ Proof                   Property                            Size                
                         the parts of inline sectors
 ``order``               every block of a chunk enters the   2 queues, 4 landing slots,  k-induction at depth 1
                         pipe, is written and handed over    4 output slots, 2 cache     (and 3 by hand),
-                        exactly once and in order within    entries, chunks up to 63    undecided, listed as a
+                        exactly once and in order within    entries, chunks up to 63    step fails, listed as a
                         its queue, ECB, CBC and CTR only    bytes                       known issue
 ``sched_safety``        grants go only to offering queues,  3 queues in 2 tenants       k-induction, depth 4
                         a pin is committed exactly with
@@ -1117,7 +1130,7 @@ about 8 minutes of processor time.
 The order harness accepts ECB, CBC and CTR chunks and chunks of a mode the
 unit rejects, lands them in any order, and models the pipe as a 34-cycle delay
 of the slot tags followed by the unit's exit register. The proof does not
-decide, so it is listed in ``dv/known_issues.txt``. The harness invariants
+close, so it is listed in ``dv/known_issues.txt``. The harness invariants
 relate the chunk lists, the dispatcher's head of each queue, the issues on
 their way to the pipe, the slots in the pipe, the unit's exit register and
 the output slots. They also hold the modes of chunk records and slots to
@@ -1125,10 +1138,10 @@ those the harness offers, keep the tweak front end and engines idle, bound
 every block count by one chunk's blocks so that no sum of counts wraps, and
 state how far the end of a queue's head must have travelled before the
 dispatcher loads, claims for and issues the next chunk. Each of these closed
-a counterexample of the induction step at depth 1. The last step that ended
-still failed, on ``a_lemma_out`` from a state that no run from reset
-reaches, and with the last invariant added the step had not ended after 13
-minutes of solving, so the invariant set is not shown to be complete. Every invariant also runs as a concurrent assertion in the
+a counterexample of the induction step at depth 1. On this tree the step
+fails on ``a_lemma_queue`` after about 80 s of solving, and whether that
+state can be reached from reset was not traced, so the invariant set is not
+shown to be complete. Every invariant also runs as a concurrent assertion in the
 harness's simulation (``make test-order``), which passes. Even once it
 closes, the proof leaves out the following:
 

@@ -134,6 +134,8 @@ Figures at 533 MHz. Each row names the target that measured it.
 | Covergroup bins hit, same run | 176 of 176 | every bin | `make coverage` (CI test run) |
 | `make lint` and `make elab` | 1 min 20 s and 1 min 51 s | lint, elab and test in 10 min | `.ci/run` |
 | `make coverage`, all tests with coverage points, 8 cores | 21 min 32 s | lint, elab and test in 10 min, missed | `.ci/run` |
+| `make formal`, 9 proofs, 3 slots on 8 cores loaded by other jobs (load average about 38) | 33 min 43 s, the time of its longest proof (sched, abc bmc3 to its counterexample at 51 cycles) | the five CI targets in 30 min, missed | `make formal JOBS=3` |
+| `make mutants`, 39 rows, 3 slots on the same loaded machine | 68 min 59 s, 36 rows killed by their tests, M006, M015 and M032 proved equivalent | every row killed or proved, the five CI targets in 30 min, missed | `make mutants JOBS=3` |
 | Round stage, slow corner, 1,875 ps | +518 ps slack, 1,816 cells | met | `make synth UNIT=vb_sm4_round` |
 | SM4 pipe, slow corner | +447 ps slack, 46,916 cells | met | `make synth UNIT=vb_sm4_pipe` |
 | Round-key cache, 16 entries, two pipes | +129 ps slack, 98,381 cells | met, cells over the 60,000 planned | `make synth UNIT=vb_keycache FILELIST="rtl/common/common.f rtl/sm4/sm4.f rtl/keycache/keycache.f"` |
@@ -148,7 +150,7 @@ Figures at 533 MHz. Each row names the target that measured it.
 | Layouts of vb_sm4_round, vb_sm4_iter and vb_err, both corners | no negative slack, DRC 0, no unrouted net (table under Layout) | no violation | `make pnr UNIT=...`, `make pnr-report` |
 | Key store proof, 4 slots: no slot written while a job or a tweak request references it, key material only for the slot's owner | unbounded (abc pdr), passes | | `make formal` |
 | Ownership proof, round-key cache and pipe, 2, 4 and 8 entries, with cache fills and tweak key reads for the slot's owner, host chunks and the parts of two inline sector records | k-induction at depth 3, passes | | `make formal` |
-| Order proof, mode unit, 2 queues, ECB, CBC and CTR: every block leaves once and in order | undecided, listed as a known issue | | `make formal` |
+| Order proof, mode unit, 2 queues, ECB, CBC and CTR: every block leaves once and in order | k-induction at depth 1, the step fails on a_lemma_queue, listed as a known issue | | `make formal` |
 | Scheduler invariants with the express rule, 3 queues in 2 tenants: grants, pins, deficits above -768 bytes, express bytes and holds | k-induction at depth 4, passes | | `make formal` |
 | Scheduler service proof with the express rule, same harness, chunks of 128 to 256 bytes: queue 0 waits at most 36 cycles | bounded, 80 cycles from reset (abc bmc3), fails: a wait of 37 cycles ends 51 cycles after reset, listed as a known issue | | `make formal` |
 | Scheduler share proof with the express rule, same harness, chunks of 128 to 256 bytes: queues 0 and 1 of one tenant, ready over an interval, are granted bytes within 1,536 of each other | bounded, 40 cycles from reset (abc bmc3), fails: a difference of 1,537 bytes 35 cycles after reset, listed as a known issue | | `make formal` |
@@ -390,10 +392,9 @@ testbench. Its first pass would still need about 6 GB.
 | A tenant reset behind a stalled W channel takes longer than 3,000 cycles (tb_treset_writes) | With all 64 queues of 16 tenants busy and the W channel stalled in 30% of the cycles, so that payload writes are the bottleneck, the reset of tenant 7 does not end within 3,000 cycles. On the tree before the destination mapper and write engine changes a copy of the program that polls longer measured 13,509 cycles with write responses 250 cycles after the data (27,058 and 12,737 at seeds 2 and 3). With 500 ns writes and no W stall it takes 432 cycles (tb_treset_writes_500ns). Every other tenant's output matches the model in each run. |
 | Payload writes are not shared by weight when they are the bottleneck (tb_measure_fair_writes) | Four backlogged tenants weighted 1, 2, 4 and 8 with 4 KiB jobs and a W channel stalled in 30% of the cycles: over the span the weight-1 tenant gets 179% more than its share, the weight-2 tenant 103% more and the weight-8 tenant 52.3% less, against 5%. The span of 206,400 bytes holds no whole 256 KiB window. |
 | The slow-write case passes with little margin (tb_measure_slow_write) | With a limit of 32 write tags per tenant the six tenants beside a tenant whose writes are answered after 5 us lose 7.5% of their throughput and their latency rises by 7.6%, against 10% and 20%, at seed 1. With 2.5 points of margin the figure moves with any change of the write engine, so the case stays listed in `dv/known_issues.txt`. |
-| The order proof is undecided | The order proof (vb_mode, 2 queues, ECB, CBC and CTR chunks) does not close its induction step at depth 1. The last step that ended failed from a state that no run from reset reaches, and with the last invariant added the step had not ended after 13 minutes of solving, so the proof now stops at a timeout of 10 minutes. It is listed as `formal:order/order` in `dv/known_issues.txt`, so `make formal` reports it as KNOWN. Even when closed it leaves out GCM, XTS and inline chunks, block data, queue discard and sizes above 2 queues. The top-level service checker uses a starvation bound of 4,096 cycles, not the harness's wait bound, and the top-level key store checker does not follow tweak requests. |
+| The order proof does not close | The order proof (vb_mode, 2 queues, ECB, CBC and CTR chunks) does not close its induction step at depth 1. On this tree the step fails on `a_lemma_queue` after about 80 s of solving, and whether that state can be reached from reset was not traced. The proof stops at a timeout of 10 minutes. It is listed as `formal:order/order` in `dv/known_issues.txt`, so `make formal` reports it as KNOWN. Even when closed it leaves out GCM, XTS and inline chunks, block data, queue discard and sizes above 2 queues. The top-level service checker uses a starvation bound of 4,096 cycles, not the harness's wait bound, and the top-level key store checker does not follow tweak requests. |
 | The scheduler's wait and share proofs fail with the express rule, and its unbounded wait proof is undecided | With the express rule `sched` (3 queues in 2 tenants, chunks of 128 to 256 bytes, abc bmc3) finds a wait of 37 cycles against the harness's bound of 36 cycles, ending 51 cycles after reset. Queue 1 holds an express job whose pins the cache refuses, and after every retry period it is picked again ahead of queue 0, because a refused pin spends no express budget. The specification states its service bound in bytes, so it is open whether this is a fault or a low estimate. It is listed as `formal:sched/sched`. `sched_share` checks the byte bound between two queues of one tenant only, and fails it by one byte 35 cycles after reset: queue 1 reports no backlog in the two cycles after its grant, which the specification counts as ready, and the scheduler drops its remaining credit. It is listed as `formal:sched/sched_share`. `sched_bound` (abc pdr, 256-byte chunks, wait of 36 cycles) did not decide within 32 minutes, stops at a timeout of 10 minutes and is listed as `formal:sched/sched_bound`. |
-| Mutant M032 survives and is waived | It sets `last_write_valid_r` of vb_ghash in the first cycle after reset only, when the beat valid is still low, so the value is never written, compared or sent. No proof was written. |
-| The CI time targets are missed | In the last full CI run lint and elab took about 4 minutes, the tests with coverage points 41 minutes and all five CI targets about an hour on 8 cores, against 10 and 30 minutes. The three top-level builds dominated. In that run each of them compiled its C++ in its own compiler jobs beside the other builds, and every build compiled its own Verilator runtime. The builds now share the `JOBS` slots and one runtime, but `make coverage` has not been timed on 8 cores since. No test was shortened. |
+| The CI time targets are missed | In the last full CI run lint and elab took about 4 minutes, the tests with coverage points 41 minutes and all five CI targets about an hour on 8 cores, against 10 and 30 minutes. The three top-level builds dominated. In that run each of them compiled its C++ in its own compiler jobs beside the other builds, and every build compiled its own Verilator runtime. The builds now share the `JOBS` slots and one runtime, but `make coverage` has not been timed on 8 cores since. `make formal` and `make mutants` took 34 and 69 minutes in 3 slots of a machine loaded by other jobs, the first as long as its longest proof. No test was shortened. |
 | make pnr is only partly run, and the Verilator gate-level test does not fit in memory | vb_sm4_round, vb_sm4_iter and vb_err pass. vb_csr at 8 queues stalled in detailed routing on a 120 by 120 µm die and is queued again on a 180 by 180 µm die with its pins four tracks apart. vb_keycache was stopped in detailed routing after 3 hours with 9,736 violations, and vb_keystore, vb_ghash, vb_csr, vb_sched, vb_inline and the parts of vb_desc, vb_dma and vb_mode are queued and have not completed. The rest of vb_dma_wr_ctrl (33,788 cells) and the small whole build are not laid out. The Verilator build of the small build's netlist (643,892 cells) needs about 10 GB and was killed when the machine ran out of memory. In the Icarus check of the current netlist the three valids of the memory port are unknown from the ninth cycle after reset, starting from deficit bits of vb_dma_wr_take whose mapped reset logic X simulation cannot resolve. |
 | The `measure` throughput figures vary between runs | They are from seed 1 and move with any change of the scheduler or the write engine. |
 | Tenant caps limit one tenant at reset | CAP_READ_TAGS, CAP_BUF_BYTES, CAP_JOBS and CAP_CACHE reset to three quarters of their pools (48 tags, 43,008 bytes, 144 entries and 12 cache entries in the default build), so a tenant left at the reset values can hold at most those amounts. Software that wants one tenant to use a whole pool must write 0 to the cap. |
