@@ -88,8 +88,8 @@ a time budget of 100 minutes (`CI_BUDGET_MINUTES`). A target still running
 when it is spent is stopped and fails, and the targets after it fail without
 running.
 
-`make formal` runs the SymbiYosys proofs and states the method and depth of
-each. A proof that does not pass fails the target unless it is listed in
+`make formal` runs the SymbiYosys proofs at once in the `JOBS` slots, longest
+first, and states the method and depth of each. A proof that does not pass fails the target unless it is listed in
 `dv/known_issues.txt` as `formal:<folder>/<name>` with its reason, and a
 listed proof is reported as KNOWN, never as passed. `make mutants` runs the
 deliberate test bugs of `dv/mutants.tsv`, each in its own copy of the tree
