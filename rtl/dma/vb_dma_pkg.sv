@@ -29,6 +29,8 @@ package vb_dma_pkg;
   localparam int unsigned SHARED_ENTRIES = RECORD_COUNT - NUM_TENANTS * TENANT_ENTRIES_KEPT;
   localparam int unsigned TENANT_ENTRIES_MAX = RECORD_COUNT / 2;
   localparam int unsigned ENTRY_COUNT_W = $clog2(RECORD_COUNT + 1);
+  // writing records outside the destination mapper before the take waits
+  localparam int unsigned WRITE_FLIGHT_MAX = 2;
   // requests end at the held register or at their last segment
   localparam int unsigned TAKE_RELEASES = 2;
 

@@ -82,6 +82,8 @@ module vb_dma_wr_ctrl
   logic         [                NUM_PIPES-1:0] slot_set;
   slot_wait_t                                   slot_wait_r        [      NUM_PIPES] [OUT_SLOTS];
   slot_wait_t                                   seg_wait;
+  logic         [                OUT_SLOTS-1:0] seg_seen_r         [      NUM_PIPES];
+  logic                                         seg_first;
   logic         [            TAKE_RELEASES-1:0] release_valid;
   queue_t                                       release_queue      [  TAKE_RELEASES];
   logic                                         seg_valid;
@@ -148,6 +150,8 @@ module vb_dma_wr_ctrl
       .i_tenant_cfg     (i_tenant_cfg),
       .i_treset_active  (i_treset_active),
       .i_tenant_full    (tenant_full_r),
+      .i_dst_accept     (o_dst_req_valid && i_dst_req_ready),
+      .i_seg_first      (seg_first),
       .i_retire_valid   (o_retire_valid),
       .i_retire_tenant  (o_retire.tenant),
       .i_dst_queue_ready(i_dst_queue_ready),
@@ -237,6 +241,25 @@ module vb_dma_wr_ctrl
         slot_wait_r[p][held.slot].queue_id <= held.queue;
         slot_wait_r[p][held.slot].tenant <= held.tenant;
         slot_wait_r[p][held.slot].offset <= '0;
+      end
+    end
+  end
+
+  // first segment of each request, as it enters the skid
+  assign seg_first = i_dst_seg_valid && o_dst_seg_ready &&
+      !seg_seen_r[i_dst_seg.slot.pipe][i_dst_seg.slot.index];
+
+  for (genvar p = 0; p < NUM_PIPES; p++) begin : g_seg_seen
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        seg_seen_r[p] <= '0;
+      end else begin
+        if (slot_set[p]) begin
+          seg_seen_r[p][held.slot] <= 1'b0;
+        end
+        if (i_dst_seg_valid && o_dst_seg_ready && (i_dst_seg.slot.pipe == pipe_t'(p))) begin
+          seg_seen_r[p][i_dst_seg.slot.index] <= 1'b1;
+        end
       end
     end
   end

@@ -14,6 +14,9 @@ module vb_dma_wr_take
     input  logic        [  NUM_TENANTS-1:0] i_treset_active,
     // tenants at their write tag limit
     input  logic        [  NUM_TENANTS-1:0] i_tenant_full,
+    // requests accepted by the destination mapper, and first segments back
+    input  logic                            i_dst_accept,
+    input  logic                            i_seg_first,
     // retired records
     input  logic                            i_retire_valid,
     input  tenant_t                         i_retire_tenant,
@@ -32,6 +35,7 @@ module vb_dma_wr_take
   localparam int unsigned QUANTUM_SHIFT = 8;
   localparam int unsigned QUEUE_INDEX_W = $clog2(MAX_QUEUES);
   localparam int unsigned TENANT_INDEX_W = $clog2(NUM_TENANTS);
+  localparam int unsigned FLIGHT_W = $clog2(MAX_QUEUES + 1);
 
   // record of an output slot, named by its pipe and slot
   typedef struct packed {
@@ -84,6 +88,10 @@ module vb_dma_wr_take
   logic          [   NUM_TENANTS-1:0] entry_limit_r;
   logic                               take_shared;
   logic                               retire_shared;
+
+  // writing records outside the destination mapper
+  logic          [      FLIGHT_W-1:0] flight_r;
+  logic                               flight_room;
 
   // tenant stage
   logic          [   NUM_TENANTS-1:0] tenant_open;
@@ -286,7 +294,7 @@ module vb_dma_wr_take
       .o_valid      (tenant_any)
   );
 
-  assign tenant_load = !chosen_valid_r || (queue_load && !nowrite_any);
+  assign tenant_load = !chosen_valid_r || (queue_load && !nowrite_any && flight_room);
   assign refill = !tenant_any && (tenant_open != '0) && (tenant_busy == '0) && i_rst_n;
 
   always_ff @(posedge i_clk) begin
@@ -325,10 +333,11 @@ module vb_dma_wr_take
   end
 
   assign write_index = first_from(chosen_req, chosen_upper_r);
-  assign write_any   = chosen_valid_r && !entry_limit_r[chosen_tenant_r] && (chosen_req != '0);
-  assign queue_load  = !pick_valid_r || pick;
+  assign write_any   = chosen_valid_r && !entry_limit_r[chosen_tenant_r] && (chosen_req != '0) &&
+      flight_room;
+  assign queue_load = !pick_valid_r || pick;
   assign queue_write = !nowrite_any && write_any;
-  assign queue_take  = queue_load && (nowrite_any || write_any);
+  assign queue_take = queue_load && (nowrite_any || write_any);
   assign take_tenant = nowrite_any ? queue_tenant_r[nowrite_index] : chosen_tenant_r;
 
   always_ff @(posedge i_clk) begin
@@ -381,6 +390,27 @@ module vb_dma_wr_take
     end
   end
 
+  // Writing records are counted from the take until the mapper accepts their
+  // request, and again from their first segment until the segment that ends
+  // them. A request inside the mapper, parked or not, is not counted, so a
+  // slow table read never holds the budget. A chosen tenant blocked by the
+  // budget keeps its turn.
+  assign flight_room = 32'(flight_r) < WRITE_FLIGHT_MAX;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flight_r <= '0;
+    end else begin
+      logic [FLIGHT_W-1:0] flight;
+      flight = flight_r + FLIGHT_W'(queue_load && queue_write) + FLIGHT_W'(i_seg_first) -
+          FLIGHT_W'(i_dst_accept);
+      for (int r = 0; r < TAKE_RELEASES; r++) begin
+        flight = flight - FLIGHT_W'(i_release_valid[r]);
+      end
+      flight_r <= flight;
+    end
+  end
+
   // update stage, the head record goes to the held register
   assign pick = pick_valid_r && i_load && i_rst_n;
   assign pick_head = head_r[pick_queue_r];
@@ -400,7 +430,7 @@ module vb_dma_wr_take
           deficit_r[t] <= quantum[t];
         end else if (pick && pick_write_r && (pick_tenant_r == tenant_t'(t))) begin
           deficit_r[t] <= deficit_r[t] - deficit_t'(head_bytes_r[pick_queue_r]);
-        end else if (refill && tenant_open[t]) begin
+        end else if (refill && (tenant_open[t] || (tenant_active[t] && !tenant_credit[t]))) begin
           deficit_r[t] <= deficit_r[t] + quantum[t];
         end
       end
@@ -536,6 +566,25 @@ module vb_dma_wr_take
   a_shared_entries :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       32'(shared_entries_r) == shared_sum && 32'(shared_entries_r) <= SHARED_ENTRIES);
+  // writing records taken and not yet ended, for the checks only
+  int unsigned requests_open;
+
+  always_comb begin
+    requests_open = 32'(pick_valid_r && pick_write_r);
+    for (int q = 0; q < MAX_QUEUES; q++) begin
+      requests_open = requests_open + 32'(request_r[q]);
+    end
+  end
+
+  a_flight_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(flight_r) <= requests_open);
+  a_flight_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(flight_r) + 32'(queue_load && queue_write) + 32'(i_seg_first) >=
+      32'(i_dst_accept) + 32'(i_release_valid[0]) + 32'(i_release_valid[1]));
+  a_flight_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      queue_load && queue_write |-> 32'(flight_r) < WRITE_FLIGHT_MAX);
   a_take_below_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       queue_take |-> !entry_limit_r[take_tenant]);
