@@ -7,7 +7,8 @@ fairness, isolation and destination mapping changes together with the write
 path. Rows R16 and R17 come from a review of the inline port's output
 space, the write engine's pipelined take and slot matching and the
 scheduler's registered room flags, made after their RTL was written, which
-found no fault in the inline port. Each finding below was worked as a concrete case
+found no fault in the inline port. Rows W1 and W2 come from a review of the
+write flight budget of the take, made before its RTL. Each finding below was worked as a concrete case
 and the plan was changed. The last column names the test or run that covers
 the case, or says that none does yet.
 
@@ -346,3 +347,25 @@ Findings
        the express rule, which needs no chunk in flight and is limited per
        round.
      - tb_queues64_one_pipe, scheduler unit test scenarios late and isolate.
+   * - W1
+     - The flight budget applies only while bursts wait in the burst FIFO.
+       With the W channel stalled, one burst leaves, the flag falls, and the
+       take sends every ready queue's record in the 14 cycles before the new
+       bursts arrive, so 10 to 18 records are in flight again and the tenant
+       with four queues gets 22 to 40% of the writes against 53.3%.
+     - missed target
+     - The budget always applies to writing records. It costs no throughput,
+       because two records outside the mapper and the mapper's own stages
+       keep the W channel busy at 32 bytes per cycle.
+     - tb_measure_fair_writes, tb_measure_xts16.
+   * - W2
+     - Requests parked on slow SGL table reads hold the whole budget for the
+       5 us of the reads, and every other tenant's writing records wait or
+       fall back to the per-queue share.
+     - isolation breach
+     - A record is counted only outside the destination mapper, from its
+       take until the mapper accepts its request and from its first segment
+       until its last, so a parked request holds no part of the budget.
+     - Assertions a_flight_counted and a_flight_no_underflow of
+       vb_dma_wr_take in every top-level test. No test measures fairness
+       beside slow SGL tables.
