@@ -591,7 +591,8 @@ tenant   the ready masks of the cycle before are registered. Round robin over
          pointer are registered
 queue    a record that writes nothing is picked first, round robin over the
          queues. Otherwise round robin from the pointer over the chosen
-         tenant's ready queues. The queue in the update stage is left out
+         tenant's ready queues, while the write flight budget has room. The
+         queue in the update stage is left out
 update   the head record is read from the record RAM into the held register,
          the list moves to the next record, the deficit is charged and the
          queue's request is marked outstanding
@@ -617,7 +618,9 @@ take                             round robin over the tenants with a ready head
                                  update stage
 no tenant with a ready head      every tenant with a ready head record gets its
 record has a deficit above zero  quantum added, once no tenant is in the queue
-                                 or update stage
+                                 or update stage. So does every tenant with a
+                                 listed record and a deficit not above zero,
+                                 whose queues all have a request outstanding
 ===============================  ===============================================
 
 Records that write nothing are taken ahead of records that write, one per
@@ -628,9 +631,31 @@ deficit stays between -287 and the quantum, so 18 bits hold it.
 
 A queue whose destination SGL element is still being read holds up only its own
 list. A tenant that becomes active is served after at most one writing record
-of each other tenant. When payload writes are the bottleneck, backlogged
-tenants are taken in proportion to their weights, as the scheduler grants them,
-and a light tenant never waits behind the backlog of a heavy one.
+of each other tenant.
+
+Because a queue has one request outstanding, a queue can move at most one
+record per trip from the take to the segment that ends it. When payload writes
+are the bottleneck every stage on that trip fills (update stage, held FIFO,
+request skid, mapper, segment skid), the trip takes as long as the W channel
+needs for all the records on it, and every queue gets about the same part of
+the writes whatever the weights. The take therefore keeps a write flight
+budget. A writing record counts from its take until the mapper accepts its
+request (or the held register releases it as writing nothing), and again from
+its first segment at the segment skid until the segment that ends it is
+accepted. A request inside the mapper is not counted, so a request parked on a
+slow SGL table read holds no part of the budget. A writing record is taken only
+while fewer than WRITE_FLIGHT_MAX (2) are counted. A chosen tenant that meets
+a spent budget stays chosen and keeps its turn. With the mapper's own four
+stages the trip then holds about six records, so a tenant with four queues can
+hold more than half of them, and the deficits decide among the records in the
+output slots. A tenant whose queues all have a request outstanding is
+backlogged, so it is refilled with the others rather than losing its round.
+Its deficit stays at most one quantum.
+
+The take can only share out the records that the pipes have handed over. When
+the output slots hold few records of a heavy tenant, because its chunks enter
+the pipes below its share, the take serves the other tenants rather than
+wait, and the shares of the written bytes follow the handovers.
 
 Destination and write tags
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -459,6 +459,23 @@ running and their output does not change. A reset finishes within 3,000
 cycles when the memory answers within 500 ns. Queue configuration and the
 tenant's keys stay.
 
+In the write path the reset waits until every chunk of the tenant that left
+the pipe has retired. A chunk whose destination request was sent before the
+reset started still writes its data, and it retires when its last write
+response has returned and the older chunks of its queue have retired. Every
+other chunk of the tenant, and every chunk that the pipe hands over during
+the reset, is released without a write and is taken ahead of the writing
+chunks of other tenants. At most two writing chunks of all tenants wait
+outside the destination mapper, so a chunk sent before the reset has only the
+mapper's own stages, the burst and write address queues and the bursts
+already issued ahead of it, and no backlog of other tenants' chunks.
+
+The 3,000-cycle bound is not met when payload writes are saturated. With the
+W channel stalled in 30% of the cycles and every queue busy, a reset took
+9,000 cycles, and for most of that time the write engine held no chunk of the
+tenant while the descriptor engine, the scheduler, the key cache and the pipes
+still held its work (see the known issues of the README).
+
 Ordering
 --------
 
