@@ -532,7 +532,7 @@ tb_measure_slow_write_s1           the same with flat destinations, and the     
                                    seventh tenant's destinations answer writes
                                    after 2,665 cycles
 tb_measure_fair_writes_s1          tenants 0 to 3 weighted 1, 2, 4 and 8 with    within 5% of
-                                   four queues each of 4, 8, 16 and 32 ECB or    the share in
+                                   four queues each of 8, 16, 32 and 64 ECB or   the share in
                                    CTR jobs of 4 KiB, reads after 10 to 40       every 256 KiB
                                    cycles, writes answered 250 cycles after      window
                                    their data and W stalled in 30% of the
@@ -579,27 +579,37 @@ tb_measure_isolation_gcm_gcm_s1    2,400 cycles                                 
 tb_measure_slow_sgl_s1             alone 56.6 Gb/s and a mean latency of 17,686    no
                                    cycles, beside the slow tables 7.2 Gb/s
                                    (-87.3%) and 196,593 cycles (+1,012%)
-tb_measure_slow_write_s1           alone 95.0 Gb/s and 9,803 cycles, beside the    no
-                                   slow writes 38.7 Gb/s (-59.3%) and 31,816
-                                   cycles (+225%)
-tb_measure_fair_writes_s1          9,283 windows, lowest and highest deviation:    no
-                                   weight 1 -1.9% and +23.1% (+11.3% over the
-                                   span), weight 2 -1.9% and +11.3%, weight 4
-                                   -2.6% and +1.1%, weight 8 -4.6% and +1.4%
-tb_treset_writes_s1                13,509 cycles, other tenants' output            no
+tb_measure_slow_write_s1           alone 110.5 Gb/s and 9,008 cycles, beside the   yes
+                                   slow writes 100.7 Gb/s (-8.9%) and 9,773
+                                   cycles (+8.5%)
+tb_measure_fair_writes_s1          13,291 windows, lowest and highest deviation:   no
+                                   weight 1 +65.5% and +109.5% (+103.3% over the
+                                   span of 687,424 bytes), weight 2 +71.4% and
+                                   +108.7%, weight 4 +15.7% and +23.4%, weight 8
+                                   -49.1% and -37.6%
+tb_treset_writes_s1                9,000 cycles, other tenants' output             no
                                    unchanged
-tb_treset_writes_500ns_s1          806 cycles, other tenants' output unchanged     yes
+tb_treset_writes_500ns_s1          371 cycles, other tenants' output unchanged     yes
 =================================  ==============================================  ======
 
-The last three rows were taken with the coverage build of ``make coverage``
-on this tree. The reset time of tb_treset_writes_s1 was read from a copy of
-its program that polls RESET for up to 60,000 cycles, because the test itself
-stops at 3,000. The same copy takes 27,058 cycles at seed 2 and 12,737 at
-seed 3. With writes answered after 10 to 40 cycles and the same W stalls the
-reset takes 9,588 cycles, so the stalled W channel and not the write latency
-makes it slow. The jobs of tb_measure_fair_writes_s1 with fast writes and no W stall
-miss their shares by more (weight 1 up to +42.1%, weight 4 down to -40.3%),
-so the deviation is already in the grants.
+The last four rows were taken with the build of ``make test`` on this tree,
+with the write flight budget of the take. The reset time of
+tb_treset_writes_s1 was read from a copy of its program that polls RESET for
+up to 60,000 cycles, because the test itself stops at 3,000. Before the
+budget the same copy took 13,509 cycles. A run of that copy with a monitor of
+the busy inputs of the reset, sampled every 250 cycles, found the write
+engine holding no chunk of tenant 7 in 34 of 36 samples, while the
+descriptor engine, the scheduler, the key cache and the pipes still held its
+work. In tb_measure_fair_writes_s1
+the budget moved the weight-8 tenant from -52.3% to -44.8% over the span.
+The jobs were doubled so that the span holds whole windows, because with the
+first counts the weight-1 tenant read its last source byte after 252,768
+bytes had been written. A run with a budget of four records and a monitor of
+the take found that over its first 10,000 cycles the weight-8 tenant had a
+listed record on 0.89 of its four queues on average, against 1.57 to 2.65
+for the other tenants, and that its deficit stood at its quantum. It waited
+for records in its output slots, not for its turn, so the rest of the
+deviation comes from the handovers of the pipes.
 
 The first runs of the two slow tenant tests differ in that half the jobs of
 ``tb_measure_slow_sgl_s1`` have destination SGLs. On a machine shared by
@@ -924,7 +934,7 @@ M012   vb_dma_free_list.sv:102       push count plus to minus        killed by d
 M013   vb_dma_records.sv:93          oldest term dropped             killed by dma_p2_mixed_s1
 M014   vb_dma_ram_fifo.sv:68         in-flight test inverted         killed by dma_p2_mixed_s1
 M015   vb_dma_free_list.sv:77        base offset plus to minus       equivalent, ``M015.eqy``
-M016   vb_dma_wr_ctrl.sv:384         response hit AND to OR          killed by dma_p2_mixed_s1
+M016   vb_dma_wr_ctrl.sv:407         response hit AND to OR          killed by dma_p2_mixed_s1
 M017   vb_mode_post.sv:119           write valid cleared to set      killed by mode_mixed_s1
 M018   vb_mode.sv:387                tenant compare == to !=         killed by mode_mixed_s1
 M021   vb_mode_dispatch.sv:363       slot merge OR to AND            killed by mode_mixed_s1

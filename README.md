@@ -111,14 +111,14 @@ Figures at 533 MHz. Each row names the target that measured it.
 | CBC encryption, 32 queues of 4 KiB jobs, 500 ns reads, 1 MiB | 46.3 Gb/s | none | `make coverage` (CI test run), tb_measure_cbc32 |
 | Inline port alone, 4 KiB sectors, no output backpressure | 12.38 bytes per cycle (77.4% of pipe 0), 52.8 Gb/s | none | `make coverage` (CI test run), tb_measure_inline |
 | Payload read bandwidth, 500 ns reads, 16 reads per pipe | 27.8 bytes per cycle | 23.5 for 100 Gb/s | `make test` (dma_p2_bw_read_s1), before this tree |
-| Payload write bandwidth, 500 ns writes, 64 write tags | 0.968 beats per cycle (31.0 bytes per cycle) | 23.5 for 100 Gb/s | `make test-dma` (dma_p2_bw_write_s1) |
+| Payload write bandwidth, 500 ns writes, 64 write tags | 0.966 beats per cycle (30.9 bytes per cycle) | 23.5 for 100 Gb/s | `make test-dma` (dma_p2_bw_write_s1) |
 | Tenant reset duration, min build | 353 cycles | 3,000 cycles | `make coverage` (CI test run), tb_treset_min |
 | Tenant reset duration, default build, 32 queues of all 16 tenants busy, 500 ns reads and writes | 703 cycles, other tenants' output unchanged | 3,000 cycles | `make coverage` (CI test run), tb_measure_treset |
-| Tenant reset duration, default build, 64 queues of all 16 tenants busy, payload writes the bottleneck through a W channel stalled in 30% of the cycles | above 3,000 cycles, other tenants' output unchanged, missed (13,509 cycles on the tree before the destination mapper and write engine changes, from a copy of the program that polls longer) | 3,000 cycles | `make coverage` (CI test run), tb_treset_writes |
-| The same with 500 ns writes and no W stall | 432 cycles, other tenants' output unchanged | 3,000 cycles | `make coverage` (CI test run), tb_treset_writes_500ns |
+| Tenant reset duration, default build, 64 queues of all 16 tenants busy, payload writes the bottleneck through a W channel stalled in 30% of the cycles | above 3,000 cycles, other tenants' output unchanged, missed (9,000 cycles from a copy of the program that polls longer, 13,509 before the write flight budget) | 3,000 cycles | `make test` (tb_treset_writes_s1) |
+| The same with 500 ns writes and no W stall | 371 cycles, other tenants' output unchanged | 3,000 cycles | `make test` (tb_treset_writes_500ns_s1) |
 | Bytes per tenant, weights 1:2:4:8, 16-byte jobs at weight 1, 500 ns reads and writes, over the measured span | weight 1 -40.8%, weight 2 +34.8%, weight 4 +32.8%, weight 8 -20.0%, missed | within 5% of the share in every 256 KiB window | `make coverage` (CI test run), tb_measure_fair |
 | The same with the 16-byte jobs at weight 8 | weight 8 -88.0%, weight 1 +233.1%, weight 2 +229.3%, weight 4 +3.2%, missed | within 5% in every window | `make coverage` (CI test run), tb_measure_fair_w8 |
-| Bytes written per tenant, weights 1:2:4:8, 4 KiB jobs, payload writes the bottleneck (W stalled in 30% of the cycles) | over the span weight 1 +179.1%, weight 2 +103.0%, weight 4 +8.4%, weight 8 -52.3%, a span shorter than one window, missed | within 5% in every window | `make coverage` (CI test run), tb_measure_fair_writes |
+| Bytes written per tenant, weights 1:2:4:8, 4 KiB jobs, payload writes the bottleneck (W stalled in 30% of the cycles) | 13,291 windows, weight 1 +65.5% to +109.5%, weight 2 +71.4% to +108.7%, weight 4 +15.7% to +23.4%, weight 8 -49.1% to -37.6% (over the span -44.8%, against -52.3% before the write flight budget), missed | within 5% in every window | `make test` (tb_measure_fair_writes_s1) |
 | Inline port at weight 4 beside four tenants weighted 1, 2, 4 and 8 | the port 25.3% below its share over the span, weight 1 +147.6%, weight 2 +133.0%, weight 4 +26.3%, weight 8 -52.2%, missed | within 5% in every window | `make coverage` (CI test run), tb_measure_inline_fair |
 | 64-byte GCM encryption from an idle queue, 63 queues of ECB and CTR, 500 ns reads and writes | 1,404 cycles | 1,500 cycles | `make coverage` (CI test run), tb_measure_isolation_gcm |
 | The same job beside 63 queues of XTS, of GCM and of CBC encryption | 1,404, 1,702 and 1,011 cycles, GCM missed | 1,500 cycles | `make coverage` (CI test run), tb_measure_isolation_gcm_xts, _gcm, _cbc |
@@ -126,7 +126,7 @@ Figures at 533 MHz. Each row names the target that measured it.
 | 64-byte ECB job, then 64-byte CTR job, from an idle queue, 63 queues of CBC encryption | 930 and 986 cycles | 1,500 cycles (for GCM) | `make coverage` (CI test run), tb_measure_isolation_cbc |
 | 64-byte ECB job, then 64-byte CTR job, on an idle engine | 920 and 920 cycles | none | `make coverage` (CI test run), tb_measure_latency_idle |
 | Six tenants beside a tenant whose destination SGL tables answer after 5 us, against the same jobs alone | throughput -78.1%, mean completion latency +299.6%, missed | -10% and +20% | `make coverage` (CI test run), tb_measure_slow_sgl |
-| Six tenants beside a tenant whose destinations answer writes after 5 us, against the same jobs alone | throughput -7.5%, mean completion latency +7.6% | -10% and +20% | `make coverage` (CI test run), tb_measure_slow_write |
+| Six tenants beside a tenant whose destinations answer writes after 5 us, against the same jobs alone | throughput -8.9%, mean completion latency +8.5% | -10% and +20% | `make test` (tb_measure_slow_write_s1) |
 | XTS pipe occupancy, 16 streams of 4 KiB sectors on one pipe | 100.0% | none | `make test` (mode_xts_load_16) |
 | CBC encryption pipe occupancy, 32 and 48 streams on one pipe | 91.3% and 99.0% | none | `make test` (mode_cbc_load_32, mode_cbc_load_48) |
 | GCM encryption pipe occupancy, 32 streams of 2 KiB jobs on one pipe | 97.5% payload blocks | none | `make test` (mode_gcm_load) |
@@ -387,9 +387,9 @@ testbench. Its first pass would still need about 6 GB.
 | The inline port's share is missed (tb_measure_inline_fair) | The port at weight 4 beside four backlogged tenants weighted 1, 2, 4 and 8 gets 25.3% less than its share over the span (78.4% less before the port kept its offer up through the scheduler's rest and returned output slot numbers at hand-over), and the tenants weighted 1 and 2 get 148% and 133% more than theirs. Every sector and job matches the model. On the port's own tree, before the scheduler changes, pipe 0 had no free landing slot in 82% of the cycles in which the port offered a part. |
 | A tenant with slow destination SGL tables slows the others (tb_measure_slow_sgl) | The destination mapper now parks a queue that waits for its SGL read and serves the other queues, and the write engine matches segments by output slot. The six other tenants still lose 78.1% of their throughput and their latency rises by 300%, against 10% and 20%. With the mapper and the write engine change alone, before the scheduler changes, the loss was 38.7%. The remaining cause was not traced. |
 | The scheduler and the dispatcher have not been timed in a whole build since their fixes | In the last whole small build a path from a per-tenant count of vb_sched_count through the cap check and both picks failed by 348.8 ps (641.0 ps in the default build), and a path from the chunk lookup of vb_mode_chunks into vb_mode_dispatch by 74.6 ps. The room flags are now registered from the next counts (vb_sched alone at 8 queues and one pipe: +27.8 ps) and the second entry of every chunk list is a register (vb_mode alone meets the clock before and after, so it does not show the path). The write engine take meets +194.7 ps alone. No whole build has been synthesized since. |
-| A tenant reset behind a stalled W channel takes longer than 3,000 cycles (tb_treset_writes) | With all 64 queues of 16 tenants busy and the W channel stalled in 30% of the cycles, so that payload writes are the bottleneck, the reset of tenant 7 does not end within 3,000 cycles. On the tree before the destination mapper and write engine changes a copy of the program that polls longer measured 13,509 cycles with write responses 250 cycles after the data (27,058 and 12,737 at seeds 2 and 3). With 500 ns writes and no W stall it takes 432 cycles (tb_treset_writes_500ns). Every other tenant's output matches the model in each run. |
-| Payload writes are not shared by weight when they are the bottleneck (tb_measure_fair_writes) | Four backlogged tenants weighted 1, 2, 4 and 8 with 4 KiB jobs and a W channel stalled in 30% of the cycles: over the span the weight-1 tenant gets 179% more than its share, the weight-2 tenant 103% more and the weight-8 tenant 52.3% less, against 5%. The span of 206,400 bytes holds no whole 256 KiB window. |
-| The slow-write case passes with little margin (tb_measure_slow_write) | With a limit of 32 write tags per tenant the six tenants beside a tenant whose writes are answered after 5 us lose 7.5% of their throughput and their latency rises by 7.6%, against 10% and 20%, at seed 1. With 2.5 points of margin the figure moves with any change of the write engine, so the case stays listed in `dv/known_issues.txt`. |
+| A tenant reset behind a stalled W channel takes longer than 3,000 cycles (tb_treset_writes) | With all 64 queues of 16 tenants busy and the W channel stalled in 30% of the cycles, so that payload writes are the bottleneck, the reset of tenant 7 does not end within 3,000 cycles. A copy of the program that polls longer measured 9,000 cycles at seed 1 with write responses 250 cycles after the data, against 13,509 before the write flight budget of the take. In a trace that sampled the busy inputs of the reset every 250 cycles, the write engine held no chunk of the tenant in 34 of 36 samples, while the descriptor engine, the scheduler, the key cache and the pipes still held work of it. Those units were not traced further. A likely reason is that every chunk of the tenant granted before the reset still passes a pipe as a discard and needs a free output slot, and output slots are freed at the rate of the stalled W channel. With 500 ns writes and no W stall the reset takes 371 cycles (tb_treset_writes_500ns). Every other tenant's output matches the model in each run. |
+| Payload writes are not shared by weight when they are the bottleneck (tb_measure_fair_writes) | Four backlogged tenants weighted 1, 2, 4 and 8 with 4 KiB jobs and a W channel stalled in 30% of the cycles: in the 13,291 windows of the span the weight-1 tenant gets 65.5% to 109.5% more than its share, the weight-2 tenant 71.4% to 108.7% more, the weight-4 tenant 15.7% to 23.4% more and the weight-8 tenant 37.6% to 49.1% less, against 5%. The write flight budget of the take moved the weight-8 tenant from -52.3% to -44.8% over the span. A monitor of the take (with a budget of four) found the weight-8 tenant at full credit with a listed record on 0.89 of its four queues on average, against 1.57 to 2.65 for the others, so the rest of the deviation comes from the chunks the pipes hand over, not from the take. The jobs of the case were doubled so that its span holds whole windows. |
+| The slow-write case passes with little margin (tb_measure_slow_write) | With a limit of 32 write tags per tenant and the write flight budget the six tenants beside a tenant whose writes are answered after 5 us lose 8.9% of their throughput and their latency rises by 8.5%, against 10% and 20%, at seed 1. With 1.1 points of margin the figure moves with any change of the write engine, so the case stays listed in `dv/known_issues.txt`. |
 | The order proof is undecided | The order proof (vb_mode, 2 queues, ECB, CBC and CTR chunks) does not close its induction step at depth 1. The last step that ended failed from a state that no run from reset reaches, and with the last invariant added the step had not ended after 13 minutes of solving, so the proof now stops at a timeout of 10 minutes. It is listed as `formal:order/order` in `dv/known_issues.txt`, so `make formal` reports it as KNOWN. Even when closed it leaves out GCM, XTS and inline chunks, block data, queue discard and sizes above 2 queues. The top-level service checker uses a starvation bound of 4,096 cycles, not the harness's wait bound, and the top-level key store checker does not follow tweak requests. |
 | The scheduler's wait and share proofs fail with the express rule, and its unbounded wait proof is undecided | With the express rule `sched` (3 queues in 2 tenants, chunks of 128 to 256 bytes, abc bmc3) finds a wait of 37 cycles against the harness's bound of 36 cycles, ending 51 cycles after reset. Queue 1 holds an express job whose pins the cache refuses, and after every retry period it is picked again ahead of queue 0, because a refused pin spends no express budget. The specification states its service bound in bytes, so it is open whether this is a fault or a low estimate. It is listed as `formal:sched/sched`. `sched_share` checks the byte bound between two queues of one tenant only, and fails it by one byte 35 cycles after reset: queue 1 reports no backlog in the two cycles after its grant, which the specification counts as ready, and the scheduler drops its remaining credit. It is listed as `formal:sched/sched_share`. `sched_bound` (abc pdr, 256-byte chunks, wait of 36 cycles) did not decide within 32 minutes, stops at a timeout of 10 minutes and is listed as `formal:sched/sched_bound`. |
 | Mutant M032 survives and is waived | It sets `last_write_valid_r` of vb_ghash in the first cycle after reset only, when the beat valid is still low, so the value is never written, compared or sent. No proof was written. |
