@@ -566,6 +566,7 @@ module vb_dma_wr_take
   a_shared_entries :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       32'(shared_entries_r) == shared_sum && 32'(shared_entries_r) <= SHARED_ENTRIES);
+
   // writing records taken and not yet ended, for the checks only
   int unsigned requests_open;
 
