@@ -93,8 +93,7 @@ Inline sector record            16                            first input beat, 
 ==============================  ============================  =====================================
 
 Landing slots are separate from read tags, so 64 reads can be outstanding while
-landed chunks wait for dispatch. Eight landing slots of pipe 0 are kept for the
-inline port (Inline port, Landing reserve). A zero-length chunk takes a landing slot but
+landed chunks wait for dispatch. A zero-length chunk takes a landing slot but
 no read tag and counts as landed at grant, so the data mover never reports it.
 An output slot holds 18 blocks because a chunk completes at most 17 blocks (15
 carried bytes and 256 new bytes) and GCM encryption adds the tag block.
@@ -256,9 +255,7 @@ Scheduler and data mover
 
 vb_dma keeps a free list of read tags and of landing slots per pipe and shows
 their heads (``o_tag_avail[p]``, ``o_tag_id[p]``, ``o_land_avail[p]``,
-``o_land_id[p]``). ``o_land_avail[0]`` leaves out the inline port's landing
-reserve and ``o_land_avail_any`` shows any free slot of pipe 0 (Inline port,
-Landing reserve). A grant on pipe ``p`` pulses ``i_alloc[p]`` with
+``o_land_id[p]``). A grant on pipe ``p`` pulses ``i_alloc[p]`` with
 ``i_alloc_has_tag[p]``, which pops the landing slot and, when set, the tag.
 Read tag IDs are global (0 to 63); pipe ``p`` owns tags
 ``[p*64/NUM_PIPES, (p+1)*64/NUM_PIPES)``. The data mover reports
@@ -1081,8 +1078,7 @@ vb_sched has 17 level-one clients: the 16 tenants and the port. The port's
 client has its own deficit, quantum and weight (INLINE_CFG) and is skipped
 when it has no part to offer (``i_inline_offer_valid`` with the key slot and
 tenant of the part), no free output slot or output part, no free landing slot
-of pipe 0 (``i_land_avail_any``, which includes the reserve), or its tenant is
-at a cap. Like a queue, it sits out the commit
+of pipe 0, or its tenant is at a cap. Like a queue, it sits out the commit
 cycle and the two cycles after a grant, and waits for a retry period after a
 refused pin. It takes turns only and is never an express client. The port keeps ``i_inline_offer_valid`` up during that rest,
 because the credit of a client whose offer drops is cleared. A grant to the port
@@ -1092,47 +1088,6 @@ unit of pipe 0, in the cycle in which vb_desc is silent because there was no
 grant to a queue. Caps are counted under the port's tenant. A part
 retires to the scheduler one cycle after its result is in the port's output
 slot (``i_inline_retire_valid`` of vb_sched).
-
-Landing reserve
-~~~~~~~~~~~~~~~
-
-Host chunks could hold all 64 landing slots of pipe 0 during their memory
-reads, and the port then lost its turns. Eight slots of pipe 0, one per input
-part, are therefore kept for the port. A host chunk may take a slot of pipe 0
-only while the free slots and the slots the port holds together number more
-than eight, so host chunks hold at most 56 slots of pipe 0. The port holds at
-most eight, one per input part, and at most seven while it offers a part, so
-it always finds a free slot when it offers one. The reserve is a count, and any
-free slot may go to the port.
-
-================================  ===========================================
-State                             Use
-================================  ===========================================
-``land_held_r`` (vb_inline_land)  landing slots the port holds, 0 to 8, up at
-                                  a grant to the port and down at the landing
-                                  release of one of its parts
-``release_r`` (vb_dma)            landing release of pipe 0 one cycle before,
-                                  which the free list counts one cycle late
-``unreserved_r`` (vb_dma)         registered ``o_land_avail[0]``
-================================  ===========================================
-
-``unreserved_r`` is computed from a lower bound of the next sum of the free
-count and ``land_held_r``. A landing release in the same cycle is taken as one
-of the port's, and a pop as one for a host chunk, because the grant is known
-too late to tell them apart. Both only refuse a host chunk for a cycle at the
-limit. The late pop selects between two compares prepared from registers, as
-the free list does for its head.
-
-The reserve needs no action on resets. A tenant reset of the port's tenant
-releases the port's landing slots through the discard path of pipe 0, and the
-port offers no part while the reset runs. An engine reset clears the count
-with the free lists. While the port is idle, or stops offering because its
-output space is full, the eight slots stay free and host chunks use 56 slots of
-pipe 0. A CAP_BUF_BYTES of the port's tenant below 4,096 bytes keeps the port
-under eight slots, and the rest of the reserve stays unused. Host queues of
-the port's own tenant get no slot of the reserve. A build with one pipe keeps
-the reserve on its only pipe, so host reads there are limited by 56 landing
-slots instead of the 64 read tags.
 
 Output
 ~~~~~~

@@ -7,8 +7,7 @@ fairness, isolation and destination mapping changes together with the write
 path. Rows R16 and R17 come from a review of the inline port's output
 space, the write engine's pipelined take and slot matching and the
 scheduler's registered room flags, made after their RTL was written, which
-found no fault in the inline port. Row L1 comes from a review of the
-inline port's landing reserve, made before its RTL. Each finding below was worked as a concrete case
+found no fault in the inline port. Each finding below was worked as a concrete case
 and the plan was changed. The last column names the test or run that covers
 the case, or says that none does yet.
 
@@ -347,18 +346,3 @@ Findings
        the express rule, which needs no chunk in flight and is limited per
        round.
      - tb_queues64_one_pipe, scheduler unit test scenarios late and isolate.
-   * - L1
-     - The inline port holds eight landing slots of pipe 0 and host chunks
-       stop at eight free ones. With a reserve counted on free slots alone,
-       host chunks then hold 48 slots, the eight free ones are usable by
-       nobody, and host chunks lose 16 slots of pipe 0 (of the only pipe in a
-       one-pipe build) instead of the eight planned.
-     - lost bandwidth
-     - The port reports the landing slots it holds, and a host chunk may take
-       a slot of pipe 0 only while the free slots and the port's slots
-       together exceed eight. Host chunks keep 56 slots whether the port is
-       busy or idle.
-     - Assertions that the port's count equals its landing marks and that
-       the host flag never passes the bound, inline unit testbench check of
-       the count against the grants not released, tb_measure_xts16,
-       tb_inline_host, tb_inline_min (one pipe).

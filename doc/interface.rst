@@ -213,8 +213,7 @@ CAP_BUF_BYTES changes value.
 
 A queue is ready while the engine offers a chunk of it, the queue's pipe has a
 landing slot and a read tag, and its tenant is under its caps, except in the
-two cycles after each of its own grants. On pipe 0 the landing slot must be
-outside the inline port's reserve (Inline storage port, Scheduling and caps). Between two queues that are ready
+two cycles after each of its own grants. Between two queues that are ready
 over an interval, the granted source bytes in that interval differ by no more
 than:
 
@@ -654,14 +653,6 @@ CAP_JOBS        sectors held by the port, counted apart from the tenant's job
                 entries
 CAP_CACHE       round-key cache entries pinned for the port's sectors
 ==============  ===============================================================
-
-Eight of the 64 landing slots of pipe 0 are kept for the port. A host chunk
-takes a landing slot of pipe 0 only while the free slots and the slots held by
-the port together number more than eight, so host chunks hold at most 56 slots
-of pipe 0 and the port finds a free slot whenever it offers a part. While the
-port is idle or its output space is full, the eight slots stay unused, also in
-a build with one pipe. A CAP_BUF_BYTES of the port's tenant below 4,096 bytes
-leaves part of them unused, and they are never lent to host chunks.
 
 A sector is held by the port from its first input beat to its last output
 beat. While CAP_JOBS is nonzero and the port holds that many sectors of its

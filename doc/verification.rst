@@ -97,9 +97,7 @@ must leave in order with its declared beat count, its status and either its
 expected data or zeros. The ``inline_treset`` runs add tenant resets of the
 port's tenant, accept ABORTED with zero data for any sector after the first
 reset, and fail when a beat is accepted during a reset or the port stays busy
-500 cycles into one. In every cycle the count of landing slots the port
-reports for the data mover's reserve must equal the grants whose landing slot
-the stand-in has not yet released, and it must be zero at the end.
+500 cycles into one.
 
 Destination mapper testbench
 ----------------------------

@@ -3,9 +3,7 @@ module vb_dma
   import vb_dma_pkg::*;
 #(
     parameter int unsigned NUM_QUEUES = 64,
-    parameter int unsigned NUM_PIPES = 2,
-    // landing slots of pipe 0 that only the inline port may take
-    parameter int unsigned INLINE_LAND_RESERVE = 0
+    parameter int unsigned NUM_PIPES  = 2
 ) (
     input  logic                          i_clk,
     input  logic                          i_rst_n,
@@ -48,8 +46,6 @@ module vb_dma
     output read_tag_t                     o_tag_id         [  NUM_PIPES],
     output logic        [  NUM_PIPES-1:0] o_land_avail,
     output land_t                         o_land_id        [  NUM_PIPES],
-    output logic                          o_land_avail_any,
-    input  logic        [       LAND_W:0] i_inline_held,
     input  logic        [  NUM_PIPES-1:0] i_alloc,
     input  logic        [  NUM_PIPES-1:0] i_alloc_has_tag,
     // chunk reads
@@ -195,7 +191,6 @@ module vb_dma
     logic      [$clog2(TAGS_PER_PIPE+1)-1:0] tag_free_count;
     logic      [   $clog2(LAND_SLOTS+1)-1:0] land_free_count;
     logic      [    $clog2(OUT_SLOTS+1)-1:0] out_free_count;
-    logic                                    land_avail_any;
 
     assign tag_push_id[0] = tag_free_id;
 
@@ -225,53 +220,13 @@ module vb_dma
     ) u_land_free (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
-        .o_avail     (land_avail_any),
+        .o_avail     (o_land_avail[p]),
         .o_id        (o_land_id[p]),
         .i_pop       (i_alloc[p]),
         .i_push      (i_land_free_valid[p]),
         .i_push_id   (land_push_id),
         .o_free_count(land_free_count)
     );
-
-    // landing reserve
-    // Host chunks may take a slot of pipe 0 only while the free slots and the
-    // inline port's slots together exceed the reserve. The registered flag is
-    // formed from a lower bound of the next sum, in which every release counts
-    // as the port's and an inline pop as the host's, so it may refuse a host
-    // chunk for a cycle but never passes the bound. The late pop only selects
-    // between two prepared compares.
-    if (p == 0 && INLINE_LAND_RESERVE != 0) begin : g_reserve
-      localparam int unsigned COUNT_W = LAND_W + 2;
-
-      logic               release_r;
-      logic [COUNT_W-1:0] room_kept;
-      logic [COUNT_W-1:0] room_need;
-      logic               unreserved_r;
-      logic               unreserved_nxt;
-
-      assign room_kept = COUNT_W'(land_free_count) + COUNT_W'(release_r) + COUNT_W'(i_inline_held);
-      assign room_need = COUNT_W'(INLINE_LAND_RESERVE) + COUNT_W'(i_land_free_valid[p]);
-      assign unreserved_nxt = (i_alloc[p] && land_avail_any) ? room_kept > room_need + 1'b1 :
-          room_kept > room_need;
-
-      always_ff @(posedge i_clk) begin
-        if (!i_rst_n) begin
-          release_r <= 1'b0;
-          unreserved_r <= 1'b1;
-        end else begin
-          release_r <= i_land_free_valid[p];
-          unreserved_r <= unreserved_nxt;
-        end
-      end
-
-      assign o_land_avail[p] = unreserved_r && i_rst_n;
-    end else begin : g_no_reserve
-      assign o_land_avail[p] = land_avail_any;
-    end
-
-    if (p == 0) begin : g_land_any
-      assign o_land_avail_any = land_avail_any;
-    end
 
     assign out_push[0] = skip_free_valid && (skip_free_pipe == pipe_t'(p));
     assign out_push[1] = sent_free_valid && (sent_free_pipe == pipe_t'(p));
@@ -326,11 +281,7 @@ module vb_dma
         o_tag_avail[p] == (tag_free_count != '0));
     a_land_avail_count :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        land_avail_any == (land_free_count != '0));
-    a_land_reserve :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_land_avail[p] |-> 32'(land_free_count) + (p == 0 ? 32'(i_inline_held) : 0) >
-        (p == 0 ? INLINE_LAND_RESERVE : 0));
+        o_land_avail[p] == (land_free_count != '0));
     a_out_avail_count :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_out_avail[p] == (out_free_count != '0));
@@ -530,10 +481,6 @@ module vb_dma
 
 `ifndef SYNTHESIS
   localparam int unsigned SHADOW = 16;
-
-  initial begin
-    a_reserve_size : assert (INLINE_LAND_RESERVE < LAND_SLOTS);
-  end
 
   // Data may lead its address on the bus, so the beats of each write burst
   // are counted and matched with the burst lengths in address order.

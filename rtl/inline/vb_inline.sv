@@ -62,7 +62,6 @@ module vb_inline
     output block_t                          o_land_rd_data,
     input  logic                            i_land_free_valid,
     input  land_t                           i_land_free_slot,
-    output logic        [         LAND_W:0] o_land_held,
     // results of pipe 0 in the port's output slots
     input  logic                            i_out_wr_valid,
     input  out_t                            i_out_wr_slot,
@@ -290,8 +289,7 @@ module vb_inline
       .o_rd_data       (o_land_rd_data),
       .i_free_valid    (i_land_free_valid),
       .i_free_slot     (i_land_free_slot),
-      .o_part_held     (part_held),
-      .o_land_held     (o_land_held)
+      .o_part_held     (part_held)
   );
 
   // A part whose sector failed before its offer is dropped at the head.

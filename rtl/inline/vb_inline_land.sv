@@ -30,8 +30,7 @@ module vb_inline_land
     output block_t                     o_rd_data,
     input  logic                       i_free_valid,
     input  land_t                      i_free_slot,
-    output logic     [   IN_PARTS-1:0] o_part_held,
-    output logic     [       LAND_W:0] o_land_held
+    output logic     [   IN_PARTS-1:0] o_part_held
 );
 
   localparam int unsigned RAM_DEPTH = IN_PARTS * PART_BEATS;
@@ -45,7 +44,6 @@ module vb_inline_land
   logic     [  IN_PARTS-1:0] take_mask;
   logic     [  IN_PARTS-1:0] land_free_mask;
   logic                      land_free_mine;
-  logic     [      LAND_W:0] land_held_r;
 
   logic                      notice_push_r;
   land_t                     notice_land_r;
@@ -114,17 +112,6 @@ module vb_inline_land
       part_of_r[i_map_land] <= i_map_part;
     end
   end
-
-  // landing slots held, for the data mover's reserve
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      land_held_r <= '0;
-    end else begin
-      land_held_r <= land_held_r + (LAND_W + 1)'(i_map_valid) - (LAND_W + 1)'(land_free_mine);
-    end
-  end
-
-  assign o_land_held = land_held_r;
 
   // landed notices, two cycles after the grant and never beside the data mover's
   always_ff @(posedge i_clk) begin
@@ -216,10 +203,6 @@ module vb_inline_land
       i_wr_valid |-> !free_r[i_wr_part] || (i_part_take && i_wr_part == o_part_id));
   a_read_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_mine |-> i_rd_offset[3:0] == '0);
-  a_land_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) land_held_r == ($countones(
-      mine_r
-  )) && 32'(land_held_r) <= IN_PARTS);
   a_notice_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) notice_push_r |-> notice_ready);
 `endif

@@ -24,8 +24,6 @@ module vb_sched
     input  read_tag_t                     i_tag_id              [  NUM_PIPES],
     input  logic        [  NUM_PIPES-1:0] i_land_avail,
     input  land_t                         i_land_id             [  NUM_PIPES],
-    // pipe 0 with the inline port's landing reserve, which i_land_avail leaves out
-    input  logic                          i_land_avail_any,
     output logic        [  NUM_PIPES-1:0] o_alloc,
     output logic        [  NUM_PIPES-1:0] o_alloc_has_tag,
     // round-key cache pins
@@ -225,7 +223,7 @@ module vb_sched
 
   assign inline_hazard = (cand_valid_r && cand_inline_r) || inline_granted1_r || inline_granted2_r;
   assign inline_eligible = i_inline_offer_valid && !inline_hazard && !inline_pin_wait_r &&
-      i_land_avail_any && |(inline_offer_tenant_oh & buf_room & tag_room_zero);
+      i_land_avail[0] && |(inline_offer_tenant_oh & buf_room & tag_room_zero);
   assign client_backlog = {i_inline_offer_valid, tenant_backlog};
   assign client_clear = {|(inline_tenant_oh & i_tenant_clear), i_tenant_clear};
 
@@ -523,8 +521,7 @@ module vb_sched
   assign commit_live = |(cand_queue_oh_r & queue_backlog & offer_valid) ||
       (cand_inline_r && i_inline_offer_valid);
   assign commit_cap = |(cand_tenant_oh_r & buf_room & (cand_has_tag_r ? tag_room : tag_room_zero));
-  assign commit_room = |(cand_pipe_oh & (i_land_avail | NUM_PIPES'(cand_inline_r && i_land_avail_any)) &
-      (i_tag_avail | {NUM_PIPES{!cand_has_tag_r}}));
+  assign commit_room = |(cand_pipe_oh & i_land_avail & (i_tag_avail |{NUM_PIPES{!cand_has_tag_r}}));
 
   // The candidate's credit needs no check here. Its queue cannot have been
   // charged since the select, and its tenant was selected with more than a
@@ -711,9 +708,7 @@ module vb_sched
       o_grant.valid |-> !i_queue_discard[grant_queue_index] &&
       i_queue_cfg[grant_queue_index].enable);
   a_alloc_land_avail :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_grant.valid |-> (o_alloc & ~i_land_avail) == '0);
-  a_inline_land_avail :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_inline_grant |-> i_land_avail_any);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_alloc & ~i_land_avail) == '0);
   a_alloc_tag_avail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_alloc_has_tag & ~(i_tag_avail & o_alloc)) == '0);

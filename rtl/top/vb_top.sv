@@ -207,8 +207,6 @@ module vb_top
   read_tag_t                    tag_id             [NUM_PIPES];
   logic        [ NUM_PIPES-1:0] land_avail;
   land_t                        land_id            [NUM_PIPES];
-  logic                         land_avail_any;
-  logic        [      LAND_W:0] inline_land_held;
   logic        [ NUM_PIPES-1:0] land_valid;
   land_t                        land_slot          [NUM_PIPES];
   status_e                      land_status        [NUM_PIPES];
@@ -491,7 +489,6 @@ module vb_top
       .i_tag_id          (tag_id),
       .i_land_avail      (land_avail),
       .i_land_id         (land_id),
-      .i_land_avail_any  (land_avail_any),
       .o_alloc           (alloc),
       .o_alloc_has_tag   (alloc_has_tag),
       .o_pin_req_valid   (pin_req_valid),
@@ -728,9 +725,8 @@ module vb_top
   end
 
   vb_dma #(
-      .NUM_QUEUES         (NUM_QUEUES),
-      .NUM_PIPES          (NUM_PIPES),
-      .INLINE_LAND_RESERVE(vb_inline_pkg::IN_PARTS)
+      .NUM_QUEUES(NUM_QUEUES),
+      .NUM_PIPES (NUM_PIPES)
   ) u_dma (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -771,8 +767,6 @@ module vb_top
       .o_tag_id         (tag_id),
       .o_land_avail     (land_avail),
       .o_land_id        (land_id),
-      .o_land_avail_any (land_avail_any),
-      .i_inline_held    (inline_land_held),
       .i_alloc          (alloc),
       .i_alloc_has_tag  (alloc_has_tag),
       .i_chunk_valid    (chunk_valid),
@@ -887,7 +881,6 @@ module vb_top
       .o_land_rd_data     (inline_rd_data),
       .i_land_free_valid  (land_free_valid[0]),
       .i_land_free_slot   (land_free_slot[0]),
-      .o_land_held        (inline_land_held),
       .i_out_wr_valid     (out_wr_inline[0]),
       .i_out_wr_slot      (out_wr_slot[0]),
       .i_out_wr_block     (out_wr_block[0]),

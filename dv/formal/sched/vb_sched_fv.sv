@@ -101,7 +101,6 @@ module vb_sched_fv
       .i_tag_id              (i_tag_id),
       .i_land_avail          (i_land_avail),
       .i_land_id             (i_land_id),
-      .i_land_avail_any      (i_land_avail[0]),
       .o_alloc               (alloc),
       .o_alloc_has_tag       (alloc_has_tag),
       .o_pin_req_valid       (pin_req_valid),

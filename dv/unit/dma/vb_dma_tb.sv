@@ -53,7 +53,6 @@ module vb_dma_tb;
   logic        [  NUM_PIPES-1:0] tag_avail;
   read_tag_t                     tag_id          [  NUM_PIPES];
   logic        [  NUM_PIPES-1:0] land_avail;
-  logic                          land_avail_any;
   land_t                         land_id         [  NUM_PIPES];
   logic        [  NUM_PIPES-1:0] alloc;
   logic        [  NUM_PIPES-1:0] alloc_has_tag;
@@ -159,8 +158,6 @@ module vb_dma_tb;
       .o_tag_id         (tag_id),
       .o_land_avail     (land_avail),
       .o_land_id        (land_id),
-      .o_land_avail_any (land_avail_any),
-      .i_inline_held    ('0),
       .i_alloc          (alloc),
       .i_alloc_has_tag  (alloc_has_tag),
       .i_chunk_valid    (chunk_valid),
@@ -633,7 +630,7 @@ module vb_dma_tb;
   function automatic void check_quiet_in_reset();
     check(
         !(m_awvalid || m_wvalid || m_arvalid || m_rready || m_bready || tag_avail != '0 ||
-            land_avail != '0 || land_avail_any || out_avail != '0 || land_valid != '0 || tag_free_valid ||
+            land_avail != '0 || out_avail != '0 || land_valid != '0 || tag_free_valid ||
             dst_req_valid || dst_seg_ready || retire_valid || cr_req_ready || cr_rsp_valid ||
             cw_req_ready || cw_data_ready || cw_rsp_valid || log_valid || tenant_busy != '0),
         "an output is active in reset");
@@ -699,8 +696,6 @@ module vb_dma_tb;
           check(tag_avail == '1 && land_avail == '1 && out_avail == '1,
                 "free lists not offered after reset");
         end
-        // no landing reserve in this build
-        check(land_avail_any == land_avail[0], "pipe 0 landing flags differ without a reserve");
         check_ids();
         observe_log();
       end

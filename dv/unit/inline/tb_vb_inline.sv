@@ -84,7 +84,6 @@ module tb_vb_inline;
   block_t land_rd_data;
   logic land_free_valid;
   land_t land_free_slot;
-  logic [LAND_W:0] land_held;
 
   logic out_wr_valid;
   out_t out_wr_slot;
@@ -144,7 +143,6 @@ module tb_vb_inline;
       .o_land_rd_data     (land_rd_data),
       .i_land_free_valid  (land_free_valid),
       .i_land_free_slot   (land_free_slot),
-      .o_land_held        (land_held),
       .i_out_wr_valid     (out_wr_valid),
       .i_out_wr_slot      (out_wr_slot),
       .i_out_wr_block     (out_wr_block),
@@ -546,13 +544,6 @@ module tb_vb_inline;
       @(negedge clk);
       reset_step();
       #1;
-      if (32'(land_held) != LAND_SLOTS - land_free_list.size()) begin
-        fail($sformatf(
-             "%0d landing slots held, %0d granted and not released",
-             land_held,
-             LAND_SLOTS - land_free_list.size()
-             ));
-      end
       drive();
       pipe_step();
       pipe_data();
@@ -566,7 +557,6 @@ module tb_vb_inline;
     repeat (10) @(negedge clk);
     if (sectors_out != SECTORS) fail($sformatf("%0d of %0d sectors out", sectors_out, SECTORS));
     if (!idle) fail("port not idle at the end");
-    if (land_held != '0) fail("landing slots held at the end");
     if (tenant_busy != '0) fail("tenant busy at the end");
     if (retired != granted) fail($sformatf("%0d parts granted, %0d retired", granted, retired));
     $display("INFO %0d sectors, %0d aborted, %0d parts, %0d cycles", sectors_out, aborted, granted,

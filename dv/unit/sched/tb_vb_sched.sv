@@ -193,7 +193,6 @@ module tb_vb_sched
       .i_tag_id          (tag_id),
       .i_land_avail      (land_avail),
       .i_land_id         (land_id),
-      .i_land_avail_any  (land_avail[0]),
       .o_alloc           (alloc),
       .o_alloc_has_tag   (alloc_has_tag),
       .o_pin_req_valid   (pin_req_valid),
