@@ -1129,7 +1129,14 @@ the tree before the scheduler's express rule, and 25.3 % less with it. In
 82 % of the cycles in which it offers a part, pipe 0 has no free landing slot,
 because host chunks hold all 64 during their memory reads. The host tenants
 are then served on pipe 1, level-one rounds end while the port waits, and the
-port can carry at most one quantum into the next round.
+port can carry at most one quantum into the next round. A reserve of eight
+landing slots of pipe 0 that only the port could take, with host chunks
+limited to 56 slots of pipe 0, left the port 25.9 % below its share and put
+the weight-8 tenant 82.5 % below its own, over a span of 236,288 bytes
+(``tb_measure_inline_fair``, ``make test``). The reserve was taken out. With a
+landing slot always free, the port's eight input parts, which wait in pipe 0
+behind the host streams of the dispatcher's round robin, are the likely next
+limit, but this was not counted.
 
 Key interlock and tenant reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
