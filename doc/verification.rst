@@ -607,6 +607,51 @@ several builds ``tb_measure_fair_w8_s1`` and ``tb_measure_slow_sgl_s1`` each
 took about 30 minutes of wall time (236,072 and 264,857 cycles), beyond the
 900-second limit of ``make test``.
 
+Isolation over seeds
+~~~~~~~~~~~~~~~~~~~~
+
+The isolation tests were run at seeds 1 to 6 with ``make test``, and seed 1
+gave the figures of the CI run. The seed changes the jobs of the other queues
+(direction, AAD and tag length for GCM) and the random stream of the
+testbench memory, which picks the next read to return at random among the
+reads whose latency has passed. The suite runs every test at seed 1, and a
+test that misses the target at another seed also at its worst seed.
+
+==============================  ===============================================  ============
+Test                            Cycles at seeds 1 to 6                           Missed at
+==============================  ===============================================  ============
+tb_measure_isolation_ecb        ECB 1,324, 1,081, 1,180, 2,577, 2,150, 1,178,    2, 4, 5, 6
+                                CTR 1,166, 1,648, 1,140, 1,383, 1,177, 1,551
+tb_measure_isolation_cbc        ECB 930, 959, 962, 936, 975, 987,                none
+                                CTR 986, 982, 941, 949, 965, 955
+tb_measure_isolation_gcm        1,404, 1,114, 1,244, 2,634, 2,237, 1,210         4, 5
+tb_measure_isolation_gcm_cbc    1,011, 988, 1,028, 995, 1,018, 1,025             none
+tb_measure_isolation_gcm_xts    1,404, 1,113, 1,245, 2,634, 2,237, 1,210         4, 5
+tb_measure_isolation_gcm_gcm    1,702, 1,381, 1,794, 1,559, 1,446, 2,544         1, 3, 4, 6
+==============================  ===============================================  ============
+
+The GCM job of tb_measure_isolation_gcm_gcm was traced at the top level at
+seeds 1, 2 and 6. Its two reads take most of the spread. Up to 64 payload
+reads of 256 bytes and the descriptor reads are outstanding on the one R
+channel, more than its 32 bytes per cycle return in one memory latency of 267
+cycles, so ready reads wait in the memory for a random time. CBC encryption
+runs at about a third of the rate of ECB (46.3 against 126.7 Gb/s in
+tb_measure_cbc32 and tb_measure_ecb16), so beside CBC load the channel is not
+full and every seed meets the target.
+
+=================================================  ======  ======  ======
+Stage (cycles)                                     Seed 1  Seed 2  Seed 6
+=================================================  ======  ======  ======
+doorbell to the descriptor read address            10      10      10
+descriptor read, address to last beat              337     381     1,668
+offer and express grant to the payload read        26      26      26
+payload read, address to last beat                 768     424     287
+mode unit, last beat to the output slot hand-over  206     139     204
+hand-over to retirement, with the payload write    318     360     322
+retirement to the completion entry written         37      41      27
+total                                              1,702   1,381   2,544
+=================================================  ======  ======  ======
+
 Key slot reuse
 ~~~~~~~~~~~~~~
 

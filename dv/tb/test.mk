@@ -90,7 +90,7 @@ $(eval $(call tb_generated,measure_treset,default,1))
 $(eval $(call tb_generated,measure_xts16,default,1))
 $(eval $(call tb_generated,measure_fair_w8,default,1))
 $(eval $(call tb_generated,measure_isolation_gcm_cbc,default,1))
-$(eval $(call tb_generated,measure_isolation_gcm_xts,default,1))
+$(eval $(call tb_generated,measure_isolation_gcm_xts,default,1 4))
 $(eval $(call tb_generated,measure_isolation_gcm_gcm,default,1 6))
 
 # other tenants beside one whose destination tables or writes answer after 5 us

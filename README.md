@@ -120,10 +120,10 @@ Figures at 533 MHz. Each row names the target that measured it.
 | The same with the 16-byte jobs at weight 8 | weight 8 -88.0%, weight 1 +233.1%, weight 2 +229.3%, weight 4 +3.2%, missed | within 5% in every window | `make coverage` (CI test run), tb_measure_fair_w8 |
 | Bytes written per tenant, weights 1:2:4:8, 4 KiB jobs, payload writes the bottleneck (W stalled in 30% of the cycles) | over the span weight 1 +179.1%, weight 2 +103.0%, weight 4 +8.4%, weight 8 -52.3%, a span shorter than one window, missed | within 5% in every window | `make coverage` (CI test run), tb_measure_fair_writes |
 | Inline port at weight 4 beside four tenants weighted 1, 2, 4 and 8 | the port 25.3% below its share over the span, weight 1 +147.6%, weight 2 +133.0%, weight 4 +26.3%, weight 8 -52.2%, missed | within 5% in every window | `make coverage` (CI test run), tb_measure_inline_fair |
-| 64-byte GCM encryption from an idle queue, 63 queues of ECB and CTR, 500 ns reads and writes | 1,404 cycles at seed 1, 1,114 to 2,634 over seeds 1 to 6, missed at seeds 4 and 5 | 1,500 cycles | `make coverage` (CI test run) for seed 1, `make test` for seeds 2 to 6, tb_measure_isolation_gcm |
-| The same job beside 63 queues of XTS, of GCM and of CBC encryption | 1,404, 1,702 and 1,011 cycles, GCM missed | 1,500 cycles | `make coverage` (CI test run), tb_measure_isolation_gcm_xts, _gcm, _cbc |
-| 64-byte ECB job, then 64-byte CTR job, from an idle queue, 63 queues of ECB and CTR | 1,324 and 1,166 cycles at seed 1, 1,081 to 2,577 over seeds 1 to 6, missed at seeds 2, 4, 5 and 6 | 1,500 cycles (for GCM) | `make coverage` (CI test run) for seed 1, `make test` for seeds 2 to 6, tb_measure_isolation_ecb |
-| 64-byte ECB job, then 64-byte CTR job, from an idle queue, 63 queues of CBC encryption | 930 and 986 cycles | 1,500 cycles (for GCM) | `make coverage` (CI test run), tb_measure_isolation_cbc |
+| 64-byte GCM encryption from an idle queue, 63 queues of ECB and CTR, 500 ns reads and writes | 1,404 cycles at seed 1, 1,114 to 2,634 over seeds 1 to 6, missed at seeds 4 and 5 | 1,500 cycles | `make coverage` (CI test run) for seed 1, `make test` for seeds 1 to 6, tb_measure_isolation_gcm |
+| The same job beside 63 queues of XTS, of GCM and of CBC encryption | at seed 1 1,404, 1,702 and 1,011 cycles. Over seeds 1 to 6 beside XTS 1,113 to 2,634, missed at seeds 4 and 5, beside GCM 1,381 to 2,544, missed at seeds 1, 3, 4 and 6, beside CBC 988 to 1,028, met at every seed | 1,500 cycles | `make coverage` (CI test run) for seed 1, `make test` for seeds 1 to 6, tb_measure_isolation_gcm_xts, _gcm, _cbc |
+| 64-byte ECB job, then 64-byte CTR job, from an idle queue, 63 queues of ECB and CTR | 1,324 and 1,166 cycles at seed 1, 1,081 to 2,577 over seeds 1 to 6, missed at seeds 2, 4, 5 and 6 | 1,500 cycles (for GCM) | `make coverage` (CI test run) for seed 1, `make test` for seeds 1 to 6, tb_measure_isolation_ecb |
+| 64-byte ECB job, then 64-byte CTR job, from an idle queue, 63 queues of CBC encryption | 930 and 986 cycles at seed 1, 930 to 987 and 941 to 986 over seeds 1 to 6 | 1,500 cycles (for GCM) | `make coverage` (CI test run) for seed 1, `make test` for seeds 1 to 6, tb_measure_isolation_cbc |
 | 64-byte ECB job, then 64-byte CTR job, on an idle engine | 920 and 920 cycles | none | `make coverage` (CI test run), tb_measure_latency_idle |
 | Six tenants beside a tenant whose destination SGL tables answer after 5 us, against the same jobs alone | throughput -78.1%, mean completion latency +299.6%, missed | -10% and +20% | `make coverage` (CI test run), tb_measure_slow_sgl |
 | Six tenants beside a tenant whose destinations answer writes after 5 us, against the same jobs alone | throughput -7.5%, mean completion latency +7.6% | -10% and +20% | `make coverage` (CI test run), tb_measure_slow_write |
@@ -382,7 +382,7 @@ testbench. Its first pass would still need about 6 GB.
 
 | Issue | Reason |
 |---|---|
-| The isolation latency target is missed at some seeds in every isolation case beside ECB, CTR and GCM load (tb_measure_isolation_gcm_gcm, tb_measure_isolation_gcm, tb_measure_isolation_ecb) | Over seeds 1 to 6 the 64-byte GCM job beside 63 queues of GCM jobs takes 1,381 to 2,544 cycles and misses 1,500 at seeds 1, 3, 4 and 6. Beside ECB and CTR load it takes 1,114 to 2,634 cycles and misses at seeds 4 and 5, and the ECB and CTR jobs take 1,081 to 2,577 cycles and miss at seeds 2, 4, 5 and 6. Traces of the GCM job beside GCM load at seeds 1, 2 and 6 show where the time goes. Its descriptor read and its payload read take 1,105, 805 and 1,955 cycles together, against 267 cycles of memory latency each. Up to 64 payload reads and the descriptor reads are outstanding on the one R channel, more than it returns in 267 cycles, and the testbench memory picks the next ready read at random, so how long a read waits depends on the random stream. The other stages change little between seeds: about 21 cycles from the descriptor to the grant, 137 to 204 cycles in the mode unit (six issues taken round robin among the busy streams of the pipe) and 304 to 353 cycles for the payload write. The 1,438 cycles that the earlier tree took at seed 1 lie inside this spread, and the earlier tree was not traced. Bounding the payload reads in flight near what the R channel returns in one memory latency (about 33 reads of 256 bytes at 500 ns) would shorten the wait, and is not done. The failing seeds 4 and 6 are in the suite as tb_measure_isolation_ecb_s4, tb_measure_isolation_gcm_s4 and tb_measure_isolation_gcm_gcm_s6. |
+| The isolation latency target is missed at some seeds in every isolation case beside ECB, CTR, XTS and GCM load (tb_measure_isolation_gcm_gcm, tb_measure_isolation_gcm, tb_measure_isolation_gcm_xts, tb_measure_isolation_ecb) | Over seeds 1 to 6 the 64-byte GCM job beside 63 queues of GCM jobs takes 1,381 to 2,544 cycles and misses 1,500 at seeds 1, 3, 4 and 6. Beside ECB and CTR load it takes 1,114 to 2,634 cycles and misses at seeds 4 and 5, beside XTS load 1,113 to 2,634 cycles with misses at the same seeds, and the ECB and CTR jobs take 1,081 to 2,577 cycles and miss at seeds 2, 4, 5 and 6. Traces of the GCM job beside GCM load at seeds 1, 2 and 6 show where the time goes. Its descriptor read and its payload read take 1,105, 805 and 1,955 cycles together, against 267 cycles of memory latency each. Up to 64 payload reads and the descriptor reads are outstanding on the one R channel, more than it returns in 267 cycles, and the testbench memory picks the next ready read at random, so how long a read waits depends on the random stream. The other stages change little between seeds: 26 cycles from the descriptor to the payload read address, 139 to 206 cycles in the mode unit (six issues taken round robin among the busy streams of the pipe) and 318 to 360 cycles from the hand-over of the output slot to retirement. The 1,438 cycles that the earlier tree took at seed 1 lie inside this spread, and the earlier tree was not traced. Bounding the payload reads in flight near what the R channel returns in one memory latency (about 33 reads of 256 bytes at 500 ns) could shorten the wait. It was not tried. The failing seeds 4 and 6 are in the suite as tb_measure_isolation_ecb_s4, tb_measure_isolation_gcm_s4, tb_measure_isolation_gcm_xts_s4 and tb_measure_isolation_gcm_gcm_s6. |
 | The fairness target is missed (tb_measure_fair, tb_measure_fair_w8) | With the 8 KiB fetch bound per queue, the job entry rules, 32 control read tags, the cap reset values and the express rule, the tenant of 16-byte jobs gets 40.8% less than its share over the span at weight 1 (64.9% less before) and 88.0% less at weight 8 (98.5% before). The scheduler proof `sched_share` shows one likely cause: a queue whose backlog drops in the two cycles after its own grant, before its next job is offered, loses the rest of its credit, so a ring of one-chunk jobs keeps little of its quantum. This was not confirmed by a trace at the top level. In the scheduler unit test every queue of scenario fair8 stays within 3.41% of its share in every 256 KiB window. |
 | The inline port's share is missed (tb_measure_inline_fair) | The port at weight 4 beside four backlogged tenants weighted 1, 2, 4 and 8 gets 25.3% less than its share over the span (78.4% less before the port kept its offer up through the scheduler's rest and returned output slot numbers at hand-over), and the tenants weighted 1 and 2 get 148% and 133% more than theirs. Every sector and job matches the model. On the port's own tree, before the scheduler changes, pipe 0 had no free landing slot in 82% of the cycles in which the port offered a part. |
 | A tenant with slow destination SGL tables slows the others (tb_measure_slow_sgl) | The destination mapper now parks a queue that waits for its SGL read and serves the other queues, and the write engine matches segments by output slot. The six other tenants still lose 78.1% of their throughput and their latency rises by 300%, against 10% and 20%. With the mapper and the write engine change alone, before the scheduler changes, the loss was 38.7%. The remaining cause was not traced. |
