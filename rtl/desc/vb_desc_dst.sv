@@ -40,6 +40,7 @@ module vb_desc_dst
     input  logic                       i_sgl_req_ready,
     output sgl_req_t                   o_sgl_req,
     output logic      [NUM_QUEUES-1:0] o_sgl_busy,
+    output logic      [NUM_QUEUES-1:0] o_parked,
     // job status
     output logic                       o_err_valid,
     output job_t                       o_err_job,
@@ -691,6 +692,7 @@ module vb_desc_dst
 
   assign o_dst_queue_ready = ~busy_r;
   assign o_sgl_busy = buf_pend_r;
+  assign o_parked = parked_r;
 
 `ifndef SYNTHESIS
   // bytes left of each queue's request, counted at the write engine

@@ -71,6 +71,7 @@ module tb_vb_desc_dst #(
   logic                          sgl_req_ready;
   sgl_req_t                      sgl_req;
   logic        [ NUM_QUEUES-1:0] sgl_busy;
+  logic        [ NUM_QUEUES-1:0] parked;
   logic                          err_valid;
   job_t                          err_job;
   status_e                       err_status;
@@ -106,6 +107,7 @@ module tb_vb_desc_dst #(
       .i_sgl_req_ready  (sgl_req_ready),
       .o_sgl_req        (sgl_req),
       .o_sgl_busy       (sgl_busy),
+      .o_parked         (parked),
       .o_err_valid      (err_valid),
       .o_err_job        (err_job),
       .o_err_status     (err_status)
@@ -119,6 +121,7 @@ module tb_vb_desc_dst #(
   out_req_t    outstanding   [NUM_QUEUES];
   int          slot_queue    [SLOTS];
   int          next_slot;
+  int          parked_cycles [NUM_QUEUES];
   sgl_read_t   sgl_reads     [$];
   job_c        table_owner   [longint];
   bit          store_grant_pending;
@@ -338,6 +341,16 @@ module tb_vb_desc_dst #(
         outstanding[q].open = 1'b0;
       end
     end else begin
+      // the parked bits name only queues with a request in the mapper
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (parked[q]) begin
+          parked_cycles[q]++;
+          if (!outstanding[q].open) begin
+            fail($sformatf("queue %0d shown parked with no request in the mapper", q));
+          end
+        end
+      end
+
       rel_valid <= 1'b0;
       if (drop_job >= 0) begin
         rel_valid <= 1'b1;
@@ -554,12 +567,22 @@ module tb_vb_desc_dst #(
     b = new_job(take_id(), 1, 1'b0, 6000, 10);
     make_flat(b);
     split_requests(b, 16, 256);
+    parked_cycles[0] = 0;
+    parked_cycles[1] = 0;
     add_job(a);
     add_job(b);
     wait_idle(50000);
     $display("  %0d requests of queue 1 finished while a request of queue 0 was open", passes);
     if (passes < 10) begin
       fail("queue 1 did not pass the parked queue 0");
+    end
+    $display("  queue 0 shown parked for %0d cycles, queue 1 for %0d", parked_cycles[0],
+             parked_cycles[1]);
+    if (parked_cycles[0] < SGL_LATENCY_SLOW / 2) begin
+      fail("queue 0 was not shown parked while its SGL read was slow");
+    end
+    if (parked_cycles[1] != 0) begin
+      fail("queue 1 without SGL was shown parked");
     end
   endtask
 
