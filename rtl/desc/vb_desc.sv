@@ -107,6 +107,7 @@ module vb_desc
   logic        [   NUM_QUEUES-1:0] rd_queue_busy;
   logic        [   NUM_QUEUES-1:0] src_sgl_busy;
   logic        [   NUM_QUEUES-1:0] dst_sgl_busy;
+  logic        [   NUM_QUEUES-1:0] dst_parked;
   logic        [   NUM_QUEUES-1:0] desc_err;
   logic                            head_valid;
   queue_t                          head_queue;
@@ -526,6 +527,7 @@ module vb_desc
       .i_discard_settled(discard_settled),
       .i_restart        (restart),
       .i_wake           (wake),
+      .i_dst_parked     (dst_parked),
       .i_src_ptr        (src_ptr),
       .i_src_valid      (src_valid),
       .i_adm_done       (job_adm_done),
@@ -619,6 +621,7 @@ module vb_desc
       .i_sgl_req_ready  (dst_req_ready),
       .o_sgl_req        (dst_req),
       .o_sgl_busy       (dst_sgl_busy),
+      .o_parked         (dst_parked),
       .o_err_valid      (dst_err_valid),
       .o_err_job        (dst_err_job),
       .o_err_status     (dst_err_status)

@@ -12,6 +12,7 @@ module vb_desc_cut
     input  logic       [NUM_QUEUES-1:0] i_discard_settled,
     input  logic       [NUM_QUEUES-1:0] i_restart,
     input  logic       [NUM_QUEUES-1:0] i_wake,
+    input  logic       [NUM_QUEUES-1:0] i_dst_parked,
     // job table
     input  job_t                        i_src_ptr        [NUM_QUEUES],
     input  logic       [NUM_QUEUES-1:0] i_src_valid,
@@ -170,7 +171,9 @@ module vb_desc_cut
   src_cursor_t                   s4_write;
 
   // stage 0: pick a queue whose chunk is wanted and not in the pipeline
-  assign eligible = dirty_r & ~busy_r & ~i_pending & ~i_queue_discard;
+  // A queue whose destination request is parked on a table read gets no new
+  // chunk, so its output cannot take the output slots of other queues.
+  assign eligible = dirty_r & ~busy_r & ~i_pending & ~i_queue_discard & ~i_dst_parked;
 
   vb_rr_arb #(
       .N(NUM_QUEUES)
@@ -584,6 +587,8 @@ module vb_desc_cut
   a_zero_only_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s3_kind_r == PASS_ZERO |-> s3_cur_r.first);
+  a_pick_not_parked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pick_grant & i_dst_parked) == '0);
   a_pick_not_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (pick_grant & busy_r) == '0);
   a_no_arrival_into_full :
