@@ -509,6 +509,21 @@ back and clears the busy bit. Because a queue has one request in the mapper at
 most, the cursor RAM needs no bypass, and a park record is written at least one
 cycle before it is read.
 
+The parked bits also go to the cutter, which picks no queue whose bit is set.
+A queue whose destination request waits for a table read is therefore offered
+no new chunk. Only the chunk already offered and one in the cut stages can
+still be granted, so the queue keeps the chunks it was granted before it
+parked and takes new ones only as fast as its table reads return. Without
+this rule the scheduler goes on granting the queue its share while none of
+its records can be written. A trace of tb_measure_slow_sgl (``make test``
+with a monitor added to the testbench) on the tree before this rule showed
+the slow tenant's two queues holding 75 chunks 3,500 cycles after their
+doorbells, and every output and landing slot of the pipe both were bound to.
+The other tenants' queues bound to that pipe waited behind them while the
+other pipe stood idle. The rule does not
+bound the chunks granted before the first park, about one grant-to-request
+latency (read, landing, pipe and take) at the queue's share.
+
 Each queue has at most one table read pending. Stage 3 writes the read (table
 address and lanes) to the queue's entry of u_fetch_ram and sets the queue's
 request bit, and an arbiter issues the requested reads round robin through a

@@ -7,8 +7,9 @@ fairness, isolation and destination mapping changes together with the write
 path. Rows R16 and R17 come from a review of the inline port's output
 space, the write engine's pipelined take and slot matching and the
 scheduler's registered room flags, made after their RTL was written, which
-found no fault in the inline port. Each finding below was worked as a concrete case
-and the plan was changed. The last column names the test or run that covers
+found no fault in the inline port. A review of the rule that cuts no chunk
+of a queue whose destination request is parked found no fault. Each finding
+below was worked as a concrete case and the plan was changed. The last column names the test or run that covers
 the case, or says that none does yet.
 
 Findings

@@ -213,7 +213,9 @@ CAP_BUF_BYTES changes value.
 
 A queue is ready while the engine offers a chunk of it, the queue's pipe has a
 landing slot and a read tag, and its tenant is under its caps, except in the
-two cycles after each of its own grants. Between two queues that are ready
+two cycles after each of its own grants. The engine offers no new chunk of a
+queue while the write of one of its chunks waits for a destination SGL table
+read. Between two queues that are ready
 over an interval, the granted source bytes in that interval differ by no more
 than:
 
