@@ -576,9 +576,9 @@ tb_measure_fair_w8_s1              28,667 windows, lowest and highest deviation:
 tb_measure_isolation_gcm_cbc_s1    1,368 cycles                                    yes
 tb_measure_isolation_gcm_xts_s1    1,554 cycles                                    no
 tb_measure_isolation_gcm_gcm_s1    2,400 cycles                                    no
-tb_measure_slow_sgl_s1             alone 56.6 Gb/s and a mean latency of 17,686    no
-                                   cycles, beside the slow tables 7.2 Gb/s
-                                   (-87.3%) and 196,593 cycles (+1,012%)
+tb_measure_slow_sgl_s1             alone 108.8 Gb/s and a mean latency of 9,060    yes
+                                   cycles, beside the slow tables 107.2 Gb/s
+                                   (-1.5%) and 9,286 cycles (+2.5%)
 tb_measure_slow_write_s1           alone 95.0 Gb/s and 9,803 cycles, beside the    no
                                    slow writes 38.7 Gb/s (-59.3%) and 31,816
                                    cycles (+225%)
@@ -602,10 +602,12 @@ miss their shares by more (weight 1 up to +42.1%, weight 4 down to -40.3%),
 so the deviation is already in the grants.
 
 The first runs of the two slow tenant tests differ in that half the jobs of
-``tb_measure_slow_sgl_s1`` have destination SGLs. On a machine shared by
-several builds ``tb_measure_fair_w8_s1`` and ``tb_measure_slow_sgl_s1`` each
-took about 30 minutes of wall time (236,072 and 264,857 cycles), beyond the
-900-second limit of ``make test``.
+``tb_measure_slow_sgl_s1`` have destination SGLs. The row of
+``tb_measure_slow_sgl_s1`` was taken with ``make test`` once the cutter held
+back the queues whose destination request is parked, and the run took 124,075
+cycles. Before that rule it took 264,857 cycles, and on a machine shared by
+several builds it and ``tb_measure_fair_w8_s1`` (236,072 cycles) each took
+about 30 minutes of wall time, beyond the 900-second limit of ``make test``.
 
 Key slot reuse
 ~~~~~~~~~~~~~~

@@ -125,7 +125,7 @@ Figures at 533 MHz. Each row names the target that measured it.
 | 64-byte ECB job, then 64-byte CTR job, from an idle queue, 63 queues of ECB and CTR | 1,324 and 1,166 cycles | 1,500 cycles (for GCM) | `make coverage` (CI test run), tb_measure_isolation_ecb |
 | 64-byte ECB job, then 64-byte CTR job, from an idle queue, 63 queues of CBC encryption | 930 and 986 cycles | 1,500 cycles (for GCM) | `make coverage` (CI test run), tb_measure_isolation_cbc |
 | 64-byte ECB job, then 64-byte CTR job, on an idle engine | 920 and 920 cycles | none | `make coverage` (CI test run), tb_measure_latency_idle |
-| Six tenants beside a tenant whose destination SGL tables answer after 5 us, against the same jobs alone | throughput -78.1%, mean completion latency +299.6%, missed | -10% and +20% | `make coverage` (CI test run), tb_measure_slow_sgl |
+| Six tenants beside a tenant whose destination SGL tables answer after 5 us, against the same jobs alone | throughput -1.5% (108.8 to 107.2 Gb/s), mean completion latency +2.5% | -10% and +20% | `make test`, tb_measure_slow_sgl |
 | Six tenants beside a tenant whose destinations answer writes after 5 us, against the same jobs alone | throughput -7.5%, mean completion latency +7.6% | -10% and +20% | `make coverage` (CI test run), tb_measure_slow_write |
 | XTS pipe occupancy, 16 streams of 4 KiB sectors on one pipe | 100.0% | none | `make test` (mode_xts_load_16) |
 | CBC encryption pipe occupancy, 32 and 48 streams on one pipe | 91.3% and 99.0% | none | `make test` (mode_cbc_load_32, mode_cbc_load_48) |
@@ -385,7 +385,6 @@ testbench. Its first pass would still need about 6 GB.
 | The isolation latency target is missed beside 63 GCM queues, and the other isolation figures are from one seed (tb_measure_isolation_gcm_gcm) | The 64-byte GCM job beside 63 queues of GCM jobs takes 1,702 cycles at seed 1, against 1,500, where the tree before the fetch limits, the express rule, the destination mapper and the write engine changes took 1,438. The cause of the rise was not traced. The other isolation cases now meet 1,500 cycles at seed 1 (ECB 1,324 and GCM 1,404 beside ECB and CTR load, GCM 1,404 beside XTS and 1,011 beside CBC), where they took 1,700, 1,757 and 1,757 before. These figures varied by hundreds of cycles between seeds on the earlier tree, the ECB job missing at 11 of 14 seeds, and no seed sweep was run on this tree, so the passing cases stay listed in `dv/known_issues.txt`. The RAM models now fill their random contents from a generator of their own, so a RAM added to the design no longer shifts the testbench's random choices. |
 | The fairness target is missed (tb_measure_fair, tb_measure_fair_w8) | With the 8 KiB fetch bound per queue, the job entry rules, 32 control read tags, the cap reset values and the express rule, the tenant of 16-byte jobs gets 40.8% less than its share over the span at weight 1 (64.9% less before) and 88.0% less at weight 8 (98.5% before). The scheduler proof `sched_share` shows one likely cause: a queue whose backlog drops in the two cycles after its own grant, before its next job is offered, loses the rest of its credit, so a ring of one-chunk jobs keeps little of its quantum. This was not confirmed by a trace at the top level. In the scheduler unit test every queue of scenario fair8 stays within 3.41% of its share in every 256 KiB window. |
 | The inline port's share is missed (tb_measure_inline_fair) | The port at weight 4 beside four backlogged tenants weighted 1, 2, 4 and 8 gets 25.3% less than its share over the span (78.4% less before the port kept its offer up through the scheduler's rest and returned output slot numbers at hand-over), and the tenants weighted 1 and 2 get 148% and 133% more than theirs. Every sector and job matches the model. On the port's own tree, before the scheduler changes, pipe 0 had no free landing slot in 82% of the cycles in which the port offered a part. |
-| A tenant with slow destination SGL tables slows the others (tb_measure_slow_sgl) | The destination mapper now parks a queue that waits for its SGL read and serves the other queues, and the write engine matches segments by output slot. The six other tenants still lose 78.1% of their throughput and their latency rises by 300%, against 10% and 20%. With the mapper and the write engine change alone, before the scheduler changes, the loss was 38.7%. The remaining cause was not traced. |
 | The scheduler and the dispatcher have not been timed in a whole build since their fixes | In the last whole small build a path from a per-tenant count of vb_sched_count through the cap check and both picks failed by 348.8 ps (641.0 ps in the default build), and a path from the chunk lookup of vb_mode_chunks into vb_mode_dispatch by 74.6 ps. The room flags are now registered from the next counts (vb_sched alone at 8 queues and one pipe: +27.8 ps) and the second entry of every chunk list is a register (vb_mode alone meets the clock before and after, so it does not show the path). The write engine take meets +194.7 ps alone. No whole build has been synthesized since. |
 | A tenant reset behind a stalled W channel takes longer than 3,000 cycles (tb_treset_writes) | With all 64 queues of 16 tenants busy and the W channel stalled in 30% of the cycles, so that payload writes are the bottleneck, the reset of tenant 7 does not end within 3,000 cycles. On the tree before the destination mapper and write engine changes a copy of the program that polls longer measured 13,509 cycles with write responses 250 cycles after the data (27,058 and 12,737 at seeds 2 and 3). With 500 ns writes and no W stall it takes 432 cycles (tb_treset_writes_500ns). Every other tenant's output matches the model in each run. |
 | Payload writes are not shared by weight when they are the bottleneck (tb_measure_fair_writes) | Four backlogged tenants weighted 1, 2, 4 and 8 with 4 KiB jobs and a W channel stalled in 30% of the cycles: over the span the weight-1 tenant gets 179% more than its share, the weight-2 tenant 103% more and the weight-8 tenant 52.3% less, against 5%. The span of 206,400 bytes holds no whole 256 KiB window. |
