@@ -110,12 +110,15 @@ The store grants after a random wait, and table reads return after a latency
 set per job, up to 302 cycles. Every accepted segment is compared with the
 testbench's own walk of the job's destination: its slot, address, length,
 ``last`` flag and, for an error segment, the status and the job status pulse.
+In every cycle a queue shown parked on ``o_parked`` must have an open request.
 
 =========  ================================================================
 Case       Checks
 =========  ================================================================
 pass       queue 0 waits for slow table reads while at least ten requests
-           of queue 1 are accepted after and end before its open request
+           of queue 1 are accepted after and end before its open request.
+           Queue 0 is shown parked for at least 150 cycles and queue 1,
+           which has no SGL, never
 abort      a request whose job is dropped ends after its read returns, a
            new job with the same entry number starts while a read of the
            old job is pending, and a queue restart follows once it is idle
