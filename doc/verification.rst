@@ -110,12 +110,15 @@ The store grants after a random wait, and table reads return after a latency
 set per job, up to 302 cycles. Every accepted segment is compared with the
 testbench's own walk of the job's destination: its slot, address, length,
 ``last`` flag and, for an error segment, the status and the job status pulse.
+In every cycle a queue shown parked on ``o_parked`` must have an open request.
 
 =========  ================================================================
 Case       Checks
 =========  ================================================================
 pass       queue 0 waits for slow table reads while at least ten requests
-           of queue 1 are accepted after and end before its open request
+           of queue 1 are accepted after and end before its open request.
+           Queue 0 is shown parked for at least 150 cycles and queue 1,
+           which has no SGL, never
 abort      a request whose job is dropped ends after its read returns, a
            new job with the same entry number starts while a read of the
            old job is pending, and a queue restart follows once it is idle
@@ -576,9 +579,9 @@ tb_measure_fair_w8_s1              28,667 windows, lowest and highest deviation:
 tb_measure_isolation_gcm_cbc_s1    1,368 cycles                                    yes
 tb_measure_isolation_gcm_xts_s1    1,554 cycles                                    no
 tb_measure_isolation_gcm_gcm_s1    2,400 cycles                                    no
-tb_measure_slow_sgl_s1             alone 56.6 Gb/s and a mean latency of 17,686    no
-                                   cycles, beside the slow tables 7.2 Gb/s
-                                   (-87.3%) and 196,593 cycles (+1,012%)
+tb_measure_slow_sgl_s1             alone 108.8 Gb/s and a mean latency of 9,060    yes
+                                   cycles, beside the slow tables 107.2 Gb/s
+                                   (-1.5%) and 9,286 cycles (+2.5%)
 tb_measure_slow_write_s1           alone 110.5 Gb/s and 9,008 cycles, beside the   yes
                                    slow writes 100.7 Gb/s (-8.9%) and 9,773
                                    cycles (+8.5%)
@@ -612,10 +615,12 @@ for records in its output slots, not for its turn, so the rest of the
 deviation comes from the handovers of the pipes.
 
 The first runs of the two slow tenant tests differ in that half the jobs of
-``tb_measure_slow_sgl_s1`` have destination SGLs. On a machine shared by
-several builds ``tb_measure_fair_w8_s1`` and ``tb_measure_slow_sgl_s1`` each
-took about 30 minutes of wall time (236,072 and 264,857 cycles), beyond the
-900-second limit of ``make test``.
+``tb_measure_slow_sgl_s1`` have destination SGLs. The row of
+``tb_measure_slow_sgl_s1`` was taken with ``make test`` once the cutter held
+back the queues whose destination request is parked, and the run took 124,075
+cycles. Before that rule it took 264,857 cycles, and on a machine shared by
+several builds it and ``tb_measure_fair_w8_s1`` (236,072 cycles) each took
+about 30 minutes of wall time, beyond the 900-second limit of ``make test``.
 
 Isolation over seeds
 ~~~~~~~~~~~~~~~~~~~~
