@@ -145,7 +145,10 @@ class Checker:
         elif address == 0x24:
             self.key_owner = data
         elif address == 0x28:
-            if data == 1:
+            if self.freeing:
+                # every command while a FREE runs is refused with BUSY
+                pass
+            elif data == 1:
                 key = b"".join(word.to_bytes(4, "big") for word in self.staging)
                 if self.key_slot not in self.freeing:
                     self.keys.setdefault(self.key_slot, (key, self.key_owner))

@@ -423,7 +423,7 @@ class Generator:
             if probe is not None:
                 self.probe_latency(batch, probe, options)
             if first_batch and "reset_after" in options:
-                self.reset(options["reset_after"], options.get("reset_cycles", RESET_CYCLES))
+                self.reset(options["reset_after"], options.get("reset_cycles", RESET_CYCLES), options.get("reset_key_first", False))
                 pending = {}
                 break
             if first_batch and options.get("free"):
@@ -556,6 +556,7 @@ class Generator:
         self.engine.hold_free(slot)
         p.key_r(regs.KEY_SLOT_STATE)
         p.key_r(regs.KEY_STATUS)
+        self.busy_commands(options, owner)
         self.ring_doorbells({queue: batch[queue] for queue in options.get("after_free", []) if batch.get(queue)})
 
         p.comment(f"LOAD of slot {slot} while its FREE runs")
@@ -586,6 +587,33 @@ class Generator:
         self.freed.pop(slot, None)
         self.key_values[slot] = (data_key, tweak_key)
         self.ring_doorbells({queue: batch[queue] for queue in options.get("after_load", []) if batch.get(queue)})
+
+    def busy_commands(self, options, owner):
+        """Commands on other slots while a FREE is held are refused with BUSY and change nothing."""
+        p = self.program
+        empty = options.get("busy_load")
+        if empty is not None:
+            if empty in self.key_values or empty >= self.num_key_slots:
+                raise CaseError(f"slot {empty} is not an empty slot for the busy LOAD")
+            p.comment(f"LOAD of empty slot {empty} while a FREE runs")
+            for index in range(8):
+                p.key_w(regs.KEY_DATA + 4 * index, self.rng.getrandbits(32))
+            p.key_w(regs.KEY_SLOT, empty)
+            p.key_w(regs.KEY_OWNER, owner)
+            p.key_w(regs.KEY_CMD, regs.KeyCommand.LOAD)
+            if p.key_r(regs.KEY_STATUS) != regs.KeyResult.BUSY << 8 | 1:
+                raise CaseError("the busy LOAD is not refused with BUSY")
+            p.key_r(regs.KEY_SLOT_STATE)
+        valid = options.get("busy_free")
+        if valid is not None:
+            if valid not in self.keys:
+                raise CaseError(f"slot {valid} holds no key for the busy FREE")
+            p.comment(f"FREE of valid slot {valid} while a FREE runs")
+            p.key_w(regs.KEY_SLOT, valid)
+            p.key_w(regs.KEY_CMD, regs.KeyCommand.FREE)
+            if p.key_r(regs.KEY_STATUS) != regs.KeyResult.BUSY << 8 | 1:
+                raise CaseError("the busy FREE is not refused with BUSY")
+            p.key_r(regs.KEY_SLOT_STATE)
 
     def swap_key(self, batch, options, deferred, cycles, dropped):
         """FREE a slot once its jobs are admitted, or right after the write that drops them, LOAD it for
@@ -710,6 +738,8 @@ class Generator:
             swap(True)
         p.csr_poll(tenant_register(tenant, regs.T_RESET), 0x1, options.get("treset_cycles", TENANT_RESET_CYCLES))
         p.emit("measure", name, "stop", 0)
+        if "treset_free" in options:
+            self.free_after_reset(tenant, options)
         if options.get("first_access"):
             # the new rings are written in the first cycle after the reset is seen done
             self.restart_queues(queues)
@@ -741,6 +771,25 @@ class Generator:
         for queue in queues:
             batch[queue] = []
 
+    def free_after_reset(self, tenant, options):
+        """FREE a slot of the reset tenant in the first cycle after the reset is seen done. Nothing of the
+        tenant is left, so the FREE completes at once, and the slot is loaded with a new key."""
+        p = self.program
+        slot = options["treset_free"]
+        if self.keys.get(slot) != tenant:
+            raise CaseError(f"slot {slot} is not a slot of tenant {tenant}")
+        owner = options.get("treset_free_owner", tenant)
+        self.free_key(slot)
+        p.key_poll(regs.KEY_STATUS, 0x1, options.get("treset_free_cycles", KEY_CYCLES))
+        p.key_r(regs.KEY_STATUS, 0xF01)
+        p.key_r(regs.KEY_SLOT_STATE)
+        self.freed.pop(slot, None)
+        self.key_values.pop(slot, None)
+        self.load_key({"slot": slot, "owner": owner})
+        if self.keys.get(slot) != owner:
+            raise CaseError(f"slot {slot} was not loaded for tenant {owner}")
+        p.key_r(regs.KEY_SLOT_STATE)
+
     def check_outstanding(self, batch, queues):
         """A read of the queues' rings, tables or sources was issued before the last write and is still open."""
         ranges = []
@@ -761,7 +810,7 @@ class Generator:
         if any(key in options for key in ("idle_reset", "idle_abort", "idle_treset")):
             p.csr_poll(regs.REG_STATUS, 0x1, 20000)
         if "idle_reset" in options:
-            self.reset(0, options["idle_reset"])
+            self.reset(0, options["idle_reset"], options.get("reset_key_first", False))
         for queue in options.get("idle_abort", []):
             p.comment(f"abort of idle queue {queue}")
             ctrl = p.csr_r(queue_register(queue, regs.Q_CTRL), 0)
@@ -834,8 +883,9 @@ class Generator:
             if jobs:
                 p.csr_r(queue_register(other, regs.Q_IRQ_STATUS), 0x1)
 
-    def reset(self, wait, cycles):
-        """A reset in the middle of the batch, the first accesses in the cycle after it, then setup again."""
+    def reset(self, wait, cycles, key_first=False):
+        """A reset in the middle of the batch, the first accesses in the cycle after it, then setup again.
+        With key_first the key port takes the first access and the host port follows."""
         p = self.program
         if any(config.get("moves") for config in self.queue_config.values()):
             raise CaseError("a reset after a queue moved its rings would set up a fenced ring again")
@@ -850,6 +900,10 @@ class Generator:
         self.keys = {}
         self.freed = {}
         p.comment("first accesses after the reset")
+        if key_first:
+            p.key_r(regs.KEY_STATUS)
+            p.key_r(regs.KEY_PARAMS)
+            self.key_reads_after_reset()
         p.csr_r(regs.REG_ID)
         p.csr_r(regs.REG_PARAMS)
         p.csr_r(regs.REG_CTRL)
@@ -861,10 +915,16 @@ class Generator:
         for queue in sorted(self.queue_config):
             for offset in (regs.Q_STATUS, regs.Q_SQ_HEAD, regs.Q_CQ_TAIL, regs.Q_IRQ_STATUS):
                 p.csr_r(queue_register(queue, offset))
+        if not key_first:
+            self.key_reads_after_reset()
+        self.setup()
+
+    def key_reads_after_reset(self):
+        """Every slot that held a key reads empty."""
+        p = self.program
         for slot in sorted(self.key_values):
             p.key_w(regs.KEY_SLOT, slot)
             p.key_r(regs.KEY_SLOT_STATE)
-        self.setup()
 
     def make_job(self, group, queue):
         rng = self.rng
