@@ -896,6 +896,8 @@ class Engine:
             state.enabled = False
             state.aborting = False
             state.pointers_known = True
+        # a dropped job takes no part in a later FREE's race
+        self._unadmitted = [job for job in self._unadmitted if self.queues[job.queue].tenant != tenant]
         self.treset_done |= 1 << tenant
         self.irq_status |= regs.IRQ_TENANT_RESET_DONE
         self._finish_frees()
