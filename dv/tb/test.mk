@@ -129,6 +129,11 @@ $(eval $(call tb_generated,mode_lengths,default,1))
 $(eval $(call tb_generated,reset_idle,default,1))
 $(eval $(call tb_generated,reset_idle_min,min,1))
 $(eval $(call tb_generated,reset_first,default,1 2))
+$(eval $(call tb_generated,reset_key_first,default,1))
+$(eval $(call tb_generated,treset_key_first,default,1))
+
+# key commands refused while a FREE waits
+$(eval $(call tb_generated,key_busy,default,1))
 
 # inline storage port, expected sectors from the reference model
 $(eval $(call tb_generated,inline_basic,default,1 2))
