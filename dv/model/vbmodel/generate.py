@@ -426,6 +426,8 @@ class Generator:
                 self.reset(options["reset_after"], options.get("reset_cycles", RESET_CYCLES), options.get("reset_key_first", False))
                 pending = {}
                 break
+            if first_batch and "rewrite" in options:
+                self.rewrite_during([queue for queue, jobs in batch.items() if jobs and queue not in late], options["rewrite"])
             if first_batch and options.get("free"):
                 self.free_during([queue for queue, jobs in batch.items() if jobs and queue not in late], options["free"], cycles)
             if first_batch and "free_reload" in options:
@@ -869,6 +871,28 @@ class Generator:
             if index:
                 p.key_poll(regs.KEY_STATUS, 0x1, cycles)
             self.free_key(slot)
+
+    def rewrite_during(self, queues, slots):
+        """A LOAD of a valid slot while jobs admitted with it run is refused with OCCUPIED, and the
+        jobs keep the old key."""
+        p = self.program
+        for queue in queues:
+            p.csr_poll(queue_register(queue, regs.Q_SQ_HEAD), 0xFFFF, 20000)
+        p.emit("wait", ADMIT_WAIT_CYCLES)
+        self.engine.mark_admitted()
+        for slot in slots:
+            if slot not in self.keys:
+                raise CaseError(f"slot {slot} holds no key to rewrite")
+            p.comment(f"LOAD of valid slot {slot} while its jobs run")
+            for index in range(8):
+                p.key_w(regs.KEY_DATA + 4 * index, self.rng.getrandbits(32))
+            p.key_w(regs.KEY_SLOT, slot)
+            p.key_w(regs.KEY_OWNER, (self.keys[slot] + 1) % regs.NUM_TENANTS)
+            p.key_w(regs.KEY_CMD, regs.KeyCommand.LOAD)
+            p.key_poll(regs.KEY_STATUS, 0x1, KEY_CYCLES)
+            if p.key_r(regs.KEY_STATUS) != regs.KeyResult.OCCUPIED << 8:
+                raise CaseError(f"the LOAD of valid slot {slot} is not refused with OCCUPIED")
+            p.key_r(regs.KEY_SLOT_STATE)
 
     def check_progress(self, batch, queue, cycles, wait=0):
         """Once one queue has finished its batch, every other queue of the batch has a completion."""
