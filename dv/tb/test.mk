@@ -134,6 +134,7 @@ $(eval $(call tb_generated,treset_key_first,default,1))
 
 # key commands refused while a FREE waits
 $(eval $(call tb_generated,key_busy,default,1))
+$(eval $(call tb_generated,key_rewrite,default,1))
 
 # inline storage port, expected sectors from the reference model
 $(eval $(call tb_generated,inline_basic,default,1 2))
