@@ -379,6 +379,12 @@ Expected:
   XTS result under the keys loaded last for its slot.
 * No assertion fires.
 
+The tree holds no case file ``key_stale_tweak`` and ``dv/tb/test.mk`` runs no
+such test, so the sequences above are not run as written. ``tb_tweak_window``
+runs the drops of sequences A and B (a tenant reset and a payload read error,
+and an abort as well) with the reload for another tenant on the default build.
+Sequence C, the same-tenant reload, and the small build are not run.
+
 The refused read itself cannot be made at the ports, so it is tested in the
 unit testbenches of the key store and the mode unit and by the proofs. The
 inline port adds one case: INLINE_CFG names another tenant while a sector on
@@ -638,6 +644,78 @@ error log count (``log_refusals``).
 ``tb_tweak_window_s1`` and ``tb_tweak_window_s2`` pass: no whole block of
 tenant 1's destinations was the output of tenant 9's keys, and every output
 compared with the model was correct.
+
+Resets and first accesses
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each reset is run alone on a quiet engine and in the middle of traffic, and
+the port that the reset concerns is used in the first cycle after the reset
+ends. For an engine reset that is the first cycle with ``i_rst_n`` high, and
+for a tenant reset or an abort the first cycle after the host read that finds
+it done.
+
+==============  ==========================================  ===============================================
+Reset           Quiet engine                                Middle of traffic
+==============  ==========================================  ===============================================
+engine          ``reset_idle`` (host port first),           ``first_access`` (host port first),
+                ``reset_key_first`` (key port first)        ``reset_key_first`` (key port first),
+                                                            ``inline_reset`` (inline sector offered in the
+                                                            first cycle)
+tenant          ``reset_idle`` (new rings written at once)  ``reset_first`` (new rings written at once, a
+                                                            read of the tenant outstanding after the RESET
+                                                            write), ``treset_key_first`` (FREE of the
+                                                            tenant's slot at once, then the slot loaded for
+                                                            another tenant), ``inline_treset`` (the input
+                                                            waits through the reset)
+queue abort     ``reset_idle`` (new rings written at once)  ``reset_first`` (new rings written at once)
+==============  ==========================================  ===============================================
+
+The memory port has no access of its own to place in that cycle. The engine
+issues no memory access after an engine reset until CTRL.ENABLE and a queue
+are set up again, and the testbench memory drops every transaction at the
+reset, so no R or B beat of an earlier transaction can arrive. After a tenant
+reset the memory port keeps serving the other tenants, and ``reset_first``
+checks that a read of the reset tenant issued before the RESET write was
+still outstanding after it.
+
+``treset_key_first`` expects the FREE written right after the reset to
+complete with OK within 1,000 cycles, because nothing of the tenant is left
+in the engine, and the jobs that follow on the slot under its new owner to
+match the model. ``key_busy`` writes a LOAD of an empty slot and a FREE of a
+valid slot while a FREE waits for a 32 KiB job. Both must read BUSY, the
+empty slot must stay empty and the valid slot must keep its key, which the
+jobs of the next step use. It is the one case in which a BUSY result is the
+only outcome that the interface specification allows. ``key_rewrite`` writes
+a LOAD with another owner and new keys to a valid slot while jobs of up to
+16 KiB admitted with it run on both pipes. The LOAD must read OCCUPIED, the
+slot must keep its owner, and every job must match the model under the old
+key.
+
+Status codes
+~~~~~~~~~~~~
+
+Every code of the interface specification is expected by at least one case,
+except where noted.
+
+=======================================  ===================================================
+Codes                                    Cases
+=======================================  ===================================================
+job statuses 0 to 7                      ``errors``, ``errors_basic``, ``gcm_corners``
+job status 8 (ABORTED)                   ``abort``, ``abort_stress``, ``reset_first``
+inline statuses 0, 2, 8 and 9            ``inline_errors``, ``inline_back_to_back``,
+                                         ``inline_treset``
+key results OK, RANGE, OCCUPIED, EMPTY,  ``smoke_regs``, ``smoke_regs_min``,
+BAD_CMD                                  ``smoke_regs_small``, ``key_rewrite``
+key result BUSY                          ``key_busy``
+log codes 1, 2 and 5                     ``queue_errors``, ``queue_completions``,
+                                         ``smoke_regs``
+host SLVERR outside the map              ``smoke_regs``
+=======================================  ===================================================
+
+Log codes 3 and 4 (``UNEXPECTED_R`` and ``UNEXPECTED_B``) need an R or B beat
+with an ID that has nothing outstanding, which the testbench memory never
+sends, so no test produces them. Code 6 (``KEY_REFUSED``) cannot be reached
+through the ports and is checked by ``tb_vb_keystore``.
 
 Queue progress
 ~~~~~~~~~~~~~~
