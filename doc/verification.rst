@@ -1266,6 +1266,18 @@ of ``vb_sched_credit``, and ``a_read_owned`` of ``vb_keystore``), and the
 ownership of inline parts as ``a_pin_latched``, ``a_pin_as_offered`` and
 ``a_chunk_latched`` of ``vb_inline``.
 
+The top-level testbench also binds ``tb_land_sva`` (``dv/tb``) into every
+``vb_mode``. It keeps one bit per landing slot, set when the slot is reported
+landed on ``i_land_valid`` and cleared by its release on
+``o_land_free_valid``, and fails when a slot is reported landed again before
+its release or in the cycle of its release. Landed parts of inline sectors
+use the same ports on pipe 0 and are checked the same way. A zero-length
+chunk is never reported, so the checker does not require a report before a
+release, and a chunk whose landing never comes is found by the completion
+polls instead. It has run with tb_smoke_regs_min, tb_ecb_one, tb_inline_min,
+tb_key_free_min, tb_abort_min and tb_treset_min, all passing, and not yet
+with a test of the default or small build.
+
 Coverage measurement
 --------------------
 

@@ -8,8 +8,11 @@ TB_PROGRAMS := $(SIM)/tb_programs
 TB_MODEL_SOURCES := $(wildcard dv/model/vbmodel/*.py)
 TB_PLUSARGS := +verilator+quiet
 
+# checkers bound into the design, left out of the gate-level run
+TB_CHECKERS := dv/tb/tb_land_sva.sv
+
 TB_OUTPUT_GROUPS ?= 8
-$(foreach c,$(CONFIGS),$(eval $(call vb_test,tb_$(c),$(TB_FILELIST),$(TB_SOURCES),tb_top,$(addprefix -G,$(CONFIG_$(c))),))\
+$(foreach c,$(CONFIGS),$(eval $(call vb_test,tb_$(c),$(TB_FILELIST),$(TB_SOURCES) $(TB_CHECKERS),tb_top,$(addprefix -G,$(CONFIG_$(c))),))\
   $(eval BUILD_GROUPS_tb_$(c) := $(TB_OUTPUT_GROUPS)))
 
 # name, configuration, program (@SEED@ stands for the seed), seeds, plusargs
