@@ -800,6 +800,24 @@ engine and scheduler changes. ``make test`` runs ``tb_stress_mix_s1``,
 ``tb_stress_events_s1``, ``tb_stress_events_s2`` and ``tb_stress_bursts_s1``,
 which keeps the suite's time within the CI budget.
 
+Seeds beyond those of ``make test`` are run outside the suite. The program is
+written with ``python3 -m vbmodel.generate <case>.toml --seed N`` (from
+``dv/model``) and run on the ``tb_default`` binary of ``make test`` with
+``+verilator+seed+N +verilator+rand+reset+2 +program=<file>``, as the Makefile
+runs a test. On the tree of this document every one of these runs passed:
+
+====================================================  ==================
+Cases                                                 Seeds
+====================================================  ==================
+``errors``, ``key_free``, ``gcm_corners``,            2, 3, 4 and 5
+``mode_lengths``, ``inline_back_to_back``,
+``inline_host``, ``abort_stress``, ``queues64``
+``stress_events``                                     3, 4 and 5
+``stress_mix``, ``stress_bursts``                     2 and 3
+====================================================  ==================
+
+``stress_mix`` and ``stress_bursts`` at seeds 4 and 5 were not run.
+
 Inline port
 ~~~~~~~~~~~
 
