@@ -382,6 +382,12 @@ Expected:
   XTS result under the keys loaded last for its slot.
 * No assertion fires.
 
+The tree holds no case file ``key_stale_tweak`` and ``dv/tb/test.mk`` runs no
+such test, so the sequences above are not run as written. ``tb_tweak_window``
+runs the drops of sequences A and B (a tenant reset and a payload read error,
+and an abort as well) with the reload for another tenant on the default build.
+Sequence C, the same-tenant reload, and the small build are not run.
+
 The refused read itself cannot be made at the ports, so it is tested in the
 unit testbenches of the key store and the mode unit and by the proofs. The
 inline port adds one case: INLINE_CFG names another tenant while a sector on
@@ -699,6 +705,78 @@ error log count (``log_refusals``).
 tenant 1's destinations was the output of tenant 9's keys, and every output
 compared with the model was correct.
 
+Resets and first accesses
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each reset is run alone on a quiet engine and in the middle of traffic, and
+the port that the reset concerns is used in the first cycle after the reset
+ends. For an engine reset that is the first cycle with ``i_rst_n`` high, and
+for a tenant reset or an abort the first cycle after the host read that finds
+it done.
+
+==============  ==========================================  ===============================================
+Reset           Quiet engine                                Middle of traffic
+==============  ==========================================  ===============================================
+engine          ``reset_idle`` (host port first),           ``first_access`` (host port first),
+                ``reset_key_first`` (key port first)        ``reset_key_first`` (key port first),
+                                                            ``inline_reset`` (inline sector offered in the
+                                                            first cycle)
+tenant          ``reset_idle`` (new rings written at once)  ``reset_first`` (new rings written at once, a
+                                                            read of the tenant outstanding after the RESET
+                                                            write), ``treset_key_first`` (FREE of the
+                                                            tenant's slot at once, then the slot loaded for
+                                                            another tenant), ``inline_treset`` (the input
+                                                            waits through the reset)
+queue abort     ``reset_idle`` (new rings written at once)  ``reset_first`` (new rings written at once)
+==============  ==========================================  ===============================================
+
+The memory port has no access of its own to place in that cycle. The engine
+issues no memory access after an engine reset until CTRL.ENABLE and a queue
+are set up again, and the testbench memory drops every transaction at the
+reset, so no R or B beat of an earlier transaction can arrive. After a tenant
+reset the memory port keeps serving the other tenants, and ``reset_first``
+checks that a read of the reset tenant issued before the RESET write was
+still outstanding after it.
+
+``treset_key_first`` expects the FREE written right after the reset to
+complete with OK within 1,000 cycles, because nothing of the tenant is left
+in the engine, and the jobs that follow on the slot under its new owner to
+match the model. ``key_busy`` writes a LOAD of an empty slot and a FREE of a
+valid slot while a FREE waits for a 32 KiB job. Both must read BUSY, the
+empty slot must stay empty and the valid slot must keep its key, which the
+jobs of the next step use. It is the one case in which a BUSY result is the
+only outcome that the interface specification allows. ``key_rewrite`` writes
+a LOAD with another owner and new keys to a valid slot while jobs of up to
+16 KiB admitted with it run on both pipes. The LOAD must read OCCUPIED, the
+slot must keep its owner, and every job must match the model under the old
+key.
+
+Status codes
+~~~~~~~~~~~~
+
+Every code of the interface specification is expected by at least one case,
+except where noted.
+
+=======================================  ===================================================
+Codes                                    Cases
+=======================================  ===================================================
+job statuses 0 to 7                      ``errors``, ``errors_basic``, ``gcm_corners``
+job status 8 (ABORTED)                   ``abort``, ``abort_stress``, ``reset_first``
+inline statuses 0, 2, 8 and 9            ``inline_errors``, ``inline_back_to_back``,
+                                         ``inline_treset``
+key results OK, RANGE, OCCUPIED, EMPTY,  ``smoke_regs``, ``smoke_regs_min``,
+BAD_CMD                                  ``smoke_regs_small``, ``key_rewrite``
+key result BUSY                          ``key_busy``
+log codes 1, 2 and 5                     ``queue_errors``, ``queue_completions``,
+                                         ``smoke_regs``
+host SLVERR outside the map              ``smoke_regs``
+=======================================  ===================================================
+
+Log codes 3 and 4 (``UNEXPECTED_R`` and ``UNEXPECTED_B``) need an R or B beat
+with an ID that has nothing outstanding, which the testbench memory never
+sends, so no test produces them. Code 6 (``KEY_REFUSED``) cannot be reached
+through the ports and is checked by ``tb_vb_keystore``.
+
 Queue progress
 ~~~~~~~~~~~~~~
 
@@ -781,6 +859,24 @@ These results were taken on the tree before the destination mapper, write
 engine and scheduler changes. ``make test`` runs ``tb_stress_mix_s1``,
 ``tb_stress_events_s1``, ``tb_stress_events_s2`` and ``tb_stress_bursts_s1``,
 which keeps the suite's time within the CI budget.
+
+Seeds beyond those of ``make test`` are run outside the suite. The program is
+written with ``python3 -m vbmodel.generate <case>.toml --seed N`` (from
+``dv/model``) and run on the ``tb_default`` binary of ``make test`` with
+``+verilator+seed+N +verilator+rand+reset+2 +program=<file>``, as the Makefile
+runs a test. On the tree of this document every one of these runs passed:
+
+====================================================  ==================
+Cases                                                 Seeds
+====================================================  ==================
+``errors``, ``key_free``, ``gcm_corners``,            2, 3, 4 and 5
+``mode_lengths``, ``inline_back_to_back``,
+``inline_host``, ``abort_stress``, ``queues64``
+``stress_events``                                     3, 4 and 5
+``stress_mix``, ``stress_bursts``                     2 and 3
+====================================================  ==================
+
+``stress_mix`` and ``stress_bursts`` at seeds 4 and 5 were not run.
 
 Inline port
 ~~~~~~~~~~~
@@ -1260,6 +1356,18 @@ property run in the top-level builds as the units' own assertions
 of ``vb_sched_credit``, and ``a_read_owned`` of ``vb_keystore``), and the
 ownership of inline parts as ``a_pin_latched``, ``a_pin_as_offered`` and
 ``a_chunk_latched`` of ``vb_inline``.
+
+The top-level testbench also binds ``tb_land_sva`` (``dv/tb``) into every
+``vb_mode``. It keeps one bit per landing slot, set when the slot is reported
+landed on ``i_land_valid`` and cleared by its release on
+``o_land_free_valid``, and fails when a slot is reported landed again before
+its release or in the cycle of its release. Landed parts of inline sectors
+use the same ports on pipe 0 and are checked the same way. A zero-length
+chunk is never reported, so the checker does not require a report before a
+release, and a chunk whose landing never comes is found by the completion
+polls instead. It has run with tb_smoke_regs_min, tb_ecb_one, tb_inline_min,
+tb_key_free_min, tb_abort_min and tb_treset_min, all passing, and not yet
+with a test of the default or small build.
 
 Coverage measurement
 --------------------

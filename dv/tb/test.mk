@@ -8,8 +8,11 @@ TB_PROGRAMS := $(SIM)/tb_programs
 TB_MODEL_SOURCES := $(wildcard dv/model/vbmodel/*.py)
 TB_PLUSARGS := +verilator+quiet
 
+# checkers bound into the design, left out of the gate-level run
+TB_CHECKERS := dv/tb/tb_land_sva.sv
+
 TB_OUTPUT_GROUPS ?= 8
-$(foreach c,$(CONFIGS),$(eval $(call vb_test,tb_$(c),$(TB_FILELIST),$(TB_SOURCES),tb_top,$(addprefix -G,$(CONFIG_$(c))),))\
+$(foreach c,$(CONFIGS),$(eval $(call vb_test,tb_$(c),$(TB_FILELIST),$(TB_SOURCES) $(TB_CHECKERS),tb_top,$(addprefix -G,$(CONFIG_$(c))),))\
   $(eval BUILD_GROUPS_tb_$(c) := $(TB_OUTPUT_GROUPS)))
 
 # name, configuration, program (@SEED@ stands for the seed), seeds, plusargs
@@ -129,6 +132,12 @@ $(eval $(call tb_generated,mode_lengths,default,1))
 $(eval $(call tb_generated,reset_idle,default,1))
 $(eval $(call tb_generated,reset_idle_min,min,1))
 $(eval $(call tb_generated,reset_first,default,1 2))
+$(eval $(call tb_generated,reset_key_first,default,1))
+$(eval $(call tb_generated,treset_key_first,default,1))
+
+# key commands refused while a FREE waits
+$(eval $(call tb_generated,key_busy,default,1))
+$(eval $(call tb_generated,key_rewrite,default,1))
 
 # inline storage port, expected sectors from the reference model
 $(eval $(call tb_generated,inline_basic,default,1 2))
