@@ -38,12 +38,12 @@ ASAP7_CELLS := $(basename $(notdir $(ASAP7_MODELS)))
 comma := ,
 
 FORCE:
-.PHONY: FORCE help all lint elab test coverage coverage-report formal synth pnr pnr-report gls gls-reset mutants mutants-prove clean
+.PHONY: FORCE help all lint elab test coverage coverage-report formal synth pnr pnr-report gls gls-reset gls-random mutants mutants-prove clean
 
 help:
 	@echo "make lint | elab | test [JOBS=n] | test-<unit> | coverage | coverage-report | formal"
 	@echo "make synth UNIT=<module> [FILELIST=<.f files>] [PARAMS='NAME=VALUE ...']"
-	@echo "make pnr [UNIT=<module>] [PNR_STAGE=<flow target>]   make pnr-report   make gls | gls-reset"
+	@echo "make pnr [UNIT=<module>] [PNR_STAGE=<flow target>]   make pnr-report   make gls | gls-reset | gls-random"
 	@echo "make clean"
 	@echo "make mutants [IDS='M001 ...'], rows drawn with scripts/mutants.py draw"
 	@echo "make mutants-prove [IDS='M001 ...'], the equivalence proofs in dv/mutants"
@@ -416,6 +416,7 @@ gls:
 	  +verilator+rand+reset+2 +program=$(GLS_PROGRAM) +test=gls_smoke_regs_small $(TB_PLUSARGS) && \
 	  grep -q "^TEST PASSED" $(GLS_DIR)/test.log)
 	@$(MAKE) gls-reset
+	@$(MAKE) gls-random
 	@grep -h "TEST PASSED" $(GLS_DIR)/test.log $(GLS_DIR)/icarus.log
 
 # the Icarus check alone, on GLS_NETLIST or on the netlist make gls made
@@ -424,6 +425,30 @@ gls-reset:
 	  syn/gls/tb_gls_reset.sv $(GLS_GATES) $(wildcard $(ASAP7_VERILOG)/*RVT*.v) \
 	  $(ASAP7_VERILOG)/empty.v $(ASAP7_MACRO_MODELS) && vvp -n $(GLS_DIR)/reset.vvp && \
 	  grep -q "^TEST PASSED" $(GLS_DIR)/icarus.log)
+
+# gls-random: the same check with every flip-flop and clock gate latch of the
+# netlist started from a random 0 or 1 of each seed in GLS_SEEDS instead of X.
+# Every seed must keep the control outputs known, and every seed must give the
+# same outputs after reset as the first, so that a register which reset leaves
+# unset is told apart from the pessimism of X simulation.
+GLS_SEEDS ?= 1 2 3 4 5 6 7 8
+GLS_RANDOM_CELLS := $(sort $(wildcard syn/gls/random/*.sv))
+
+gls-random:
+	@$(call logged,$(GLS_DIR)/random.log,iverilog -g2012 -o $(GLS_DIR)/random.vvp -s tb_gls_reset \
+	  syn/gls/tb_gls_reset.sv $(GLS_GATES) $(ASAP7_COMB_VERILOG) $(GLS_RANDOM_CELLS) \
+	  $(ASAP7_VERILOG)/empty.v $(ASAP7_MACRO_MODELS))
+	@failed=0; first=$(GLS_DIR)/random_$(firstword $(GLS_SEEDS)).trace; \
+	for seed in $(GLS_SEEDS); do \
+	  log=$(GLS_DIR)/random_$$seed.log; trace=$(GLS_DIR)/random_$$seed.trace; \
+	  vvp -n $(GLS_DIR)/random.vvp +seed=$$seed > $$log 2>&1; \
+	  grep "^controls" $$log > $$trace; \
+	  if ! grep -q "^TEST PASSED" $$log; then \
+	    grep -h "unknown\|TEST" $$log | head -n 20; echo "FAILED  random start seed $$seed"; failed=1; \
+	  elif [ $$(wc -l < $$trace) -eq 0 ] || ! cmp -s $$first $$trace; then \
+	    diff $$first $$trace | head -n 4; echo "FAILED  random start seed $$seed, outputs differ"; failed=1; \
+	  else echo "ok      random start seed $$seed"; fi; \
+	done; exit $$failed
 
 # mutants: deliberate faults from dv/mutants.tsv, each run in its own copy. A
 # row that its test leaves alive is then run through its proofs in dv/mutants.

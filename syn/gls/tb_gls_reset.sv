@@ -7,30 +7,32 @@ module tb_gls_reset;
   localparam int unsigned CHECK_CYCLES = 64;
   localparam int unsigned CONTROLS = 18 + NUM_QUEUES;
 
-  logic                   clk;
-  logic                   rst_n;
-  logic                   host_awready;
-  logic                   host_wready;
-  logic                   host_bvalid;
-  logic                   host_arready;
-  logic                   host_rvalid;
-  logic                   key_awready;
-  logic                   key_wready;
-  logic                   key_bvalid;
-  logic                   key_arready;
-  logic                   key_rvalid;
-  logic                   m_awvalid;
-  logic                   m_wvalid;
-  logic                   m_bready;
-  logic                   m_arvalid;
-  logic                   m_rready;
-  logic                   in_tready;
-  logic                   out_tvalid;
-  logic  [NUM_QUEUES-1:0] irq;
-  logic                   err_irq;
-  logic  [  CONTROLS-1:0] controls;
-  string                  names        [CONTROLS];
-  int                     failures;
+  logic                         clk;
+  logic                         rst_n;
+  logic                         host_awready;
+  logic                         host_wready;
+  logic                         host_bvalid;
+  logic                         host_arready;
+  logic                         host_rvalid;
+  logic                         key_awready;
+  logic                         key_wready;
+  logic                         key_bvalid;
+  logic                         key_arready;
+  logic                         key_rvalid;
+  logic                         m_awvalid;
+  logic                         m_wvalid;
+  logic                         m_bready;
+  logic                         m_arvalid;
+  logic                         m_rready;
+  logic                         in_tready;
+  logic                         out_tvalid;
+  logic        [NUM_QUEUES-1:0] irq;
+  logic                         err_irq;
+  logic        [  CONTROLS-1:0] controls;
+  string                        names         [CONTROLS];
+  int                           failures;
+  int unsigned                  random_state;
+  bit                           random_seeded;
 
   // every input idle, every ready from outside high
   vb_top u_dut (
@@ -167,7 +169,27 @@ module tb_gls_reset;
     end
   end
 
-  // clock and reset, with every register left at X
+  // First values of the random-start cell models, a xorshift sequence from
+  // +seed. The default cell models leave every register at X instead.
+  function automatic bit random_start_bit();
+    int unsigned steps = 1;
+    if (!random_seeded) begin
+      if (!$value$plusargs("seed=%d", random_state)) begin
+        random_state = 1;
+      end
+      random_state = random_state * 32'h9e37_79b9 + 32'h7f4a_7c15;
+      random_seeded = 1'b1;
+      steps = 9;
+    end
+    repeat (steps) begin
+      random_state = random_state ^ (random_state << 13);
+      random_state = random_state ^ (random_state >> 17);
+      random_state = random_state ^ (random_state << 5);
+    end
+    return random_state[31];
+  endfunction
+
+  // clock and reset
   initial begin
     clk = 1'b0;
     forever #1 clk = !clk;
@@ -180,6 +202,7 @@ module tb_gls_reset;
     rst_n <= 1'b1;
     for (int cycle = 0; cycle < CHECK_CYCLES; cycle++) begin
       @(negedge clk);
+      $display("controls %0d %b", cycle, controls);
       for (int c = 0; c < CONTROLS; c++) begin
         if (controls[CONTROLS-1-c] !== 1'b0 && controls[CONTROLS-1-c] !== 1'b1) begin
           $display("cycle %0d after reset: %s is unknown", cycle, names[c]);
