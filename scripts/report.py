@@ -322,8 +322,19 @@ def report_synth(args):
         lines.extend("  " + line for line in path.group(0).splitlines())
     else:
         missing.append("critical path")
+    units = directory / "units.txt"
+    rows = [line.split("\t") for line in units.read_text().splitlines()[1:]] if units.exists() else []
+    parts = [row for row in rows if row[0] and row[0].count("/") < 2]
+    if rows:
+        lines.append("worst setup slack by instance, ps, endpoints, failing, worst endpoint:")
+        lines.extend(f"  {row[0]:40} {row[1]:>9} {row[2]:>7} {row[3]:>7}  {row[4]}" for row in parts)
+    else:
+        missing.append("slack by instance")
     (directory / "report.txt").write_text("\n".join(lines) + "\n")
     print("\n".join(lines[:7]))
+    for row in parts:
+        if "/" not in row[0]:
+            print(f"  {row[0]:40} {row[1]:>9} ps, {row[3]} of {row[2]} endpoints failing")
     if missing:
         print(f"synth: report is missing {', '.join(missing)}")
         return 1

@@ -36,3 +36,58 @@ puts $report "worst slack max [sta::format_time [sta::worst_slack_cmd max] 1]"
 close $report
 report_checks -path_delay max -digits 1 -fields {fanout cap slew} >> $out/timing.txt
 report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 -format summary >> $out/timing.txt
+
+# Worst slack, endpoint count and failing endpoints of every instance,
+# counting the endpoints of the instances below it. The first row, with an
+# empty name, is the whole netlist.
+set units [dict create]
+foreach pin [sta::endpoints] {
+  set slack [sta::endpoint_slack $pin clk max]
+  if {$slack eq "Inf" || $slack eq "-Inf"} {
+    continue
+  }
+  set name [get_full_name $pin]
+  set path [lrange [split $name /] 0 end-2]
+  set instances [list {}]
+  for {set depth 1} {$depth <= [llength $path]} {incr depth} {
+    lappend instances [join [lrange $path 0 [expr {$depth - 1}]] /]
+  }
+  foreach instance $instances {
+    if {[dict exists $units $instance]} {
+      lassign [dict get $units $instance] worst worst_pin count failing
+    } else {
+      lassign [list $slack $name 0 0] worst worst_pin count failing
+    }
+    incr count
+    if {$slack < 0} {
+      incr failing
+    }
+    if {$slack < $worst} {
+      set worst $slack
+      set worst_pin $name
+    }
+    dict set units $instance [list $worst $worst_pin $count $failing]
+  }
+}
+set report [open $out/units.txt w]
+puts $report "instance\tworst slack\tendpoints\tfailing\tworst endpoint"
+foreach instance [lsort [dict keys $units]] {
+  lassign [dict get $units $instance] worst worst_pin count failing
+  puts $report [format "%s\t%.1f\t%d\t%d\t%s" $instance $worst $count $failing $worst_pin]
+}
+close $report
+
+# the worst path into each unit and each part of a unit
+set paths [open $out/unit_paths.txt w]
+close $paths
+foreach instance [lsort [dict keys $units]] {
+  if {$instance eq "" || [llength [split $instance /]] > 2} {
+    continue
+  }
+  set worst_pin [lindex [dict get $units $instance] 1]
+  set paths [open $out/unit_paths.txt a]
+  puts $paths "instance $instance"
+  close $paths
+  report_checks -path_delay max -to [get_pins $worst_pin] -digits 1 -fields {fanout cap slew} \
+    >> $out/unit_paths.txt
+}
