@@ -38,12 +38,12 @@ ASAP7_CELLS := $(basename $(notdir $(ASAP7_MODELS)))
 comma := ,
 
 FORCE:
-.PHONY: FORCE help all lint elab test coverage coverage-report formal synth pnr pnr-report gls gls-reset gls-random mutants mutants-prove clean
+.PHONY: FORCE help all lint elab test coverage coverage-report formal synth pnr pnr-report gls gls-reset gls-random gls-proof mutants mutants-prove clean
 
 help:
 	@echo "make lint | elab | test [JOBS=n] | test-<unit> | coverage | coverage-report | formal"
 	@echo "make synth UNIT=<module> [FILELIST=<.f files>] [PARAMS='NAME=VALUE ...']"
-	@echo "make pnr [UNIT=<module>] [PNR_STAGE=<flow target>]   make pnr-report   make gls | gls-reset | gls-random"
+	@echo "make pnr [UNIT=<module>] [PNR_STAGE=<flow target>]   make pnr-report   make gls | gls-reset | gls-random | gls-proof"
 	@echo "make clean"
 	@echo "make mutants [IDS='M001 ...'], rows drawn with scripts/mutants.py draw"
 	@echo "make mutants-prove [IDS='M001 ...'], the equivalence proofs in dv/mutants"
@@ -449,6 +449,21 @@ gls-random:
 	    diff $$first $$trace | head -n 4; echo "FAILED  random start seed $$seed, outputs differ"; failed=1; \
 	  else echo "ok      random start seed $$seed"; fi; \
 	done; exit $$failed
+
+# gls-proof: a SAT proof on the mapped cells of one module of the netlist
+# (PROOF_MODULE, a pattern) that every bit of the registers PROOF_REGISTERS is
+# 0 one cycle after reset, from any state and with any inputs. The default is
+# every register that the RTL of the write engine take resets. The cells are
+# read from the liberty files beside the netlist.
+PROOF_MODULE ?= vb_dma_wr_take*
+PROOF_REGISTERS ?= record_nowrite_r* read_valid_r* nowrite_req_r* write_req_r* tenant_ready_r* \
+  chosen_valid_r* pick_valid_r* tenant_entries_r* shared_entries_r* entries_kept_r* entry_limit_r* \
+  deficit_r* queue_pointer_r* request_r* list_valid_r* entries_past_r*
+
+gls-proof:
+	@$(call logged,$(GLS_DIR)/proof.log,LIB_DIR=$(dir $(GLS_GATES))lib NETLIST=$(GLS_GATES) OUT=$(GLS_DIR) \
+	  PROOF_MODULE='$(PROOF_MODULE)' PROOF_REGISTERS='$(PROOF_REGISTERS)' $(YOSYS) -c syn/gls/reset_proof.tcl)
+	@grep -h "^reset proof" $(GLS_DIR)/proof.log
 
 # mutants: deliberate faults from dv/mutants.tsv, each run in its own copy. A
 # row that its test leaves alive is then run through its proofs in dv/mutants.
