@@ -69,11 +69,28 @@ foreach pin [sta::endpoints] {
     dict set units $instance [list $worst $worst_pin $count $failing]
   }
 }
+# an endpoint with the net its cell drives, which keeps the register's name
+proc register_name {pin_name} {
+  set pin [get_pins -quiet $pin_name]
+  if {![llength $pin]} {
+    return $pin_name
+  }
+  set cell [get_cells -of_objects $pin]
+  foreach pin [get_pins -of_objects $cell -filter "direction == output"] {
+    set net [get_nets -quiet -of_objects $pin]
+    if {[llength $net]} {
+      return "$pin_name ([get_full_name $net])"
+    }
+  }
+  return $pin_name
+}
+
 set report [open $out/units.txt w]
 puts $report "instance\tworst slack\tendpoints\tfailing\tworst endpoint"
 foreach instance [lsort [dict keys $units]] {
   lassign [dict get $units $instance] worst worst_pin count failing
-  puts $report [format "%s\t%.1f\t%d\t%d\t%s" $instance $worst $count $failing $worst_pin]
+  puts $report [format "%s\t%.1f\t%d\t%d\t%s" $instance $worst $count $failing \
+    [register_name $worst_pin]]
 }
 close $report
 
