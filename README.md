@@ -144,7 +144,7 @@ Figures at 533 MHz. Each row names the target that measured it.
 | Default whole build, hierarchy kept, tree before the inline port and the write engine change | 1,396,065 cells, -641.0 ps worst slack in vb_sched, missed | met | `make synth UNIT=vb_top HIERARCHY=1` |
 | Small whole build, hierarchy kept | 643,892 cells, -12,172.7 ps in the write engine take, missed | met | `make synth UNIT=vb_top HIERARCHY=1 SYNTH_NAME=vb_top_small PARAMS="..."` (see Layout) |
 | Register block, 64 queues, synthesis step of the flow | 122,439 cells | none | `make pnr UNIT=vb_csr PNR_STAGE=synth VERILOG_TOP_PARAMS="NUM_QUEUES 64"` |
-| Small whole build as gates in Icarus, from X through reset | 3 of 26 control outputs (the valids of the memory port) unknown from the ninth cycle after reset, missed | every control output known | `make gls` |
+| Small whole build as gates in Icarus, from X through reset, previous netlist | 3 of 26 control outputs (the valids of the memory port) unknown from the ninth cycle after reset, missed | every control output known | `make gls` |
 | Layouts of vb_sm4_round, vb_sm4_iter and vb_err, both corners | no negative slack, DRC 0, no unrouted net (table under Layout) | no violation | `make pnr UNIT=...`, `make pnr-report` |
 | Key store proof, 4 slots: no slot written while a job or a tweak request references it, key material only for the slot's owner | unbounded (abc pdr), passes | | `make formal` |
 | Ownership proof, round-key cache and pipe, 2, 4 and 8 entries, with cache fills and tweak key reads for the slot's owner, host chunks and the parts of two inline sector records | k-induction at depth 3, passes | | `make formal` |
@@ -183,13 +183,15 @@ negative slack.
 | vb_sm4_iter | 4,997 | +584.9 | +8.6 | +1,242.8 | +47.9 | 0 | 0 | 97 min | pass |
 | vb_err | 6,956 | +767.2 | +21.7 | +943.4 | +47.7 | 0 | 0 | 43 min | pass |
 | vb_csr, 8 queues, 120 by 120 µm | 26,667 | | | | | | | 81 min | stopped in detailed routing, fail |
+| vb_desc_admit | 1,225 | +811.7 | +22.5 | +1,026.9 | +33.6 | 0 | 0 | 8 min | pass |
 
 Each row is from `make pnr-report` after `make pnr UNIT=<unit>`. Slacks are in
 ps and cells are the count after synthesis. The flow time is
 the sum of the stage times on a machine shared with other jobs (load average
-above 20 on 8 cores), with `NUM_CORES=4`. The three passing runs are of the
-tree before the inline port and the key, write engine and register block
-changes were merged, except vb_err, which has its reduced ports.
+above 20 on 8 cores), with `NUM_CORES=4`. The first three passing runs are of
+the tree before the inline port and the key, write engine and register block
+changes were merged, except vb_err, which has its reduced ports. vb_desc_admit
+is of the current tree.
 
 The first run of vb_csr was stopped after 60 minutes of detailed routing,
 70% through the first pass with 3,335 violations and 9.6 GB resident. Global
@@ -205,9 +207,12 @@ Only part of `make pnr` has been run. The units are taken one at a time,
 smallest expected first. vb_keycache (4 cache entries) ran for 3 hours 13
 minutes, 62 of them in global routing, and was stopped in detailed routing
 at 30% of a later pass with 9,736 violations and 14 GB of memory in use, to
-leave the memory to a test run. vb_keystore, vb_ghash and vb_csr are queued
-next, followed by the parts below from the smallest to the largest. None of
-them has completed. The small whole build has not been run.
+leave the memory to a test run. On the current tree vb_desc_admit passed, and
+vb_desc_store (3,093 cells) was in the third pass of detailed routing after
+two hours, with 219 violations left after the second. vb_mode_post, the
+smaller parts of vb_dma and vb_desc, vb_keystore, vb_sched and vb_inline are
+queued next. vb_ghash, vb_csr and the larger parts have not been run again on
+this tree. The small whole build has not been laid out.
 
 A unit of up to 40,000 cells is laid out whole at its default size. The larger
 units are laid out at the sizes of the small whole build or by their parts at
@@ -294,6 +299,34 @@ which `make gls` runs). It has 643,892 cells and a worst setup slack of
 take (vb_dma_wr_take), on a path that starts at a register of vb_err and runs
 through the take's pick, as listed under known issues.
 
+`make synth` also writes, for every instance of a netlist, the worst setup
+slack among the endpoints inside it, the number of those endpoints and of the
+failing ones, and the register of the worst endpoint (`units.txt` in the
+synthesis folder), and the worst path into each unit and part
+(`unit_paths.txt`). The report lists the units and parts.
+
+The small build was synthesized again on the current tree to time the
+registered room flags of vb_sched_count, the registered second chunk entry of
+vb_mode_chunks and the per-tenant record limit of vb_dma_wr_take, and the
+default build beside it, each under a memory limit of 6 GB, on a machine shared
+with other jobs (load average about 35 on 8 cores). After 130 minutes the small
+build was mapping its modules to ASAP7 cells (module 460 of about 500) with
+1.4 GB resident, and the default build was in the generic mapping of Yosys
+with 3.6 GB resident. Neither had finished when these figures were taken, so
+the three fixes have not been timed in a whole build.
+
+vb_sched alone at 8 queues and one pipe with its hierarchy kept, as in a whole
+build, has 19,036 cells and fails by 409.6 ps, where the flat synthesis meets
+the clock by 27.8 ps (`make synth UNIT=vb_sched HIERARCHY=1
+PARAMS="NUM_QUEUES=8 NUM_PIPES=1"`). 790 of its 2,035 endpoints fail, 160 of
+192 in the queue credit unit and 374 of 425 in the tenant credit unit, while
+vb_sched_count meets +128.0 ps. The worst path starts at a cap input
+(`i_tenant_cfg`, with 375 ps of input delay), runs through the cap change
+compare of vb_sched_count (`cap_same`), the queue eligibility of vb_sched, one
+queue pick and the tenant pick, and ends in `cand_charge_r[0]` of vb_sched
+after 2,266 ps in 44 cells. In a whole build the cap comes from a register of
+vb_csr instead.
+
 The slacks by unit below are from the same build on the tree before the inline
 port and the write engine change (536,074 cells, worst -348.8 ps), and the cells
 are from the current tree.
@@ -336,31 +369,41 @@ in different cycles. It has not been made here either.
 
 ### Gate-level checks
 
-`make gls` (outside CI) synthesizes the small whole build as above and runs two
-checks on the netlist with the ASAP7 cell models of the flow. Icarus starts the
-netlist from X, holds reset for 16 cycles with every input idle and checks
-that all 26 control outputs (every valid and ready of the host, key, memory
-and stream ports, `o_irq` and `o_err_irq`) are known in each of the 64 cycles
-after reset. This check passed on the small build of the tree before the inline
-port. On the current netlist it fails: `o_m_awvalid`, `o_m_wvalid` and
-`o_m_arvalid` are unknown from the ninth cycle after reset on (163 unknown
-samples), and the other 23 outputs stay known. Icarus took 6.4 GB and 90 s to
-compile the netlist and 2.3 GB and 94 s to run it (`make gls-reset
-GLS_NETLIST=build/synth/vb_top_small/netlist.v`). A dump of vb_dma and its
-parts shows the first unknown value at the first clock edge after reset, in
-`held_valid_r` of vb_dma_wr_ctrl, which is loaded from `o_take_valid` of
-vb_dma_wr_take. From there it reaches the slot free list, the destination
-requests and the record counts of every tenant. In the take, bits of the
-per-tenant deficits (`deficit_r`), which the RTL clears in reset, stay unknown
-through the whole reset. The mapping folded the reset into the deficit update,
-and the next value of such a bit is an AO32 cell fed by both the register's
-own output and its inverse, which a simulation with X cannot resolve. If the
-mapping is correct, the logic clears the bit for either value of the register,
-so this is taken to be pessimism of the X simulation and not a fault of the
-design.
-No equivalence or X-propagation proof has been run to confirm it. A reset
-check that starts every register from random values instead of X would tell
-the two apart.
+`make gls` (outside CI) synthesizes the small whole build as above and runs
+four checks on the netlist. Icarus starts the netlist from X with the ASAP7
+cell models of the flow, holds reset for 16 cycles with every input idle and
+checks that all 26 control outputs (every valid and ready of the host, key,
+memory and stream ports, `o_irq` and `o_err_irq`) are known in each of the 64
+cycles after reset (`make gls-reset`). `make gls-random` runs the same
+testbench with every flip-flop and clock gate latch started from a random 0 or
+1 instead of X, for seeds 1 to 8, and checks that the control outputs are known
+and that every seed gives the same outputs after reset. A register that reset
+leaves unset fails the second check, while X pessimism fails only the first.
+`make gls-proof` proves with Yosys, on the mapped cells of the write engine
+take and their liberty functions, that every register the take's RTL resets
+is 0 one cycle after reset from any state and with any inputs, and reports
+whether the same goal holds from X. The Icarus checks were run on small
+netlists made for them: a control output from a register that reset leaves
+unset fails both, and one from a register whose reset logic reads its own
+output and its inverse fails only the X check. The proof passes on the
+deficits of the two credit units of a vb_sched netlist and fails when reset is
+left high in its first cycle.
+
+The new checks have not been run on a netlist of the current tree, because
+the small build had not finished. On the previous netlist the X check failed:
+`o_m_awvalid`, `o_m_wvalid` and `o_m_arvalid` were unknown from the ninth
+cycle after reset on (163 unknown samples), and the other 23 outputs stayed
+known. Icarus took 6.4 GB and 90 s to compile that netlist and 2.3 GB and 94 s
+to run it, so a compile of a netlist of that size does not fit a memory limit
+of 6 GB. A dump showed the first unknown value at the first clock edge after
+reset, in `held_valid_r` of vb_dma_wr_ctrl, which is loaded from
+`o_take_valid` of vb_dma_wr_take. In the take, bits of the per-tenant deficits
+(`deficit_r`), which the RTL clears in reset, stayed unknown through the whole
+reset. The mapping folded the reset into the deficit update, and the next
+value of such a bit was an AO32 cell fed by both the register's own output and
+its inverse, which a simulation with X cannot resolve. `make gls-proof` decides
+this for the take of a new netlist, and `make gls-random` for the whole
+netlist. Until they have run, the unknown outputs remain unexplained.
 
 Verilator runs the top-level program `smoke_regs_small` (registers, key port
 and interrupts with no job) on the same netlist. Its build does not fit in the
@@ -386,7 +429,7 @@ testbench. Its first pass would still need about 6 GB.
 | The fairness target is missed (tb_measure_fair, tb_measure_fair_w8) | With the 8 KiB fetch bound per queue, the job entry rules, 32 control read tags, the cap reset values and the express rule, the tenant of 16-byte jobs gets 40.8% less than its share over the span at weight 1 (64.9% less before) and 88.0% less at weight 8 (98.5% before). The scheduler proof `sched_share` shows one likely cause: a queue whose backlog drops in the two cycles after its own grant, before its next job is offered, loses the rest of its credit, so a ring of one-chunk jobs keeps little of its quantum. This was not confirmed by a trace at the top level. In the scheduler unit test every queue of scenario fair8 stays within 3.41% of its share in every 256 KiB window. |
 | The inline port's share is missed (tb_measure_inline_fair) | The port at weight 4 beside four backlogged tenants weighted 1, 2, 4 and 8 gets 25.3% less than its share over the span (78.4% less before the port kept its offer up through the scheduler's rest and returned output slot numbers at hand-over), and the tenants weighted 1 and 2 get 148% and 133% more than theirs. Every sector and job matches the model. On the port's own tree, before the scheduler changes, pipe 0 had no free landing slot in 82% of the cycles in which the port offered a part. |
 | A tenant with slow destination SGL tables slows the others (tb_measure_slow_sgl) | The destination mapper now parks a queue that waits for its SGL read and serves the other queues, and the write engine matches segments by output slot. The six other tenants still lose 78.1% of their throughput and their latency rises by 300%, against 10% and 20%. With the mapper and the write engine change alone, before the scheduler changes, the loss was 38.7%. The remaining cause was not traced. |
-| The scheduler and the dispatcher have not been timed in a whole build since their fixes | In the last whole small build a path from a per-tenant count of vb_sched_count through the cap check and both picks failed by 348.8 ps (641.0 ps in the default build), and a path from the chunk lookup of vb_mode_chunks into vb_mode_dispatch by 74.6 ps. The room flags are now registered from the next counts (vb_sched alone at 8 queues and one pipe: +27.8 ps) and the second entry of every chunk list is a register (vb_mode alone meets the clock before and after, so it does not show the path). The write engine take meets +194.7 ps alone. No whole build has been synthesized since. |
+| The scheduler and the dispatcher have not been timed in a whole build since their fixes | In the last whole small build a path from a per-tenant count of vb_sched_count through the cap check and both picks failed by 348.8 ps (641.0 ps in the default build), and a path from the chunk lookup of vb_mode_chunks into vb_mode_dispatch by 74.6 ps. The room flags are now registered from the next counts (vb_sched alone at 8 queues and one pipe: +27.8 ps) and the second entry of every chunk list is a register (vb_mode alone meets the clock before and after, so it does not show the path). The write engine take meets +194.7 ps alone. A new small build did not finish within 130 minutes on a shared machine, so no whole build has been timed since. With its hierarchy kept, as in a whole build, vb_sched alone fails by 409.6 ps, from a cap input through the cap change compare and both picks into `cand_charge_r` (`make synth UNIT=vb_sched HIERARCHY=1 PARAMS="NUM_QUEUES=8 NUM_PIPES=1"`). |
 | A tenant reset behind a stalled W channel takes longer than 3,000 cycles (tb_treset_writes) | With all 64 queues of 16 tenants busy and the W channel stalled in 30% of the cycles, so that payload writes are the bottleneck, the reset of tenant 7 does not end within 3,000 cycles. On the tree before the destination mapper and write engine changes a copy of the program that polls longer measured 13,509 cycles with write responses 250 cycles after the data (27,058 and 12,737 at seeds 2 and 3). With 500 ns writes and no W stall it takes 432 cycles (tb_treset_writes_500ns). Every other tenant's output matches the model in each run. |
 | Payload writes are not shared by weight when they are the bottleneck (tb_measure_fair_writes) | Four backlogged tenants weighted 1, 2, 4 and 8 with 4 KiB jobs and a W channel stalled in 30% of the cycles: over the span the weight-1 tenant gets 179% more than its share, the weight-2 tenant 103% more and the weight-8 tenant 52.3% less, against 5%. The span of 206,400 bytes holds no whole 256 KiB window. |
 | The slow-write case passes with little margin (tb_measure_slow_write) | With a limit of 32 write tags per tenant the six tenants beside a tenant whose writes are answered after 5 us lose 7.5% of their throughput and their latency rises by 7.6%, against 10% and 20%, at seed 1. With 2.5 points of margin the figure moves with any change of the write engine, so the case stays listed in `dv/known_issues.txt`. |
@@ -394,6 +437,6 @@ testbench. Its first pass would still need about 6 GB.
 | The scheduler's wait and share proofs fail with the express rule, and its unbounded wait proof is undecided | With the express rule `sched` (3 queues in 2 tenants, chunks of 128 to 256 bytes, abc bmc3) finds a wait of 37 cycles against the harness's bound of 36 cycles, ending 51 cycles after reset. Queue 1 holds an express job whose pins the cache refuses, and after every retry period it is picked again ahead of queue 0, because a refused pin spends no express budget. The specification states its service bound in bytes, so it is open whether this is a fault or a low estimate. It is listed as `formal:sched/sched`. `sched_share` checks the byte bound between two queues of one tenant only, and fails it by one byte 35 cycles after reset: queue 1 reports no backlog in the two cycles after its grant, which the specification counts as ready, and the scheduler drops its remaining credit. It is listed as `formal:sched/sched_share`. `sched_bound` (abc pdr, 256-byte chunks, wait of 36 cycles) did not decide within 32 minutes, stops at a timeout of 10 minutes and is listed as `formal:sched/sched_bound`. |
 | Mutant M032 survives and is waived | It sets `last_write_valid_r` of vb_ghash in the first cycle after reset only, when the beat valid is still low, so the value is never written, compared or sent. No proof was written. |
 | The CI time targets are missed | In the last full CI run lint and elab took about 4 minutes, the tests with coverage points 41 minutes and all five CI targets about an hour on 8 cores, against 10 and 30 minutes. The three top-level builds dominated. In that run each of them compiled its C++ in its own compiler jobs beside the other builds, and every build compiled its own Verilator runtime. The builds now share the `JOBS` slots and one runtime, but `make coverage` has not been timed on 8 cores since. No test was shortened. |
-| make pnr is only partly run, and the Verilator gate-level test does not fit in memory | vb_sm4_round, vb_sm4_iter and vb_err pass. vb_csr at 8 queues stalled in detailed routing on a 120 by 120 µm die and is queued again on a 180 by 180 µm die with its pins four tracks apart. vb_keycache was stopped in detailed routing after 3 hours with 9,736 violations, and vb_keystore, vb_ghash, vb_csr, vb_sched, vb_inline and the parts of vb_desc, vb_dma and vb_mode are queued and have not completed. The rest of vb_dma_wr_ctrl (33,788 cells) and the small whole build are not laid out. The Verilator build of the small build's netlist (643,892 cells) needs about 10 GB and was killed when the machine ran out of memory. In the Icarus check of the current netlist the three valids of the memory port are unknown from the ninth cycle after reset, starting from deficit bits of vb_dma_wr_take whose mapped reset logic X simulation cannot resolve. |
+| make pnr is only partly run, and the Verilator gate-level test does not fit in memory | vb_sm4_round, vb_sm4_iter and vb_err pass. vb_csr at 8 queues stalled in detailed routing on a 120 by 120 µm die and is queued again on a 180 by 180 µm die with its pins four tracks apart. vb_keycache was stopped in detailed routing after 3 hours with 9,736 violations, and vb_keystore, vb_ghash, vb_csr, vb_sched, vb_inline and the parts of vb_desc, vb_dma and vb_mode are queued and have not completed. The rest of vb_dma_wr_ctrl (33,788 cells) and the small whole build are not laid out. The Verilator build of the small build's netlist (643,892 cells) needs about 10 GB and was killed when the machine ran out of memory. In the Icarus check of the previous small netlist the three valids of the memory port were unknown from the ninth cycle after reset, starting from deficit bits of vb_dma_wr_take whose mapped reset logic X simulation cannot resolve. The random-start check and the reset proof that decide this have not been run on a netlist of the current tree. |
 | The `measure` throughput figures vary between runs | They are from seed 1 and move with any change of the scheduler or the write engine. |
 | Tenant caps limit one tenant at reset | CAP_READ_TAGS, CAP_BUF_BYTES, CAP_JOBS and CAP_CACHE reset to three quarters of their pools (48 tags, 43,008 bytes, 144 entries and 12 cache entries in the default build), so a tenant left at the reset values can hold at most those amounts. Software that wants one tenant to use a whole pool must write 0 to the cap. |
