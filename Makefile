@@ -390,8 +390,9 @@ pnr-report:
 	@$(PYTHON) scripts/pnr_report.py $(PNR_DIR)
 
 # gls: the small whole build as ASAP7 gates. One top-level program runs on the
-# netlist in Verilator, and Icarus checks that every control output is known
-# after a reset from X. The platform's flip-flop models are UDP tables, which
+# netlist in Verilator, Icarus checks that every control output is known
+# after a reset from X and from random starts, and Yosys proves the reset of
+# the write engine take on its mapped cells. The platform's flip-flop models are UDP tables, which
 # Verilator does not read, so it takes the flow's dff.v, a model of the one
 # flip-flop that make synth maps to, and the clock gate model of syn/asap7. The netlist has its parameters bound, so the
 # overrides of the testbench find nothing (PINNOTFOUND). GLS_NETLIST names a
@@ -417,6 +418,7 @@ gls:
 	  grep -q "^TEST PASSED" $(GLS_DIR)/test.log)
 	@$(MAKE) gls-reset
 	@$(MAKE) gls-random
+	@$(MAKE) gls-proof
 	@grep -h "TEST PASSED" $(GLS_DIR)/test.log $(GLS_DIR)/icarus.log
 
 # the Icarus check alone, on GLS_NETLIST or on the netlist make gls made
