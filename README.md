@@ -142,7 +142,7 @@ Figures at 533 MHz. Each row names the target that measured it.
 | Write engine take, with the per-tenant record limit | +194.7 ps slack | met | `make synth UNIT=vb_dma_wr_take` |
 | Write engine record table, 160 entries | +525.2 ps slack, 53,784 cells | met | `make synth UNIT=vb_dma_records` |
 | Default whole build, hierarchy kept, tree before the inline port and the write engine change | 1,396,065 cells, -641.0 ps worst slack in vb_sched, missed | met | `make synth UNIT=vb_top HIERARCHY=1` |
-| Small whole build, hierarchy kept | 643,892 cells, -12,172.7 ps in the write engine take, missed | met | `make synth UNIT=vb_top HIERARCHY=1 SYNTH_NAME=vb_top_small PARAMS="..."` (see Layout) |
+| Small whole build, hierarchy kept | 686,431 cells, -307.9 ps in the write engine take and -168.0 ps in vb_sched, missed | met | `make synth UNIT=vb_top HIERARCHY=1 SYNTH_NAME=vb_top_small PARAMS="..."` (see Layout) |
 | Register block, 64 queues, synthesis step of the flow | 122,439 cells | none | `make pnr UNIT=vb_csr PNR_STAGE=synth VERILOG_TOP_PARAMS="NUM_QUEUES 64"` |
 | Small whole build as gates in Icarus, from X through reset, previous netlist | 3 of 26 control outputs (the valids of the memory port) unknown from the ninth cycle after reset, missed | every control output known | `make gls` |
 | Layouts of vb_sm4_round, vb_sm4_iter and vb_err, both corners | no negative slack, DRC 0, no unrouted net (table under Layout) | no violation | `make pnr UNIT=...`, `make pnr-report` |
@@ -290,8 +290,9 @@ The default build (64 queues, 1,024 key slots, two pipes) has not finished.
 Under a memory limit of 12 GB it reached the generic technology mapping of
 Yosys after 100 minutes and its mapping to ASAP7 cells after 125 minutes,
 with 3.1 GB resident, and was still running when these figures were taken.
-The small build (8 queues, 64 key slots, one pipe, 64 jobs, 4 cache entries,
-as laid out by `make pnr`) completed in 60 minutes with a peak of 1.3 GB
+On the tree before the three fixes below, the small build (8 queues, 64 key
+slots, one pipe, 64 jobs, 4 cache entries, as laid out by `make pnr`)
+completed in 60 minutes with a peak of 1.3 GB
 (`make synth UNIT=vb_top HIERARCHY=1 SYNTH_NAME=vb_top_small
 PARAMS="NUM_QUEUES=8 NUM_KEY_SLOTS=64 NUM_PIPES=1 NUM_JOBS=64 CACHE_ENTRIES=4"`,
 which `make gls` runs). It has 643,892 cells and a worst setup slack of
@@ -307,13 +308,37 @@ synthesis folder), and the worst path into each unit and part
 
 The small build was synthesized again on the current tree to time the
 registered room flags of vb_sched_count, the registered second chunk entry of
-vb_mode_chunks and the per-tenant record limit of vb_dma_wr_take, and the
-default build beside it, each under a memory limit of 6 GB, on a machine shared
-with other jobs (load average about 35 on 8 cores). After 130 minutes the small
-build was mapping its modules to ASAP7 cells (module 460 of about 500) with
-1.4 GB resident, and the default build was in the generic mapping of Yosys
-with 3.6 GB resident. Neither had finished when these figures were taken, so
-the three fixes have not been timed in a whole build.
+vb_mode_chunks and the per-tenant record limit of vb_dma_wr_take, on a machine
+shared with other jobs (load average about 35 on 8 cores), under a memory
+limit of 6 GB. It took 136 minutes with a peak of 1.4 GB and has 686,431 cells
+and a worst setup slack of -307.9 ps. 693 of its 108,023 endpoints fail, 143
+in the write engine take and 550 in vb_sched. Every other unit meets the clock.
+
+| Unit in the small build, current tree | Worst setup slack, ps | Failing endpoints |
+|---|---|---|
+| vb_dma (take vb_dma_wr_take) | -307.9 | 143 of 24,682, all in the take |
+| vb_sched | -168.0 (queue credit -100.4, tenant credit -38.2, count +39.4) | 550 of 1,979 |
+| vb_desc | +17.7 (destination mapper), +54.4 (control reads) | 0 |
+| vb_mode | +42.1 (dispatcher), +231.1 (chunks), +748.1 (tweak), +903.3 (GCM) | 0 |
+| vb_keycache | +370.8 | 0 |
+| vb_inline | +453.4 | 0 |
+| vb_sm4_pipe | +813.0 | 0 |
+| vb_err | +822.1 | 0 |
+| vb_keystore | +976.4 | 0 |
+| vb_csr | +991.0 | 0 |
+
+The worst path of the take starts at `queue_tenant_r[14]`, runs through the
+take's logic and its no-write arbiter and ends in `entry_limit_r[10]`, 2,175 ps
+in 44 cells, all inside vb_dma_wr_take. The worst path into vb_sched starts at
+a queue configuration register of vb_csr (`o_cfg` of queue 5), runs through
+vb_desc_fetch, the queue eligibility of vb_sched, one queue pick and the
+tenant pick, and ends in `cand_charge_r[0]`, 2,024 ps. The dispatcher path of
+the earlier tree now meets the clock by 42.1 ps.
+
+The default build was started beside it with the same memory limit. After
+137 minutes it was still in the generic mapping of Yosys (its first ABC pass)
+with 3.7 GB resident, and it was stopped there, so the default build has still
+not finished.
 
 vb_sched alone at 8 queues and one pipe with its hierarchy kept, as in a whole
 build, has 19,036 cells and fails by 409.6 ps, where the flat synthesis meets
@@ -329,7 +354,7 @@ vb_csr instead.
 
 The slacks by unit below are from the same build on the tree before the inline
 port and the write engine change (536,074 cells, worst -348.8 ps), and the cells
-are from the current tree.
+are from the build before the three fixes.
 
 | Unit in the small build | Cells | Worst setup slack, earlier tree, ps |
 |---|---|---|
@@ -343,7 +368,7 @@ are from the current tree.
 | vb_sched | 13,921 | -348.8 |
 | vb_keystore | 7,364 | above +1,025 |
 | vb_err | 3,384 | +1,001.4 |
-| whole build | 643,892 | -12,172.7 on the current tree |
+| whole build | 643,892 | -12,172.7 before the three fixes |
 
 On the earlier tree the slack of each unit is that of its worst endpoint among
 the 20,000 worst of the build, so a unit with none among them is above
@@ -354,7 +379,7 @@ On the earlier tree the worst setup slack of the small build was -348.8 ps,
 on a path inside vb_sched: from a per-tenant count in vb_sched_count through the cap check,
 the queue eligibility, the queue pick of one tenant and the tenant pick, into
 the candidate register, 2,205 ps in about 50 cells with fanouts of at most 10.
-This is logic depth, not a boundary effect. The fix is proposed here and has not been made in vb_sched:
+This is logic depth, not a boundary effect. The fix since made in vb_sched:
 vb_sched_count registers the per-tenant room flags it derives from its counts,
 computing them from the next counts so that a grant in the same cycle is still
 seen, and the picks then start from a flip-flop.
@@ -363,9 +388,9 @@ The second failing path, -74.6 ps, starts at a register of vb_mode_chunks,
 selects a chunk entry through a mux whose select fans out through four levels
 of buffers (1,172 ps inside vb_mode_chunks), and continues through the
 compares and count update of vb_mode_dispatch into a dispatcher register. The
-proposed fix is for vb_mode_chunks to present the entry that the dispatcher
+fix since made is for vb_mode_chunks to present the entry that the dispatcher
 takes next from a register, so that the lookup and the dispatch decision fall
-in different cycles. It has not been made here either.
+in different cycles.
 
 ### Gate-level checks
 
@@ -389,8 +414,8 @@ output and its inverse fails only the X check. The proof passes on the
 deficits of the two credit units of a vb_sched netlist and fails when reset is
 left high in its first cycle.
 
-The new checks have not been run on a netlist of the current tree, because
-the small build had not finished. On the previous netlist the X check failed:
+The new checks have not been run on the netlist of the current tree, which
+was written too late for them. On the previous netlist the X check failed:
 `o_m_awvalid`, `o_m_wvalid` and `o_m_arvalid` were unknown from the ninth
 cycle after reset on (163 unknown samples), and the other 23 outputs stayed
 known. Icarus took 6.4 GB and 90 s to compile that netlist and 2.3 GB and 94 s
@@ -429,7 +454,7 @@ testbench. Its first pass would still need about 6 GB.
 | The fairness target is missed (tb_measure_fair, tb_measure_fair_w8) | With the 8 KiB fetch bound per queue, the job entry rules, 32 control read tags, the cap reset values and the express rule, the tenant of 16-byte jobs gets 40.8% less than its share over the span at weight 1 (64.9% less before) and 88.0% less at weight 8 (98.5% before). The scheduler proof `sched_share` shows one likely cause: a queue whose backlog drops in the two cycles after its own grant, before its next job is offered, loses the rest of its credit, so a ring of one-chunk jobs keeps little of its quantum. This was not confirmed by a trace at the top level. In the scheduler unit test every queue of scenario fair8 stays within 3.41% of its share in every 256 KiB window. |
 | The inline port's share is missed (tb_measure_inline_fair) | The port at weight 4 beside four backlogged tenants weighted 1, 2, 4 and 8 gets 25.3% less than its share over the span (78.4% less before the port kept its offer up through the scheduler's rest and returned output slot numbers at hand-over), and the tenants weighted 1 and 2 get 148% and 133% more than theirs. Every sector and job matches the model. On the port's own tree, before the scheduler changes, pipe 0 had no free landing slot in 82% of the cycles in which the port offered a part. |
 | A tenant with slow destination SGL tables slows the others (tb_measure_slow_sgl) | The destination mapper now parks a queue that waits for its SGL read and serves the other queues, and the write engine matches segments by output slot. The six other tenants still lose 78.1% of their throughput and their latency rises by 300%, against 10% and 20%. With the mapper and the write engine change alone, before the scheduler changes, the loss was 38.7%. The remaining cause was not traced. |
-| The scheduler and the dispatcher have not been timed in a whole build since their fixes | In the last whole small build a path from a per-tenant count of vb_sched_count through the cap check and both picks failed by 348.8 ps (641.0 ps in the default build), and a path from the chunk lookup of vb_mode_chunks into vb_mode_dispatch by 74.6 ps. The room flags are now registered from the next counts (vb_sched alone at 8 queues and one pipe: +27.8 ps) and the second entry of every chunk list is a register (vb_mode alone meets the clock before and after, so it does not show the path). The write engine take meets +194.7 ps alone. A new small build did not finish within 130 minutes on a shared machine, so no whole build has been timed since. With its hierarchy kept, as in a whole build, vb_sched alone fails by 409.6 ps, from a cap input through the cap change compare and both picks into `cand_charge_r` (`make synth UNIT=vb_sched HIERARCHY=1 PARAMS="NUM_QUEUES=8 NUM_PIPES=1"`). |
+| The write engine take and the scheduler miss the clock in the small whole build | In the small build of the current tree the take fails by 307.9 ps (143 endpoints), from `queue_tenant_r` through its no-write arbiter into `entry_limit_r`, and vb_sched by 168.0 ps (550 endpoints), from a queue configuration register of vb_csr through vb_desc_fetch, the queue eligibility and both picks into `cand_charge_r`. Alone, the take meets +194.7 ps and vb_sched +27.8 ps flat, but vb_sched fails by 409.6 ps with its hierarchy kept (`make synth UNIT=vb_sched HIERARCHY=1 PARAMS="NUM_QUEUES=8 NUM_PIPES=1"`). The dispatcher path of the earlier build now meets +42.1 ps (`make synth UNIT=vb_top HIERARCHY=1 SYNTH_NAME=vb_top_small PARAMS="..."`). |
 | A tenant reset behind a stalled W channel takes longer than 3,000 cycles (tb_treset_writes) | With all 64 queues of 16 tenants busy and the W channel stalled in 30% of the cycles, so that payload writes are the bottleneck, the reset of tenant 7 does not end within 3,000 cycles. On the tree before the destination mapper and write engine changes a copy of the program that polls longer measured 13,509 cycles with write responses 250 cycles after the data (27,058 and 12,737 at seeds 2 and 3). With 500 ns writes and no W stall it takes 432 cycles (tb_treset_writes_500ns). Every other tenant's output matches the model in each run. |
 | Payload writes are not shared by weight when they are the bottleneck (tb_measure_fair_writes) | Four backlogged tenants weighted 1, 2, 4 and 8 with 4 KiB jobs and a W channel stalled in 30% of the cycles: over the span the weight-1 tenant gets 179% more than its share, the weight-2 tenant 103% more and the weight-8 tenant 52.3% less, against 5%. The span of 206,400 bytes holds no whole 256 KiB window. |
 | The slow-write case passes with little margin (tb_measure_slow_write) | With a limit of 32 write tags per tenant the six tenants beside a tenant whose writes are answered after 5 us lose 7.5% of their throughput and their latency rises by 7.6%, against 10% and 20%, at seed 1. With 2.5 points of margin the figure moves with any change of the write engine, so the case stays listed in `dv/known_issues.txt`. |
