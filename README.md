@@ -414,21 +414,25 @@ output and its inverse fails only the X check. The proof passes on the
 deficits of the two credit units of a vb_sched netlist and fails when reset is
 left high in its first cycle.
 
-The new checks have not been run on the netlist of the current tree, which
-was written too late for them. On the previous netlist the X check failed:
-`o_m_awvalid`, `o_m_wvalid` and `o_m_arvalid` were unknown from the ninth
-cycle after reset on (163 unknown samples), and the other 23 outputs stayed
-known. Icarus took 6.4 GB and 90 s to compile that netlist and 2.3 GB and 94 s
-to run it, so a compile of a netlist of that size does not fit a memory limit
-of 6 GB. A dump showed the first unknown value at the first clock edge after
-reset, in `held_valid_r` of vb_dma_wr_ctrl, which is loaded from
-`o_take_valid` of vb_dma_wr_take. In the take, bits of the per-tenant deficits
-(`deficit_r`), which the RTL clears in reset, stayed unknown through the whole
-reset. The mapping folded the reset into the deficit update, and the next
-value of such a bit was an AO32 cell fed by both the register's own output and
-its inverse, which a simulation with X cannot resolve. `make gls-proof` decides
-this for the take of a new netlist, and `make gls-random` for the whole
-netlist. Until they have run, the unknown outputs remain unexplained.
+On the netlist of the current tree the proof passes: all 875 bits of the
+registers that the take's RTL resets, `deficit_r` among them, are 0 one cycle
+after reset from any state and with any inputs, and from X not every one of
+them is known (`make gls-proof`, about 4 minutes and 6.0 GB). The mapped reset
+logic of the take is therefore correct, and unknown values that an X
+simulation shows in these registers after reset are pessimism of that
+simulation. The Icarus checks have not been run on this netlist. Icarus took
+6.4 GB and 90 s to compile the previous netlist and 2.3 GB and 94 s to run it,
+so a compile of a netlist of this size does not fit a memory limit of 6 GB.
+
+On the previous netlist the X check failed: `o_m_awvalid`, `o_m_wvalid` and
+`o_m_arvalid` were unknown from the ninth cycle after reset on (163 unknown
+samples), and the other 23 outputs stayed known. A dump showed the first
+unknown value at the first clock edge after reset, in `held_valid_r` of
+vb_dma_wr_ctrl, which is loaded from `o_take_valid` of vb_dma_wr_take. In the
+take, bits of the per-tenant deficits (`deficit_r`) stayed unknown through the
+whole reset. The mapping folded the reset into the deficit update, and the
+next value of such a bit was an AO32 cell fed by both the register's own
+output and its inverse, which a simulation with X cannot resolve.
 
 Verilator runs the top-level program `smoke_regs_small` (registers, key port
 and interrupts with no job) on the same netlist. Its build does not fit in the
@@ -462,6 +466,6 @@ testbench. Its first pass would still need about 6 GB.
 | The scheduler's wait and share proofs fail with the express rule, and its unbounded wait proof is undecided | With the express rule `sched` (3 queues in 2 tenants, chunks of 128 to 256 bytes, abc bmc3) finds a wait of 37 cycles against the harness's bound of 36 cycles, ending 51 cycles after reset. Queue 1 holds an express job whose pins the cache refuses, and after every retry period it is picked again ahead of queue 0, because a refused pin spends no express budget. The specification states its service bound in bytes, so it is open whether this is a fault or a low estimate. It is listed as `formal:sched/sched`. `sched_share` checks the byte bound between two queues of one tenant only, and fails it by one byte 35 cycles after reset: queue 1 reports no backlog in the two cycles after its grant, which the specification counts as ready, and the scheduler drops its remaining credit. It is listed as `formal:sched/sched_share`. `sched_bound` (abc pdr, 256-byte chunks, wait of 36 cycles) did not decide within 32 minutes, stops at a timeout of 10 minutes and is listed as `formal:sched/sched_bound`. |
 | Mutant M032 survives and is waived | It sets `last_write_valid_r` of vb_ghash in the first cycle after reset only, when the beat valid is still low, so the value is never written, compared or sent. No proof was written. |
 | The CI time targets are missed | In the last full CI run lint and elab took about 4 minutes, the tests with coverage points 41 minutes and all five CI targets about an hour on 8 cores, against 10 and 30 minutes. The three top-level builds dominated. In that run each of them compiled its C++ in its own compiler jobs beside the other builds, and every build compiled its own Verilator runtime. The builds now share the `JOBS` slots and one runtime, but `make coverage` has not been timed on 8 cores since. No test was shortened. |
-| make pnr is only partly run, and the Verilator gate-level test does not fit in memory | vb_sm4_round, vb_sm4_iter and vb_err pass. vb_csr at 8 queues stalled in detailed routing on a 120 by 120 µm die and is queued again on a 180 by 180 µm die with its pins four tracks apart. vb_keycache was stopped in detailed routing after 3 hours with 9,736 violations, and vb_keystore, vb_ghash, vb_csr, vb_sched, vb_inline and the parts of vb_desc, vb_dma and vb_mode are queued and have not completed. The rest of vb_dma_wr_ctrl (33,788 cells) and the small whole build are not laid out. The Verilator build of the small build's netlist (643,892 cells) needs about 10 GB and was killed when the machine ran out of memory. In the Icarus check of the previous small netlist the three valids of the memory port were unknown from the ninth cycle after reset, starting from deficit bits of vb_dma_wr_take whose mapped reset logic X simulation cannot resolve. The random-start check and the reset proof that decide this have not been run on a netlist of the current tree. |
+| make pnr is only partly run, and the Verilator gate-level test does not fit in memory | vb_sm4_round, vb_sm4_iter and vb_err pass. vb_csr at 8 queues stalled in detailed routing on a 120 by 120 µm die and is queued again on a 180 by 180 µm die with its pins four tracks apart. vb_keycache was stopped in detailed routing after 3 hours with 9,736 violations, and vb_keystore, vb_ghash, vb_csr, vb_sched, vb_inline and the parts of vb_desc, vb_dma and vb_mode are queued and have not completed. The rest of vb_dma_wr_ctrl (33,788 cells) and the small whole build are not laid out. The Verilator build of the small build's netlist (643,892 cells) needs about 10 GB and was killed when the machine ran out of memory. In the Icarus check of the previous small netlist the three valids of the memory port were unknown from the ninth cycle after reset, starting from deficit bits of vb_dma_wr_take whose mapped reset logic X simulation cannot resolve. On the current netlist `make gls-proof` shows that the take's reset registers are 0 after reset from any state, so this is X pessimism. The Icarus checks, the random-start one among them, need more than 6 GB to compile and have not been run on the current netlist. |
 | The `measure` throughput figures vary between runs | They are from seed 1 and move with any change of the scheduler or the write engine. |
 | Tenant caps limit one tenant at reset | CAP_READ_TAGS, CAP_BUF_BYTES, CAP_JOBS and CAP_CACHE reset to three quarters of their pools (48 tags, 43,008 bytes, 144 entries and 12 cache entries in the default build), so a tenant left at the reset values can hold at most those amounts. Software that wants one tenant to use a whole pool must write 0 to the cap. |
