@@ -185,6 +185,7 @@ negative slack.
 | vb_err | 6,956 | +767.2 | +21.7 | +943.4 | +47.7 | 0 | 0 | 43 min | pass |
 | vb_csr, 8 queues, 120 by 120 µm | 26,667 | | | | | | | 81 min | stopped in detailed routing, fail |
 | vb_desc_admit | 1,225 | +811.7 | +22.5 | +1,026.9 | +33.6 | 0 | 0 | 8 min | pass |
+| vb_desc_store, 64 jobs | 3,093 | +725.7 | +14.6 | +961.8 | +16.4 | 0 | 0 | 129 min | pass |
 
 Each row is from `make pnr-report` after `make pnr UNIT=<unit>`. Slacks are in
 ps and cells are the count after synthesis. The flow time is
@@ -192,7 +193,7 @@ the sum of the stage times on a machine shared with other jobs (load average
 above 20 on 8 cores), with `NUM_CORES=4`. The first three passing runs are of
 the tree before the inline port and the key, write engine and register block
 changes were merged, except vb_err, which has its reduced ports. vb_desc_admit
-is of the current tree.
+and vb_desc_store are of the current tree.
 
 The first run of vb_csr was stopped after 60 minutes of detailed routing,
 70% through the first pass with 3,335 violations and 9.6 GB resident. Global
@@ -208,9 +209,9 @@ Only part of `make pnr` has been run. The units are taken one at a time,
 smallest expected first. vb_keycache (4 cache entries) ran for 3 hours 13
 minutes, 62 of them in global routing, and was stopped in detailed routing
 at 30% of a later pass with 9,736 violations and 14 GB of memory in use, to
-leave the memory to a test run. On the current tree vb_desc_admit passed, and
-vb_desc_store (3,093 cells) was in the third pass of detailed routing after
-two hours, with 219 violations left after the second. vb_mode_post, the
+leave the memory to a test run. On the current tree vb_desc_admit and
+vb_desc_store passed, vb_desc_store after 393 and 219 violations in the first
+two passes of detailed routing. vb_mode_post was being routed, and the
 smaller parts of vb_dma and vb_desc, vb_keystore, vb_sched and vb_inline are
 queued next. vb_ghash, vb_csr and the larger parts have not been run again on
 this tree. The small whole build has not been laid out.
