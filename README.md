@@ -144,9 +144,10 @@ Figures at 533 MHz. Each row names the target that measured it.
 | Write engine take, with the per-tenant record limit | +194.7 ps slack | met | `make synth UNIT=vb_dma_wr_take` |
 | Write engine record table, 160 entries | +525.2 ps slack, 53,784 cells | met | `make synth UNIT=vb_dma_records` |
 | Default whole build, hierarchy kept, tree before the inline port and the write engine change | 1,396,065 cells, -641.0 ps worst slack in vb_sched, missed | met | `make synth UNIT=vb_top HIERARCHY=1` |
-| Small whole build, hierarchy kept | 643,892 cells, -12,172.7 ps in the write engine take, missed | met | `make synth UNIT=vb_top HIERARCHY=1 SYNTH_NAME=vb_top_small PARAMS="..."` (see Layout) |
+| Small whole build, hierarchy kept | 686,431 cells, -307.9 ps in the write engine take and -168.0 ps in vb_sched, missed | met | `make synth UNIT=vb_top HIERARCHY=1 SYNTH_NAME=vb_top_small PARAMS="..."` (see Layout) |
 | Register block, 64 queues, synthesis step of the flow | 122,439 cells | none | `make pnr UNIT=vb_csr PNR_STAGE=synth VERILOG_TOP_PARAMS="NUM_QUEUES 64"` |
-| Small whole build as gates in Icarus, from X through reset | 3 of 26 control outputs (the valids of the memory port) unknown from the ninth cycle after reset, missed | every control output known | `make gls` |
+| Small whole build as gates in Icarus, from X through reset, previous netlist | 3 of 26 control outputs (the valids of the memory port) unknown from the ninth cycle after reset, missed | every control output known | `make gls` |
+| Write engine take of the small build, mapped cells: registers its RTL resets | 875 bits 0 one cycle after reset from any state, not all known from X | every reset register cleared | `make gls-proof` |
 | Layouts of vb_sm4_round, vb_sm4_iter and vb_err, both corners | no negative slack, DRC 0, no unrouted net (table under Layout) | no violation | `make pnr UNIT=...`, `make pnr-report` |
 | Key store proof, 4 slots: no slot written while a job or a tweak request references it, key material only for the slot's owner | unbounded (abc pdr), passes | | `make formal` |
 | Ownership proof, round-key cache and pipe, 2, 4 and 8 entries, with cache fills and tweak key reads for the slot's owner, host chunks and the parts of two inline sector records | k-induction at depth 3, passes | | `make formal` |
@@ -185,13 +186,16 @@ negative slack.
 | vb_sm4_iter | 4,997 | +584.9 | +8.6 | +1,242.8 | +47.9 | 0 | 0 | 97 min | pass |
 | vb_err | 6,956 | +767.2 | +21.7 | +943.4 | +47.7 | 0 | 0 | 43 min | pass |
 | vb_csr, 8 queues, 120 by 120 µm | 26,667 | | | | | | | 81 min | stopped in detailed routing, fail |
+| vb_desc_admit | 1,225 | +811.7 | +22.5 | +1,026.9 | +33.6 | 0 | 0 | 8 min | pass |
+| vb_desc_store, 64 jobs | 3,093 | +725.7 | +14.6 | +961.8 | +16.4 | 0 | 0 | 129 min | pass |
 
 Each row is from `make pnr-report` after `make pnr UNIT=<unit>`. Slacks are in
 ps and cells are the count after synthesis. The flow time is
 the sum of the stage times on a machine shared with other jobs (load average
-above 20 on 8 cores), with `NUM_CORES=4`. The three passing runs are of the
-tree before the inline port and the key, write engine and register block
-changes were merged, except vb_err, which has its reduced ports.
+above 20 on 8 cores), with `NUM_CORES=4`. The first three passing runs are of
+the tree before the inline port and the key, write engine and register block
+changes were merged, except vb_err, which has its reduced ports. vb_desc_admit
+and vb_desc_store are of the current tree.
 
 The first run of vb_csr was stopped after 60 minutes of detailed routing,
 70% through the first pass with 3,335 violations and 9.6 GB resident. Global
@@ -207,9 +211,12 @@ Only part of `make pnr` has been run. The units are taken one at a time,
 smallest expected first. vb_keycache (4 cache entries) ran for 3 hours 13
 minutes, 62 of them in global routing, and was stopped in detailed routing
 at 30% of a later pass with 9,736 violations and 14 GB of memory in use, to
-leave the memory to a test run. vb_keystore, vb_ghash and vb_csr are queued
-next, followed by the parts below from the smallest to the largest. None of
-them has completed. The small whole build has not been run.
+leave the memory to a test run. On the current tree vb_desc_admit and
+vb_desc_store passed, vb_desc_store after 393 and 219 violations in the first
+two passes of detailed routing. vb_mode_post was being routed, and the
+smaller parts of vb_dma and vb_desc, vb_keystore, vb_sched and vb_inline are
+queued next. vb_ghash, vb_csr and the larger parts have not been run again on
+this tree. The small whole build has not been laid out.
 
 A unit of up to 40,000 cells is laid out whole at its default size. The larger
 units are laid out at the sizes of the small whole build or by their parts at
@@ -287,8 +294,9 @@ The default build (64 queues, 1,024 key slots, two pipes) has not finished.
 Under a memory limit of 12 GB it reached the generic technology mapping of
 Yosys after 100 minutes and its mapping to ASAP7 cells after 125 minutes,
 with 3.1 GB resident, and was still running when these figures were taken.
-The small build (8 queues, 64 key slots, one pipe, 64 jobs, 4 cache entries,
-as laid out by `make pnr`) completed in 60 minutes with a peak of 1.3 GB
+On the tree before the three fixes below, the small build (8 queues, 64 key
+slots, one pipe, 64 jobs, 4 cache entries, as laid out by `make pnr`)
+completed in 60 minutes with a peak of 1.3 GB
 (`make synth UNIT=vb_top HIERARCHY=1 SYNTH_NAME=vb_top_small
 PARAMS="NUM_QUEUES=8 NUM_KEY_SLOTS=64 NUM_PIPES=1 NUM_JOBS=64 CACHE_ENTRIES=4"`,
 which `make gls` runs). It has 643,892 cells and a worst setup slack of
@@ -296,9 +304,61 @@ which `make gls` runs). It has 643,892 cells and a worst setup slack of
 take (vb_dma_wr_take), on a path that starts at a register of vb_err and runs
 through the take's pick, as listed under known issues.
 
+`make synth` also writes, for every instance of a netlist, the worst setup
+slack among the endpoints inside it, the number of those endpoints and of the
+failing ones, and the register of the worst endpoint (`units.txt` in the
+synthesis folder), and the worst path into each unit and part
+(`unit_paths.txt`). The report lists the units and parts.
+
+The small build was synthesized again on the current tree to time the
+registered room flags of vb_sched_count, the registered second chunk entry of
+vb_mode_chunks and the per-tenant record limit of vb_dma_wr_take, on a machine
+shared with other jobs (load average about 35 on 8 cores), under a memory
+limit of 6 GB. It took 136 minutes with a peak of 1.4 GB and has 686,431 cells
+and a worst setup slack of -307.9 ps. 693 of its 108,023 endpoints fail, 143
+in the write engine take and 550 in vb_sched. Every other unit meets the clock.
+
+| Unit in the small build, current tree | Worst setup slack, ps | Failing endpoints |
+|---|---|---|
+| vb_dma (take vb_dma_wr_take) | -307.9 | 143 of 24,682, all in the take |
+| vb_sched | -168.0 (queue credit -100.4, tenant credit -38.2, count +39.4) | 550 of 1,979 |
+| vb_desc | +17.7 (destination mapper), +54.4 (control reads) | 0 |
+| vb_mode | +42.1 (dispatcher), +231.1 (chunks), +748.1 (tweak), +903.3 (GCM) | 0 |
+| vb_keycache | +370.8 | 0 |
+| vb_inline | +453.4 | 0 |
+| vb_sm4_pipe | +813.0 | 0 |
+| vb_err | +822.1 | 0 |
+| vb_keystore | +976.4 | 0 |
+| vb_csr | +991.0 | 0 |
+
+The worst path of the take starts at `queue_tenant_r[14]`, runs through the
+take's logic and its no-write arbiter and ends in `entry_limit_r[10]`, 2,175 ps
+in 44 cells, all inside vb_dma_wr_take. The worst path into vb_sched starts at
+a queue configuration register of vb_csr (`o_cfg` of queue 5), runs through
+vb_desc_fetch, the queue eligibility of vb_sched, one queue pick and the
+tenant pick, and ends in `cand_charge_r[0]`, 2,024 ps. The dispatcher path of
+the earlier tree now meets the clock by 42.1 ps.
+
+The default build was started beside it with the same memory limit. After
+137 minutes it was still in the generic mapping of Yosys (its first ABC pass)
+with 3.7 GB resident, and it was stopped there, so the default build has still
+not finished.
+
+vb_sched alone at 8 queues and one pipe with its hierarchy kept, as in a whole
+build, has 19,036 cells and fails by 409.6 ps, where the flat synthesis meets
+the clock by 27.8 ps (`make synth UNIT=vb_sched HIERARCHY=1
+PARAMS="NUM_QUEUES=8 NUM_PIPES=1"`). 790 of its 2,035 endpoints fail, 160 of
+192 in the queue credit unit and 374 of 425 in the tenant credit unit, while
+vb_sched_count meets +128.0 ps. The worst path starts at a cap input
+(`i_tenant_cfg`, with 375 ps of input delay), runs through the cap change
+compare of vb_sched_count (`cap_same`), the queue eligibility of vb_sched, one
+queue pick and the tenant pick, and ends in `cand_charge_r[0]` of vb_sched
+after 2,266 ps in 44 cells. In a whole build the cap comes from a register of
+vb_csr instead.
+
 The slacks by unit below are from the same build on the tree before the inline
 port and the write engine change (536,074 cells, worst -348.8 ps), and the cells
-are from the current tree.
+are from the build before the three fixes.
 
 | Unit in the small build | Cells | Worst setup slack, earlier tree, ps |
 |---|---|---|
@@ -312,7 +372,7 @@ are from the current tree.
 | vb_sched | 13,921 | -348.8 |
 | vb_keystore | 7,364 | above +1,025 |
 | vb_err | 3,384 | +1,001.4 |
-| whole build | 643,892 | -12,172.7 on the current tree |
+| whole build | 643,892 | -12,172.7 before the three fixes |
 
 On the earlier tree the slack of each unit is that of its worst endpoint among
 the 20,000 worst of the build, so a unit with none among them is above
@@ -323,7 +383,7 @@ On the earlier tree the worst setup slack of the small build was -348.8 ps,
 on a path inside vb_sched: from a per-tenant count in vb_sched_count through the cap check,
 the queue eligibility, the queue pick of one tenant and the tenant pick, into
 the candidate register, 2,205 ps in about 50 cells with fanouts of at most 10.
-This is logic depth, not a boundary effect. The fix is proposed here and has not been made in vb_sched:
+This is logic depth, not a boundary effect. The fix since made in vb_sched:
 vb_sched_count registers the per-tenant room flags it derives from its counts,
 computing them from the next counts so that a grant in the same cycle is still
 seen, and the picks then start from a flip-flop.
@@ -332,37 +392,51 @@ The second failing path, -74.6 ps, starts at a register of vb_mode_chunks,
 selects a chunk entry through a mux whose select fans out through four levels
 of buffers (1,172 ps inside vb_mode_chunks), and continues through the
 compares and count update of vb_mode_dispatch into a dispatcher register. The
-proposed fix is for vb_mode_chunks to present the entry that the dispatcher
+fix since made is for vb_mode_chunks to present the entry that the dispatcher
 takes next from a register, so that the lookup and the dispatch decision fall
-in different cycles. It has not been made here either.
+in different cycles.
 
 ### Gate-level checks
 
-`make gls` (outside CI) synthesizes the small whole build as above and runs two
-checks on the netlist with the ASAP7 cell models of the flow. Icarus starts the
-netlist from X, holds reset for 16 cycles with every input idle and checks
-that all 26 control outputs (every valid and ready of the host, key, memory
-and stream ports, `o_irq` and `o_err_irq`) are known in each of the 64 cycles
-after reset. This check passed on the small build of the tree before the inline
-port. On the current netlist it fails: `o_m_awvalid`, `o_m_wvalid` and
-`o_m_arvalid` are unknown from the ninth cycle after reset on (163 unknown
-samples), and the other 23 outputs stay known. Icarus took 6.4 GB and 90 s to
-compile the netlist and 2.3 GB and 94 s to run it (`make gls-reset
-GLS_NETLIST=build/synth/vb_top_small/netlist.v`). A dump of vb_dma and its
-parts shows the first unknown value at the first clock edge after reset, in
-`held_valid_r` of vb_dma_wr_ctrl, which is loaded from `o_take_valid` of
-vb_dma_wr_take. From there it reaches the slot free list, the destination
-requests and the record counts of every tenant. In the take, bits of the
-per-tenant deficits (`deficit_r`), which the RTL clears in reset, stay unknown
-through the whole reset. The mapping folded the reset into the deficit update,
-and the next value of such a bit is an AO32 cell fed by both the register's
-own output and its inverse, which a simulation with X cannot resolve. If the
-mapping is correct, the logic clears the bit for either value of the register,
-so this is taken to be pessimism of the X simulation and not a fault of the
-design.
-No equivalence or X-propagation proof has been run to confirm it. A reset
-check that starts every register from random values instead of X would tell
-the two apart.
+`make gls` (outside CI) synthesizes the small whole build as above and runs
+four checks on the netlist. Icarus starts the netlist from X with the ASAP7
+cell models of the flow, holds reset for 16 cycles with every input idle and
+checks that all 26 control outputs (every valid and ready of the host, key,
+memory and stream ports, `o_irq` and `o_err_irq`) are known in each of the 64
+cycles after reset (`make gls-reset`). `make gls-random` runs the same
+testbench with every flip-flop and clock gate latch started from a random 0 or
+1 instead of X, for seeds 1 to 8, and checks that the control outputs are known
+and that every seed gives the same outputs after reset. A register that reset
+leaves unset fails the second check, while X pessimism fails only the first.
+`make gls-proof` proves with Yosys, on the mapped cells of the write engine
+take and their liberty functions, that every register the take's RTL resets
+is 0 one cycle after reset from any state and with any inputs, and reports
+whether the same goal holds from X. The Icarus checks were run on small
+netlists made for them: a control output from a register that reset leaves
+unset fails both, and one from a register whose reset logic reads its own
+output and its inverse fails only the X check. The proof passes on the
+deficits of the two credit units of a vb_sched netlist and fails when reset is
+left high in its first cycle.
+
+On the netlist of the current tree the proof passes: all 875 bits of the
+registers that the take's RTL resets, `deficit_r` among them, are 0 one cycle
+after reset from any state and with any inputs, and from X not every one of
+them is known (`make gls-proof`, about 4 minutes and 6.0 GB). The mapped reset
+logic of the take is therefore correct, and unknown values that an X
+simulation shows in these registers after reset are pessimism of that
+simulation. The Icarus checks have not been run on this netlist. Icarus took
+6.4 GB and 90 s to compile the previous netlist and 2.3 GB and 94 s to run it,
+so a compile of a netlist of this size does not fit a memory limit of 6 GB.
+
+On the previous netlist the X check failed: `o_m_awvalid`, `o_m_wvalid` and
+`o_m_arvalid` were unknown from the ninth cycle after reset on (163 unknown
+samples), and the other 23 outputs stayed known. A dump showed the first
+unknown value at the first clock edge after reset, in `held_valid_r` of
+vb_dma_wr_ctrl, which is loaded from `o_take_valid` of vb_dma_wr_take. In the
+take, bits of the per-tenant deficits (`deficit_r`) stayed unknown through the
+whole reset. The mapping folded the reset into the deficit update, and the
+next value of such a bit was an AO32 cell fed by both the register's own
+output and its inverse, which a simulation with X cannot resolve.
 
 Verilator runs the top-level program `smoke_regs_small` (registers, key port
 and interrupts with no job) on the same netlist. Its build does not fit in the
@@ -387,13 +461,13 @@ testbench. Its first pass would still need about 6 GB.
 | The isolation latency target is missed at some seeds in every isolation case beside ECB, CTR, XTS and GCM load (tb_measure_isolation_gcm_gcm, tb_measure_isolation_gcm, tb_measure_isolation_gcm_xts, tb_measure_isolation_ecb) | Over seeds 1 to 6 the 64-byte GCM job beside 63 queues of GCM jobs takes 1,381 to 2,544 cycles and misses 1,500 at seeds 1, 3, 4 and 6. Beside ECB and CTR load it takes 1,114 to 2,634 cycles and misses at seeds 4 and 5, beside XTS load 1,113 to 2,634 cycles with misses at the same seeds, and the ECB and CTR jobs take 1,081 to 2,577 cycles and miss at seeds 2, 4, 5 and 6. Traces of the GCM job beside GCM load at seeds 1, 2 and 6 show where the time goes. Its descriptor read and its payload read take 1,105, 805 and 1,955 cycles together, against 267 cycles of memory latency each. Up to 64 payload reads and the descriptor reads are outstanding on the one R channel, more than it returns in 267 cycles, and the testbench memory picks the next ready read at random, so how long a read waits depends on the random stream. The other stages change little between seeds: 26 cycles from the descriptor to the payload read address, 139 to 206 cycles in the mode unit (six issues taken round robin among the busy streams of the pipe) and 318 to 360 cycles from the hand-over of the output slot to retirement. The 1,438 cycles that the earlier tree took at seed 1 lie inside this spread, and the earlier tree was not traced. Bounding the payload reads in flight near what the R channel returns in one memory latency (about 33 reads of 256 bytes at 500 ns) could shorten the wait. It was not tried. The failing seeds 4 and 6 are in the suite as tb_measure_isolation_ecb_s4, tb_measure_isolation_gcm_s4, tb_measure_isolation_gcm_xts_s4 and tb_measure_isolation_gcm_gcm_s6. |
 | The fairness target is missed (tb_measure_fair, tb_measure_fair_w8) | With the 8 KiB fetch bound per queue, the job entry rules, 32 control read tags, the cap reset values and the express rule, the tenant of 16-byte jobs gets 40.8% less than its share over the span at weight 1 (64.9% less before) and 88.0% less at weight 8 (98.5% before). The scheduler proof `sched_share` shows one likely cause: a queue whose backlog drops in the two cycles after its own grant, before its next job is offered, loses the rest of its credit, so a ring of one-chunk jobs keeps little of its quantum. This was not confirmed by a trace at the top level. In the scheduler unit test every queue of scenario fair8 stays within 3.41% of its share in every 256 KiB window. |
 | The inline port's share is missed (tb_measure_inline_fair) | The port at weight 4 beside four backlogged tenants weighted 1, 2, 4 and 8 gets 25.3% less than its share over the span (78.4% less before the port kept its offer up through the scheduler's rest and returned output slot numbers at hand-over), and the tenants weighted 1 and 2 get 148% and 133% more than theirs. Every sector and job matches the model. On the port's own tree, before the scheduler changes, pipe 0 had no free landing slot in 82% of the cycles in which the port offered a part. A reserve of eight landing slots of pipe 0 for the port (`make test`, tb_measure_inline_fair) left the port 25.9% below its share, with the weight-8 tenant 82.5% below and the weight-1 tenant 340.5% above, over a span of 236,288 bytes that holds no whole window, so it was taken out. The limit behind the landing slots is not traced. |
-| The scheduler and the dispatcher have not been timed in a whole build since their fixes | In the last whole small build a path from a per-tenant count of vb_sched_count through the cap check and both picks failed by 348.8 ps (641.0 ps in the default build), and a path from the chunk lookup of vb_mode_chunks into vb_mode_dispatch by 74.6 ps. The room flags are now registered from the next counts (vb_sched alone at 8 queues and one pipe: +27.8 ps) and the second entry of every chunk list is a register (vb_mode alone meets the clock before and after, so it does not show the path). The write engine take meets +194.7 ps alone. No whole build has been synthesized since. |
+| The write engine take and the scheduler miss the clock in the small whole build | In the small build of the current tree the take fails by 307.9 ps (143 endpoints), from `queue_tenant_r` through its no-write arbiter into `entry_limit_r`, and vb_sched by 168.0 ps (550 endpoints), from a queue configuration register of vb_csr through vb_desc_fetch, the queue eligibility and both picks into `cand_charge_r`. Alone, the take meets +194.7 ps and vb_sched +27.8 ps flat, but vb_sched fails by 409.6 ps with its hierarchy kept (`make synth UNIT=vb_sched HIERARCHY=1 PARAMS="NUM_QUEUES=8 NUM_PIPES=1"`). The dispatcher path of the earlier build now meets +42.1 ps (`make synth UNIT=vb_top HIERARCHY=1 SYNTH_NAME=vb_top_small PARAMS="..."`). |
 | A tenant reset behind a stalled W channel takes longer than 3,000 cycles (tb_treset_writes) | With all 64 queues of 16 tenants busy and the W channel stalled in 30% of the cycles, so that payload writes are the bottleneck, the reset of tenant 7 does not end within 3,000 cycles. A copy of the program that polls longer measured 9,000 cycles at seed 1 with write responses 250 cycles after the data, against 13,509 before the write flight budget of the take. In a trace that sampled the busy inputs of the reset every 250 cycles, the write engine held no chunk of the tenant in 34 of 36 samples, while the descriptor engine, the scheduler, the key cache and the pipes still held work of it. Those units were not traced further. A likely reason is that every chunk of the tenant granted before the reset still passes a pipe as a discard and needs a free output slot, and output slots are freed at the rate of the stalled W channel. With 500 ns writes and no W stall the reset takes 371 cycles (tb_treset_writes_500ns). Every other tenant's output matches the model in each run. |
 | Payload writes are not shared by weight when they are the bottleneck (tb_measure_fair_writes) | Four backlogged tenants weighted 1, 2, 4 and 8 with 4 KiB jobs and a W channel stalled in 30% of the cycles: in the 13,291 windows of the span the weight-1 tenant gets 65.5% to 109.5% more than its share, the weight-2 tenant 71.4% to 108.7% more, the weight-4 tenant 15.7% to 23.4% more and the weight-8 tenant 37.6% to 49.1% less, against 5%. The write flight budget of the take moved the weight-8 tenant from -52.3% to -44.8% over the span. A monitor of the take (with a budget of four) found the weight-8 tenant at full credit with a listed record on 0.89 of its four queues on average, against 1.57 to 2.65 for the others, so the rest of the deviation comes from the chunks the pipes hand over, not from the take. The jobs of the case were doubled so that its span holds whole windows. |
 | The slow-write case passes with little margin (tb_measure_slow_write) | With a limit of 32 write tags per tenant and the write flight budget the six tenants beside a tenant whose writes are answered after 5 us lose 8.9% of their throughput and their latency rises by 8.5%, against 10% and 20%, at seed 1. With 1.1 points of margin the figure moves with any change of the write engine, so the case stays listed in `dv/known_issues.txt`. |
 | The order proof does not close | The order proof (vb_mode, 2 queues, ECB, CBC and CTR chunks) does not close its induction step at depth 1. On this tree the step fails on `a_lemma_queue` after about 80 s of solving, and whether that state can be reached from reset was not traced. The proof stops at a timeout of 10 minutes. It is listed as `formal:order/order` in `dv/known_issues.txt`, so `make formal` reports it as KNOWN. Even when closed it leaves out GCM, XTS and inline chunks, block data, queue discard and sizes above 2 queues. The top-level service checker uses a starvation bound of 4,096 cycles, not the harness's wait bound, and the top-level key store checker does not follow tweak requests. |
 | The scheduler's wait and share proofs fail with the express rule, and its unbounded wait proof is undecided | With the express rule `sched` (3 queues in 2 tenants, chunks of 128 to 256 bytes, abc bmc3) finds a wait of 37 cycles against the harness's bound of 36 cycles, ending 51 cycles after reset. Queue 1 holds an express job whose pins the cache refuses, and after every retry period it is picked again ahead of queue 0, because a refused pin spends no express budget. The specification states its service bound in bytes, so it is open whether this is a fault or a low estimate. It is listed as `formal:sched/sched`. `sched_share` checks the byte bound between two queues of one tenant only, and fails it by one byte 35 cycles after reset: queue 1 reports no backlog in the two cycles after its grant, which the specification counts as ready, and the scheduler drops its remaining credit. It is listed as `formal:sched/sched_share`. `sched_bound` (abc pdr, 256-byte chunks, wait of 36 cycles) did not decide within 32 minutes, stops at a timeout of 10 minutes and is listed as `formal:sched/sched_bound`. |
 | The CI time targets are missed | In the last full CI run lint and elab took about 4 minutes, the tests with coverage points 41 minutes and all five CI targets about an hour on 8 cores, against 10 and 30 minutes. The three top-level builds dominated. In that run each of them compiled its C++ in its own compiler jobs beside the other builds, and every build compiled its own Verilator runtime. The builds now share the `JOBS` slots and one runtime, but `make coverage` has not been timed on 8 cores since. `make formal` and `make mutants` took 34 and 69 minutes in 3 slots of a machine loaded by other jobs, the first as long as its longest proof. No test was shortened. |
-| make pnr is only partly run, and the Verilator gate-level test does not fit in memory | vb_sm4_round, vb_sm4_iter and vb_err pass. vb_csr at 8 queues stalled in detailed routing on a 120 by 120 µm die and is queued again on a 180 by 180 µm die with its pins four tracks apart. vb_keycache was stopped in detailed routing after 3 hours with 9,736 violations, and vb_keystore, vb_ghash, vb_csr, vb_sched, vb_inline and the parts of vb_desc, vb_dma and vb_mode are queued and have not completed. The rest of vb_dma_wr_ctrl (33,788 cells) and the small whole build are not laid out. The Verilator build of the small build's netlist (643,892 cells) needs about 10 GB and was killed when the machine ran out of memory. In the Icarus check of the current netlist the three valids of the memory port are unknown from the ninth cycle after reset, starting from deficit bits of vb_dma_wr_take whose mapped reset logic X simulation cannot resolve. |
+| make pnr is only partly run, and the Verilator gate-level test does not fit in memory | vb_sm4_round, vb_sm4_iter and vb_err pass. vb_csr at 8 queues stalled in detailed routing on a 120 by 120 µm die and is queued again on a 180 by 180 µm die with its pins four tracks apart. vb_keycache was stopped in detailed routing after 3 hours with 9,736 violations, and vb_keystore, vb_ghash, vb_csr, vb_sched, vb_inline and the parts of vb_desc, vb_dma and vb_mode are queued and have not completed. The rest of vb_dma_wr_ctrl (33,788 cells) and the small whole build are not laid out. The Verilator build of the small build's netlist (643,892 cells) needs about 10 GB and was killed when the machine ran out of memory. In the Icarus check of the previous small netlist the three valids of the memory port were unknown from the ninth cycle after reset, starting from deficit bits of vb_dma_wr_take whose mapped reset logic X simulation cannot resolve. On the current netlist `make gls-proof` shows that the take's reset registers are 0 after reset from any state, so this is X pessimism. The Icarus checks, the random-start one among them, need more than 6 GB to compile and have not been run on the current netlist. |
 | The `measure` throughput figures vary between runs | They are from seed 1 and move with any change of the scheduler or the write engine. |
 | Tenant caps limit one tenant at reset | CAP_READ_TAGS, CAP_BUF_BYTES, CAP_JOBS and CAP_CACHE reset to three quarters of their pools (48 tags, 43,008 bytes, 144 entries and 12 cache entries in the default build), so a tenant left at the reset values can hold at most those amounts. Software that wants one tenant to use a whole pool must write 0 to the cap. |
