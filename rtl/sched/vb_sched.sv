@@ -70,14 +70,16 @@ module vb_sched
   typedef logic [NUM_CLIENTS-1:0] client_vec_t;
 
   // queue decode
+  queue_vec_t                  queue_live;
   queue_vec_t                  queue_backlog;
+  queue_vec_t                  queue_backlog_held;
   queue_vec_t                  offer_valid;
   queue_vec_t                  offer_first;
   queue_vec_t                  offer_zero;
   tenant_vec_t                 queue_tenant           [ NUM_QUEUES];
   queue_vec_t                  member                 [NUM_TENANTS];
-  tenant_vec_t                 tenant_backlog;
-  client_vec_t                 client_backlog;
+  tenant_vec_t                 tenant_backlog_held;
+  client_vec_t                 client_backlog_held;
   client_vec_t                 client_ready;
   client_vec_t                 client_clear;
 
@@ -197,7 +199,8 @@ module vb_sched
   // queue decode
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      queue_backlog[q] = i_queue_cfg[q].enable && !i_queue_discard[q] && i_backlog[q];
+      queue_live[q] = i_queue_cfg[q].enable && !i_queue_discard[q];
+      queue_backlog[q] = queue_live[q] && i_backlog[q];
       offer_valid[q] = i_offer[q].valid;
       offer_first[q] = i_offer[q].first;
       offer_zero[q] = i_offer[q].zero;
@@ -208,8 +211,17 @@ module vb_sched
       queue_clear[q] = |(queue_tenant[q] & i_tenant_clear);
       cand_group[q]  = |(queue_tenant[q] & cand_client_oh_r[NUM_TENANTS-1:0]);
     end
+  end
+
+  // backlog seen by the round state
+  // A client counts as backlogged in the two cycles after each of its own
+  // grants, while its next offer is on its way. A queue of one-chunk jobs
+  // would otherwise lose its credit after every grant.
+  assign queue_backlog_held = queue_backlog | (queue_live & (granted1_r | granted2_r));
+
+  always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      tenant_backlog[t] = |(queue_backlog & member[t]);
+      tenant_backlog_held[t] = |(queue_backlog_held & member[t]);
     end
   end
 
@@ -224,7 +236,9 @@ module vb_sched
   assign inline_hazard = (cand_valid_r && cand_inline_r) || inline_granted1_r || inline_granted2_r;
   assign inline_eligible = i_inline_offer_valid && !inline_hazard && !inline_pin_wait_r &&
       i_land_avail[0] && |(inline_offer_tenant_oh & buf_room & tag_room_zero);
-  assign client_backlog = {i_inline_offer_valid, tenant_backlog};
+  assign client_backlog_held = {
+    i_inline_offer_valid || inline_granted1_r || inline_granted2_r, tenant_backlog_held
+  };
   assign client_clear = {|(inline_tenant_oh & i_tenant_clear), i_tenant_clear};
 
   // offer hazard window
@@ -282,7 +296,7 @@ module vb_sched
   // between turns. It must have run dry since its last grant to start an
   // express job, or every job of it would go ahead of the round.
   assign queue_dry_nxt = (queue_dry_r & ~(cand_queue_oh_r & {NUM_QUEUES{queue_grant}})) |
-      ~queue_backlog;
+      ~queue_backlog_held;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -298,7 +312,7 @@ module vb_sched
   assign queue_credit = eligible & queue_had & queue_positive;
   assign queue_fresh = eligible & ~queue_had;
   // the queue being committed starts or continues a turn
-  assign queue_holding = (queue_backlog & queue_had & queue_positive) |
+  assign queue_holding = (queue_backlog_held & queue_had & queue_positive) |
       (cand_queue_oh_r & {NUM_QUEUES{cand_valid_r}});
 
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_queue_pick
@@ -409,7 +423,7 @@ module vb_sched
       end
     end
   end
-  assign tenant_holding = (client_backlog & tenant_had & tenant_positive) | committing_tenant;
+  assign tenant_holding = (client_backlog_held & tenant_had & tenant_positive) | committing_tenant;
 
   vb_sched_pick #(
       .CLIENTS(NUM_CLIENTS)
@@ -599,7 +613,7 @@ module vb_sched
   ) u_tenant_credit (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_backlog      (client_backlog),
+      .i_backlog      (client_backlog_held),
       .i_round_clear  ({NUM_CLIENTS{tenant_round_end}}),
       .i_forgive      ({NUM_CLIENTS{tenant_round_end}}),
       .i_clear        (client_clear),
@@ -628,7 +642,7 @@ module vb_sched
   ) u_queue_credit (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_backlog      (queue_backlog),
+      .i_backlog      (queue_backlog_held),
       .i_round_clear  (queue_round_clear),
       .i_forgive      (queue_round_clear | {NUM_QUEUES{tenant_round_end}}),
       .i_clear        (queue_clear),

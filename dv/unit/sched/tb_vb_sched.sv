@@ -269,6 +269,7 @@ module tb_vb_sched
   longint      stale_until        [ NUM_QUEUES];
   longint      next_ring          [ NUM_QUEUES];
   int          discard_left       [ NUM_QUEUES];
+  bit          backlog_gap        [ NUM_QUEUES];
 
   // data mover and cache models
   int          land_free_list     [  NUM_PIPES] [          $];
@@ -402,6 +403,7 @@ module tb_vb_sched
       stale_until[q] = -1;
       next_ring[q] = 0;
       discard_left[q] = 0;
+      backlog_gap[q] = 1'b0;
       watch_limit[q] = 0;
       watch_count[q] = 0;
       watch_worst[q] = 0;
@@ -520,11 +522,17 @@ module tb_vb_sched
       end
 
       // weights 1:2:4:8, the weight-1 tenant with 16-byte chunks
-      "fair", "fair4", "fair8": begin
-        if (scenario == "fair8") fairness_layout(3, 4);
+      // The gap runs drop the backlog of the 16-byte queues between a grant
+      // and the next offer three cycles later, as the descriptor engine does
+      // for a queue whose ring has been fetched.
+      "fair", "fair4", "fair8", "fair_gap", "fair8_gap": begin
+        if (scenario == "fair8" || scenario == "fair8_gap") fairness_layout(3, 4);
         else fairness_layout(0, (scenario == "fair4") ? 4 : 2);
+        if (scenario == "fair_gap" || scenario == "fair8_gap") begin
+          for (int q = 0; q < queue_count; q++) backlog_gap[q] = len_max[q] == 16;
+        end
         check_fairness = 1'b1;
-        run_cycles = (scenario == "fair8") ? 300000 : 200000;
+        run_cycles = (scenario == "fair8" || scenario == "fair8_gap") ? 300000 : 200000;
         measure_from = 10000;
       end
 
@@ -662,6 +670,7 @@ module tb_vb_sched
         offer[q].key_slot = key_slot_t'(chunk_key[q]);
       end
       backlog[q] = chunk_ready[q];
+      if (backlog_gap[q] && now < ready_at[q]) backlog[q] = offer[q].valid;
     end
 
     tenant_clear = '0;
