@@ -867,6 +867,18 @@ drops positive credit at once. A queue also drops it at the end of a tenant
 round, because a tenant whose only queue is idle ends no queue rounds.
 Otherwise a queue whose jobs all go out as express grants would carry their
 charge forever and never be express again.
+
+The credit logic, the hold of the round end and the express rule's record of
+running out of work count a client as backlogged in the two cycles after each
+of its own grants, in which the interface specification counts a queue as
+ready. vb_desc clears a granted offer and may report no backlog until the
+queue's next chunk is offered. Without the held backlog a queue of one-chunk
+jobs whose ring has been fetched would drop its credit after every grant and
+use 16 bytes of its quantum per turn. A tenant is held backlogged while one
+of its queues is, and the inline client in the two cycles after each of its
+own grants. A queue's held backlog is masked by its enable and discard, and a
+tenant reset clears the credit as before. Eligibility and the commit still
+need a real offer.
 The deficit stays above -768 (one chunk for the start of an express job and
 the 512-byte budget), which is the floor the credit registers are sized and
 asserted for.
@@ -1081,7 +1093,9 @@ tenant of the part), no free output slot or output part, no free landing slot
 of pipe 0, or its tenant is at a cap. Like a queue, it sits out the commit
 cycle and the two cycles after a grant, and waits for a retry period after a
 refused pin. It takes turns only and is never an express client. The port keeps ``i_inline_offer_valid`` up during that rest,
-because the credit of a client whose offer drops is cleared. A grant to the port
+and the scheduler also counts its client as backlogged in the two cycles
+after each of its grants, because the credit of a client whose offer drops is
+cleared. A grant to the port
 raises ``o_inline_grant`` in place of ``o_grant.valid``, and the landing
 number and cache entry are in ``o_grant``. vb_desc does not see it. One cycle later the port broadcasts the chunk record to the mode
 unit of pipe 0, in the cycle in which vb_desc is silent because there was no

@@ -212,10 +212,10 @@ round. A tenant gets no grant in the cycle after its CAP_READ_TAGS or
 CAP_BUF_BYTES changes value.
 
 A queue is ready while the engine offers a chunk of it, the queue's pipe has a
-landing slot and a read tag, and its tenant is under its caps, except in the
-two cycles after each of its own grants. Between two queues that are ready
-over an interval, the granted source bytes in that interval differ by no more
-than:
+landing slot and a read tag, and its tenant is under its caps. It also counts
+as ready in the two cycles after each of its own grants, with or without an
+offer. Between two queues that are ready over an interval, the granted source
+bytes in that interval differ by no more than:
 
 ==============================================  ===============================
 Queues                                          Bound in bytes
