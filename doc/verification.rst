@@ -1034,9 +1034,8 @@ Proof                   Property                            Size                
                         slot and a read tag                                             at 51 cycles, listed as
                                                                                         a known issue
 ``sched_share``         queues 0 and 1, ready over an       3 queues in 2 tenants,      bounded, 40 cycles from
-                        interval, are granted source bytes  chunks of 128 to 256 bytes  reset (abc bmc3), fails
-                        that differ by at most 1,536                                    at 35 cycles, listed as
-                                                                                        a known issue
+                        interval, are granted source bytes  chunks of 128 to 256 bytes  reset (abc bmc3), passes
+                        that differ by at most 1,536
 ``sched_bound``         the bound of 36 cycles              3 queues in 2 tenants,      abc pdr, unbounded,
                                                             chunks of 256 bytes         undecided, listed as a
                                                                                         known issue
@@ -1085,13 +1084,23 @@ bound does not allow for. Without that rule bmc found a difference above
 1,536 bytes 31 cycles after reset. The bound between tenants is not checked,
 because the two tenants of the harness have different numbers of queues.
 
-With that rule ``sched_share`` still fails by one byte. Over cycles 4 to 34
-queue 0 is granted 1,955 bytes, two express chunks of 256 bytes among them,
-and queue 1 is granted 418 bytes in chunks of 128 to 162 bytes. Twice queue
-1 reports no backlog in the two cycles after one of its grants, which the
-specification counts as ready, and the scheduler then drops its remaining
-credit of 128 and 94 bytes. Whether the scheduler or the stated bound is at
-fault is open.
+With that rule ``sched_share`` failed by one byte. Over cycles 4 to 34
+queue 0 was granted 1,955 bytes, two express chunks of 256 bytes among them,
+and queue 1 was granted 418 bytes in chunks of 128 to 162 bytes. Twice queue
+1 reported no backlog in the two cycles after one of its grants, which the
+specification counts as ready, and the scheduler dropped its remaining
+credit of 128 and 94 bytes. The scheduler now counts a client as backlogged
+in those two cycles, and ``sched_share`` passes at 40 cycles from reset.
+
+The scheduler's unit testbench checks the case at 64 queues in
+``sched_q64_fair_gap`` and ``sched_q64_fair8_gap``: the fairness layouts of
+``fair`` and ``fair8``, with the backlog of every 16-byte queue low from its
+grant until its next offer three cycles later. Before the change the
+weight-1 tenant got 4.07 % of the bytes against 6.67 % (64.5 % off its share
+in the worst window) in ``fair_gap``, and a queue of the weight-8 tenant was
+7.12 % off its share in ``fair8_gap``. With the change the worst tenant and
+queue errors are 3.56 % and 3.76 % in ``fair_gap`` and 2.54 % and 3.41 % in
+``fair8_gap``.
 
 The wait of 36 cycles in ``sched`` and ``sched_bound`` is the harness's own
 figure, taken for the express grants of two tenants and not derived from

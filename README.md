@@ -151,7 +151,7 @@ Figures at 533 MHz. Each row names the target that measured it.
 | Order proof, mode unit, 2 queues, ECB, CBC and CTR: every block leaves once and in order | undecided, listed as a known issue | | `make formal` |
 | Scheduler invariants with the express rule, 3 queues in 2 tenants: grants, pins, deficits above -768 bytes, express bytes and holds | k-induction at depth 4, passes | | `make formal` |
 | Scheduler service proof with the express rule, same harness, chunks of 128 to 256 bytes: queue 0 waits at most 36 cycles | bounded, 80 cycles from reset (abc bmc3), fails: a wait of 37 cycles ends 51 cycles after reset, listed as a known issue | | `make formal` |
-| Scheduler share proof with the express rule, same harness, chunks of 128 to 256 bytes: queues 0 and 1 of one tenant, ready over an interval, are granted bytes within 1,536 of each other | bounded, 40 cycles from reset (abc bmc3), fails: a difference of 1,537 bytes 35 cycles after reset, listed as a known issue | | `make formal` |
+| Scheduler share proof with the express rule, same harness, chunks of 128 to 256 bytes: queues 0 and 1 of one tenant, ready over an interval, are granted bytes within 1,536 of each other | bounded, 40 cycles from reset (abc bmc3), passes with the backlog held for two cycles after each grant, in 4,557 s on a loaded machine, so above the default time-out of 3,600 s, which stopped it after 36 cycles | | `make formal FORMAL_TIMEOUT=6000` |
 | Scheduler service proof with the express rule, same harness, chunks of 256 bytes: queue 0 waits at most 36 cycles | unbounded (abc pdr), undecided after 32 minutes, listed as a known issue | | `make formal` |
 
 The figures of `make test` come from the top-level testbench with the
@@ -383,7 +383,7 @@ testbench. Its first pass would still need about 6 GB.
 | Issue | Reason |
 |---|---|
 | The isolation latency target is missed beside 63 GCM queues, and the other isolation figures are from one seed (tb_measure_isolation_gcm_gcm) | The 64-byte GCM job beside 63 queues of GCM jobs takes 1,702 cycles at seed 1, against 1,500, where the tree before the fetch limits, the express rule, the destination mapper and the write engine changes took 1,438. The cause of the rise was not traced. The other isolation cases now meet 1,500 cycles at seed 1 (ECB 1,324 and GCM 1,404 beside ECB and CTR load, GCM 1,404 beside XTS and 1,011 beside CBC), where they took 1,700, 1,757 and 1,757 before. These figures varied by hundreds of cycles between seeds on the earlier tree, the ECB job missing at 11 of 14 seeds, and no seed sweep was run on this tree, so the passing cases stay listed in `dv/known_issues.txt`. The RAM models now fill their random contents from a generator of their own, so a RAM added to the design no longer shifts the testbench's random choices. |
-| The fairness target is missed (tb_measure_fair, tb_measure_fair_w8) | With the 8 KiB fetch bound per queue, the job entry rules, 32 control read tags, the cap reset values and the express rule, the tenant of 16-byte jobs gets 40.8% less than its share over the span at weight 1 (64.9% less before) and 88.0% less at weight 8 (98.5% before). The scheduler proof `sched_share` shows one likely cause: a queue whose backlog drops in the two cycles after its own grant, before its next job is offered, loses the rest of its credit, so a ring of one-chunk jobs keeps little of its quantum. This was not confirmed by a trace at the top level. In the scheduler unit test every queue of scenario fair8 stays within 3.41% of its share in every 256 KiB window. |
+| The fairness target is missed (tb_measure_fair, tb_measure_fair_w8) | With the 8 KiB fetch bound per queue, the job entry rules, 32 control read tags, the cap reset values and the express rule, the tenant of 16-byte jobs gets 40.8% less than its share over the span at weight 1 (64.9% less before) and 88.0% less at weight 8 (98.5% before). The scheduler now keeps a client's credit in the two cycles after each of its grants, which `sched_share` had shown to be lost, and the unit runs `sched_q64_fair_gap` and `sched_q64_fair8_gap` pass with it. The top-level figures did not change (`make test TESTS=tb_measure_fair_s1`: weight 1 -40.78% over the span), because there a queue's backlog stays up while its ring holds unfetched descriptors, so the credit was not being dropped. The remaining cause lies in the supply of offers of the 16-byte queues and was not traced to a signal. |
 | The inline port's share is missed (tb_measure_inline_fair) | The port at weight 4 beside four backlogged tenants weighted 1, 2, 4 and 8 gets 25.3% less than its share over the span (78.4% less before the port kept its offer up through the scheduler's rest and returned output slot numbers at hand-over), and the tenants weighted 1 and 2 get 148% and 133% more than theirs. Every sector and job matches the model. On the port's own tree, before the scheduler changes, pipe 0 had no free landing slot in 82% of the cycles in which the port offered a part. |
 | A tenant with slow destination SGL tables slows the others (tb_measure_slow_sgl) | The destination mapper now parks a queue that waits for its SGL read and serves the other queues, and the write engine matches segments by output slot. The six other tenants still lose 78.1% of their throughput and their latency rises by 300%, against 10% and 20%. With the mapper and the write engine change alone, before the scheduler changes, the loss was 38.7%. The remaining cause was not traced. |
 | The scheduler and the dispatcher have not been timed in a whole build since their fixes | In the last whole small build a path from a per-tenant count of vb_sched_count through the cap check and both picks failed by 348.8 ps (641.0 ps in the default build), and a path from the chunk lookup of vb_mode_chunks into vb_mode_dispatch by 74.6 ps. The room flags are now registered from the next counts (vb_sched alone at 8 queues and one pipe: +27.8 ps) and the second entry of every chunk list is a register (vb_mode alone meets the clock before and after, so it does not show the path). The write engine take meets +194.7 ps alone. No whole build has been synthesized since. |
@@ -391,7 +391,7 @@ testbench. Its first pass would still need about 6 GB.
 | Payload writes are not shared by weight when they are the bottleneck (tb_measure_fair_writes) | Four backlogged tenants weighted 1, 2, 4 and 8 with 4 KiB jobs and a W channel stalled in 30% of the cycles: over the span the weight-1 tenant gets 179% more than its share, the weight-2 tenant 103% more and the weight-8 tenant 52.3% less, against 5%. The span of 206,400 bytes holds no whole 256 KiB window. |
 | The slow-write case passes with little margin (tb_measure_slow_write) | With a limit of 32 write tags per tenant the six tenants beside a tenant whose writes are answered after 5 us lose 7.5% of their throughput and their latency rises by 7.6%, against 10% and 20%, at seed 1. With 2.5 points of margin the figure moves with any change of the write engine, so the case stays listed in `dv/known_issues.txt`. |
 | The order proof is undecided | The order proof (vb_mode, 2 queues, ECB, CBC and CTR chunks) does not close its induction step at depth 1. The last step that ended failed from a state that no run from reset reaches, and with the last invariant added the step had not ended after 13 minutes of solving, so the proof now stops at a timeout of 10 minutes. It is listed as `formal:order/order` in `dv/known_issues.txt`, so `make formal` reports it as KNOWN. Even when closed it leaves out GCM, XTS and inline chunks, block data, queue discard and sizes above 2 queues. The top-level service checker uses a starvation bound of 4,096 cycles, not the harness's wait bound, and the top-level key store checker does not follow tweak requests. |
-| The scheduler's wait and share proofs fail with the express rule, and its unbounded wait proof is undecided | With the express rule `sched` (3 queues in 2 tenants, chunks of 128 to 256 bytes, abc bmc3) finds a wait of 37 cycles against the harness's bound of 36 cycles, ending 51 cycles after reset. Queue 1 holds an express job whose pins the cache refuses, and after every retry period it is picked again ahead of queue 0, because a refused pin spends no express budget. The specification states its service bound in bytes, so it is open whether this is a fault or a low estimate. It is listed as `formal:sched/sched`. `sched_share` checks the byte bound between two queues of one tenant only, and fails it by one byte 35 cycles after reset: queue 1 reports no backlog in the two cycles after its grant, which the specification counts as ready, and the scheduler drops its remaining credit. It is listed as `formal:sched/sched_share`. `sched_bound` (abc pdr, 256-byte chunks, wait of 36 cycles) did not decide within 32 minutes, stops at a timeout of 10 minutes and is listed as `formal:sched/sched_bound`. |
+| The scheduler's wait proof fails with the express rule, and its unbounded wait proof is undecided | With the express rule `sched` (3 queues in 2 tenants, chunks of 128 to 256 bytes, abc bmc3) finds a wait of 37 cycles against the harness's bound of 36 cycles, ending 51 cycles after reset. Queue 1 holds an express job whose pins the cache refuses, and after every retry period it is picked again ahead of queue 0, because a refused pin spends no express budget. The specification states its service bound in bytes, so it is open whether this is a fault or a low estimate. It is listed as `formal:sched/sched`. `sched` was not run again after the backlog held after grants. `sched_bound` (abc pdr, 256-byte chunks, wait of 36 cycles) did not decide within 32 minutes, nor within its 10 minutes with the held backlog, stops at a timeout of 10 minutes and is listed as `formal:sched/sched_bound`. |
 | Mutant M032 survives and is waived | It sets `last_write_valid_r` of vb_ghash in the first cycle after reset only, when the beat valid is still low, so the value is never written, compared or sent. No proof was written. |
 | The CI time targets are missed | In the last full CI run lint and elab took about 4 minutes, the tests with coverage points 41 minutes and all five CI targets about an hour on 8 cores, against 10 and 30 minutes. The three top-level builds dominated. In that run each of them compiled its C++ in its own compiler jobs beside the other builds, and every build compiled its own Verilator runtime. The builds now share the `JOBS` slots and one runtime, but `make coverage` has not been timed on 8 cores since. No test was shortened. |
 | make pnr is only partly run, and the Verilator gate-level test does not fit in memory | vb_sm4_round, vb_sm4_iter and vb_err pass. vb_csr at 8 queues stalled in detailed routing on a 120 by 120 µm die and is queued again on a 180 by 180 µm die with its pins four tracks apart. vb_keycache was stopped in detailed routing after 3 hours with 9,736 violations, and vb_keystore, vb_ghash, vb_csr, vb_sched, vb_inline and the parts of vb_desc, vb_dma and vb_mode are queued and have not completed. The rest of vb_dma_wr_ctrl (33,788 cells) and the small whole build are not laid out. The Verilator build of the small build's netlist (643,892 cells) needs about 10 GB and was killed when the machine ran out of memory. In the Icarus check of the current netlist the three valids of the memory port are unknown from the ninth cycle after reset, starting from deficit bits of vb_dma_wr_take whose mapped reset logic X simulation cannot resolve. |
