@@ -154,7 +154,7 @@ Figures at 533 MHz. Each row names the target that measured it.
 | Order proof, mode unit, 2 queues, ECB, CBC and CTR: every block leaves once and in order | k-induction at depth 1, the step fails on a_lemma_queue, listed as a known issue | | `make formal` |
 | Scheduler invariants with the express rule, 3 queues in 2 tenants: grants, pins, deficits above -768 bytes, express bytes and holds | k-induction at depth 4, passes | | `make formal` |
 | Scheduler service proof with the express rule, same harness, chunks of 128 to 256 bytes: queue 0 waits at most 36 cycles | bounded, 80 cycles from reset (abc bmc3), fails: a wait of 37 cycles ends 51 cycles after reset, listed as a known issue | | `make formal` |
-| Scheduler share proof with the express rule, same harness, chunks of 128 to 256 bytes: queues 0 and 1 of one tenant, ready over an interval, are granted bytes within 1,536 of each other | bounded, 40 cycles from reset (abc bmc3), fails: a difference of 1,537 bytes 35 cycles after reset, listed as a known issue | | `make formal` |
+| Scheduler share proof with the express rule, same harness, chunks of 128 to 256 bytes: queues 0 and 1 of one tenant, ready over an interval, are granted bytes within 1,536 of each other | bounded, 40 cycles from reset (abc bmc3), passes with the backlog held for two cycles after each grant, in 4,557 s on a loaded machine, so above the default time-out of 3,600 s, which stopped it after 36 cycles | | `make formal FORMAL_TIMEOUT=6000` |
 | Scheduler service proof with the express rule, same harness, chunks of 256 bytes: queue 0 waits at most 36 cycles | unbounded (abc pdr), undecided after 32 minutes, listed as a known issue | | `make formal` |
 
 The figures of `make test` come from the top-level testbench with the
@@ -459,14 +459,14 @@ testbench. Its first pass would still need about 6 GB.
 | Issue | Reason |
 |---|---|
 | The isolation latency target is missed at some seeds in every isolation case beside ECB, CTR, XTS and GCM load (tb_measure_isolation_gcm_gcm, tb_measure_isolation_gcm, tb_measure_isolation_gcm_xts, tb_measure_isolation_ecb) | Over seeds 1 to 6 the 64-byte GCM job beside 63 queues of GCM jobs takes 1,381 to 2,544 cycles and misses 1,500 at seeds 1, 3, 4 and 6. Beside ECB and CTR load it takes 1,114 to 2,634 cycles and misses at seeds 4 and 5, beside XTS load 1,113 to 2,634 cycles with misses at the same seeds, and the ECB and CTR jobs take 1,081 to 2,577 cycles and miss at seeds 2, 4, 5 and 6. Traces of the GCM job beside GCM load at seeds 1, 2 and 6 show where the time goes. Its descriptor read and its payload read take 1,105, 805 and 1,955 cycles together, against 267 cycles of memory latency each. Up to 64 payload reads and the descriptor reads are outstanding on the one R channel, more than it returns in 267 cycles, and the testbench memory picks the next ready read at random, so how long a read waits depends on the random stream. The other stages change little between seeds: 26 cycles from the descriptor to the payload read address, 139 to 206 cycles in the mode unit (six issues taken round robin among the busy streams of the pipe) and 318 to 360 cycles from the hand-over of the output slot to retirement. The 1,438 cycles that the earlier tree took at seed 1 lie inside this spread, and the earlier tree was not traced. Bounding the payload reads in flight near what the R channel returns in one memory latency (about 33 reads of 256 bytes at 500 ns) could shorten the wait. It was not tried. The failing seeds 4 and 6 are in the suite as tb_measure_isolation_ecb_s4, tb_measure_isolation_gcm_s4, tb_measure_isolation_gcm_xts_s4 and tb_measure_isolation_gcm_gcm_s6. |
-| The fairness target is missed (tb_measure_fair, tb_measure_fair_w8) | With the 8 KiB fetch bound per queue, the job entry rules, 32 control read tags, the cap reset values and the express rule, the tenant of 16-byte jobs gets 40.8% less than its share over the span at weight 1 (64.9% less before) and 88.0% less at weight 8 (98.5% before). The scheduler proof `sched_share` shows one likely cause: a queue whose backlog drops in the two cycles after its own grant, before its next job is offered, loses the rest of its credit, so a ring of one-chunk jobs keeps little of its quantum. This was not confirmed by a trace at the top level. In the scheduler unit test every queue of scenario fair8 stays within 3.41% of its share in every 256 KiB window. |
+| The fairness target is missed (tb_measure_fair, tb_measure_fair_w8) | With the 8 KiB fetch bound per queue, the job entry rules, 32 control read tags, the cap reset values and the express rule, the tenant of 16-byte jobs gets 40.8% less than its share over the span at weight 1 (64.9% less before) and 88.0% less at weight 8 (98.5% before). The scheduler now keeps a client's credit in the two cycles after each of its grants, which `sched_share` had shown to be lost, and the unit runs `sched_q64_fair_gap` and `sched_q64_fair8_gap` pass with it. The top-level figures did not change (`make test TESTS=tb_measure_fair_s1`: weight 1 -40.78% over the span), because there a queue's backlog stays up while its ring holds unfetched descriptors, so the credit was not being dropped. The remaining cause lies in the supply of offers of the 16-byte queues and was not traced to a signal. |
 | The inline port's share is missed (tb_measure_inline_fair) | The port at weight 4 beside four backlogged tenants weighted 1, 2, 4 and 8 gets 25.3% less than its share over the span (78.4% less before the port kept its offer up through the scheduler's rest and returned output slot numbers at hand-over), and the tenants weighted 1 and 2 get 148% and 133% more than theirs. Every sector and job matches the model. On the port's own tree, before the scheduler changes, pipe 0 had no free landing slot in 82% of the cycles in which the port offered a part. A reserve of eight landing slots of pipe 0 for the port (`make test`, tb_measure_inline_fair) left the port 25.9% below its share, with the weight-8 tenant 82.5% below and the weight-1 tenant 340.5% above, over a span of 236,288 bytes that holds no whole window, so it was taken out. The limit behind the landing slots is not traced. |
 | The write engine take and the scheduler miss the clock in the small whole build | In the small build of the current tree the take fails by 307.9 ps (143 endpoints), from `queue_tenant_r` through its no-write arbiter into `entry_limit_r`, and vb_sched by 168.0 ps (550 endpoints), from a queue configuration register of vb_csr through vb_desc_fetch, the queue eligibility and both picks into `cand_charge_r`. Alone, the take meets +194.7 ps and vb_sched +27.8 ps flat, but vb_sched fails by 409.6 ps with its hierarchy kept (`make synth UNIT=vb_sched HIERARCHY=1 PARAMS="NUM_QUEUES=8 NUM_PIPES=1"`). The dispatcher path of the earlier build now meets +42.1 ps (`make synth UNIT=vb_top HIERARCHY=1 SYNTH_NAME=vb_top_small PARAMS="..."`). |
 | A tenant reset behind a stalled W channel takes longer than 3,000 cycles (tb_treset_writes) | With all 64 queues of 16 tenants busy and the W channel stalled in 30% of the cycles, so that payload writes are the bottleneck, the reset of tenant 7 does not end within 3,000 cycles. A copy of the program that polls longer measured 9,000 cycles at seed 1 with write responses 250 cycles after the data, against 13,509 before the write flight budget of the take. In a trace that sampled the busy inputs of the reset every 250 cycles, the write engine held no chunk of the tenant in 34 of 36 samples, while the descriptor engine, the scheduler, the key cache and the pipes still held work of it. Those units were not traced further. A likely reason is that every chunk of the tenant granted before the reset still passes a pipe as a discard and needs a free output slot, and output slots are freed at the rate of the stalled W channel. With 500 ns writes and no W stall the reset takes 371 cycles (tb_treset_writes_500ns). Every other tenant's output matches the model in each run. |
 | Payload writes are not shared by weight when they are the bottleneck (tb_measure_fair_writes) | Four backlogged tenants weighted 1, 2, 4 and 8 with 4 KiB jobs and a W channel stalled in 30% of the cycles: in the 13,291 windows of the span the weight-1 tenant gets 65.5% to 109.5% more than its share, the weight-2 tenant 71.4% to 108.7% more, the weight-4 tenant 15.7% to 23.4% more and the weight-8 tenant 37.6% to 49.1% less, against 5%. The write flight budget of the take moved the weight-8 tenant from -52.3% to -44.8% over the span. A monitor of the take (with a budget of four) found the weight-8 tenant at full credit with a listed record on 0.89 of its four queues on average, against 1.57 to 2.65 for the others, so the rest of the deviation comes from the chunks the pipes hand over, not from the take. The jobs of the case were doubled so that its span holds whole windows. |
 | The slow-write case passes with little margin (tb_measure_slow_write) | With a limit of 32 write tags per tenant and the write flight budget the six tenants beside a tenant whose writes are answered after 5 us lose 8.9% of their throughput and their latency rises by 8.5%, against 10% and 20%, at seed 1. With 1.1 points of margin the figure moves with any change of the write engine, so the case stays listed in `dv/known_issues.txt`. |
 | The order proof does not close | The order proof (vb_mode, 2 queues, ECB, CBC and CTR chunks) does not close its induction step at depth 1. On this tree the step fails on `a_lemma_queue` after about 80 s of solving, and whether that state can be reached from reset was not traced. The proof stops at a timeout of 10 minutes. It is listed as `formal:order/order` in `dv/known_issues.txt`, so `make formal` reports it as KNOWN. Even when closed it leaves out GCM, XTS and inline chunks, block data, queue discard and sizes above 2 queues. The top-level service checker uses a starvation bound of 4,096 cycles, not the harness's wait bound, and the top-level key store checker does not follow tweak requests. |
-| The scheduler's wait and share proofs fail with the express rule, and its unbounded wait proof is undecided | With the express rule `sched` (3 queues in 2 tenants, chunks of 128 to 256 bytes, abc bmc3) finds a wait of 37 cycles against the harness's bound of 36 cycles, ending 51 cycles after reset. Queue 1 holds an express job whose pins the cache refuses, and after every retry period it is picked again ahead of queue 0, because a refused pin spends no express budget. The specification states its service bound in bytes, so it is open whether this is a fault or a low estimate. It is listed as `formal:sched/sched`. `sched_share` checks the byte bound between two queues of one tenant only, and fails it by one byte 35 cycles after reset: queue 1 reports no backlog in the two cycles after its grant, which the specification counts as ready, and the scheduler drops its remaining credit. It is listed as `formal:sched/sched_share`. `sched_bound` (abc pdr, 256-byte chunks, wait of 36 cycles) did not decide within 32 minutes, stops at a timeout of 10 minutes and is listed as `formal:sched/sched_bound`. |
+| The scheduler's wait proof fails with the express rule, its share proof takes longer than its time limit and its unbounded wait proof is undecided | With the express rule `sched` (3 queues in 2 tenants, chunks of 128 to 256 bytes, abc bmc3) finds a wait of 37 cycles against the harness's bound of 36 cycles, ending 51 cycles after reset. Queue 1 holds an express job whose pins the cache refuses, and after every retry period it is picked again ahead of queue 0, because a refused pin spends no express budget. The specification states its service bound in bytes, so it is open whether this is a fault or a low estimate. It is listed as `formal:sched/sched`. `sched` was not run again after the backlog held after grants, and it stops at a time limit of 20 minutes. With the held backlog `sched_share` (two queues of one tenant, abc bmc3) passes to depth 40 in 4,557 s (`make formal.sched__sched_share FORMAL_TIMEOUT=6000` on a loaded machine), so the byte bound between two queues of one tenant holds to 40 cycles, but that is past its time limit of 20 minutes, so in `make formal` it stops undecided and is listed as `formal:sched/sched_share`. `sched_bound` (abc pdr, 256-byte chunks, wait of 36 cycles) did not decide within 32 minutes, nor within its 10 minutes with the held backlog, stops at a timeout of 10 minutes and is listed as `formal:sched/sched_bound`. |
 | The CI time targets are missed | In the last full CI run lint and elab took about 4 minutes, the tests with coverage points 41 minutes and all five CI targets about an hour on 8 cores, against 10 and 30 minutes. The three top-level builds dominated. In that run each of them compiled its C++ in its own compiler jobs beside the other builds, and every build compiled its own Verilator runtime. The builds now share the `JOBS` slots and one runtime, but `make coverage` has not been timed on 8 cores since. `make formal` and `make mutants` took 34 and 69 minutes in 3 slots of a machine loaded by other jobs, the first as long as its longest proof. No test was shortened. |
 | make pnr is only partly run, and the Verilator gate-level test does not fit in memory | vb_sm4_round, vb_sm4_iter and vb_err pass. vb_csr at 8 queues stalled in detailed routing on a 120 by 120 µm die and is queued again on a 180 by 180 µm die with its pins four tracks apart. vb_keycache was stopped in detailed routing after 3 hours with 9,736 violations, and vb_keystore, vb_ghash, vb_csr, vb_sched, vb_inline and the parts of vb_desc, vb_dma and vb_mode are queued and have not completed. The rest of vb_dma_wr_ctrl (33,788 cells) and the small whole build are not laid out. The Verilator build of the small build's netlist (643,892 cells) needs about 10 GB and was killed when the machine ran out of memory. In the Icarus check of the previous small netlist the three valids of the memory port were unknown from the ninth cycle after reset, starting from deficit bits of vb_dma_wr_take whose mapped reset logic X simulation cannot resolve. On the current netlist `make gls-proof` shows that the take's reset registers are 0 after reset from any state, so this is X pessimism. The Icarus checks, the random-start one among them, need more than 6 GB to compile and have not been run on the current netlist. |
 | The `measure` throughput figures vary between runs | They are from seed 1 and move with any change of the scheduler or the write engine. |
