@@ -1085,7 +1085,7 @@ M017   vb_mode_post.sv:119           write valid cleared to set      killed by m
 M018   vb_mode.sv:387                tenant compare == to !=         killed by mode_mixed_s1
 M021   vb_mode_dispatch.sv:363       slot merge OR to AND            killed by mode_mixed_s1
 M022   vb_desc_jobs.sv:251           release test inverted           killed by desc_smoke_s1
-M023   vb_desc.sv:261                discard settle test inverted    killed by desc_smoke_s1
+M023   vb_desc.sv:262                discard settle test inverted    killed by desc_smoke_s1
 M024   vb_sched_credit.sv:130        ample flag on clear 0 to 1      killed by sched_q64_legal_s1
 M025   vb_desc_admit.sv:73           GCM compare == to !=            killed by desc_smoke_s1
 M026   vb_desc_fetch.sv:275          normal claim term dropped       killed by desc_smoke_s1
