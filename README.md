@@ -84,7 +84,7 @@ as `make test` does on a failing test, and then merges and reports the
 coverage. CI therefore runs the tests only in the coverage build.
 `.ci/run` installs what is missing on a clean machine and runs the five
 targets above, each to its end even when one before it failed. The five share
-a time budget of 100 minutes (`CI_BUDGET_MINUTES`). A target still running
+a time budget of 110 minutes (`CI_BUDGET_MINUTES`). A target still running
 when it is spent is stopped and fails, and the targets after it fail without
 running.
 
