@@ -213,9 +213,9 @@ minutes, 62 of them in global routing, and was stopped in detailed routing
 at 30% of a later pass with 9,736 violations and 14 GB of memory in use, to
 leave the memory to a test run. On the current tree vb_desc_admit and
 vb_desc_store passed, vb_desc_store after 393 and 219 violations in the first
-two passes of detailed routing. vb_mode_post was being routed, and the
-smaller parts of vb_dma and vb_desc, vb_keystore, vb_sched and vb_inline are
-queued next. vb_ghash, vb_csr and the larger parts have not been run again on
+two passes of detailed routing. vb_mode_post was stopped in detailed routing
+to leave the machine to a CI run, and the smaller parts of vb_dma and vb_desc,
+vb_keystore, vb_sched and vb_inline have not been run. vb_ghash, vb_csr and the larger parts have not been run again on
 this tree. The small whole build has not been laid out.
 
 A unit of up to 40,000 cells is laid out whole at its default size. The larger
@@ -468,6 +468,6 @@ testbench. Its first pass would still need about 6 GB.
 | The order proof does not close | The order proof (vb_mode, 2 queues, ECB, CBC and CTR chunks) does not close its induction step at depth 1. On this tree the step fails on `a_lemma_queue` after about 80 s of solving, and whether that state can be reached from reset was not traced. The proof stops at a timeout of 10 minutes. It is listed as `formal:order/order` in `dv/known_issues.txt`, so `make formal` reports it as KNOWN. Even when closed it leaves out GCM, XTS and inline chunks, block data, queue discard and sizes above 2 queues. The top-level service checker uses a starvation bound of 4,096 cycles, not the harness's wait bound, and the top-level key store checker does not follow tweak requests. |
 | The scheduler's wait proof fails with the express rule, its share proof takes longer than its time limit and its unbounded wait proof is undecided | With the express rule `sched` (3 queues in 2 tenants, chunks of 128 to 256 bytes, abc bmc3) finds a wait of 37 cycles against the harness's bound of 36 cycles, ending 51 cycles after reset. Queue 1 holds an express job whose pins the cache refuses, and after every retry period it is picked again ahead of queue 0, because a refused pin spends no express budget. The specification states its service bound in bytes, so it is open whether this is a fault or a low estimate. It is listed as `formal:sched/sched`. `sched` was not run again after the backlog held after grants, and it stops at a time limit of 20 minutes. With the held backlog `sched_share` (two queues of one tenant, abc bmc3) passes to depth 40 in 4,557 s (`make formal.sched__sched_share FORMAL_TIMEOUT=6000` on a loaded machine), so the byte bound between two queues of one tenant holds to 40 cycles, but that is past its time limit of 20 minutes, so in `make formal` it stops undecided and is listed as `formal:sched/sched_share`. `sched_bound` (abc pdr, 256-byte chunks, wait of 36 cycles) did not decide within 32 minutes, nor within its 10 minutes with the held backlog, stops at a timeout of 10 minutes and is listed as `formal:sched/sched_bound`. |
 | The CI time targets are missed | In the last full CI run lint and elab took about 4 minutes, the tests with coverage points 41 minutes and all five CI targets about an hour on 8 cores, against 10 and 30 minutes. The three top-level builds dominated. In that run each of them compiled its C++ in its own compiler jobs beside the other builds, and every build compiled its own Verilator runtime. The builds now share the `JOBS` slots and one runtime, but `make coverage` has not been timed on 8 cores since. `make formal` and `make mutants` took 34 and 69 minutes in 3 slots of a machine loaded by other jobs, the first as long as its longest proof. No test was shortened. |
-| make pnr is only partly run, and the Verilator gate-level test does not fit in memory | vb_sm4_round, vb_sm4_iter and vb_err pass. vb_csr at 8 queues stalled in detailed routing on a 120 by 120 µm die and is queued again on a 180 by 180 µm die with its pins four tracks apart. vb_keycache was stopped in detailed routing after 3 hours with 9,736 violations, and vb_keystore, vb_ghash, vb_csr, vb_sched, vb_inline and the parts of vb_desc, vb_dma and vb_mode are queued and have not completed. The rest of vb_dma_wr_ctrl (33,788 cells) and the small whole build are not laid out. The Verilator build of the small build's netlist (643,892 cells) needs about 10 GB and was killed when the machine ran out of memory. In the Icarus check of the previous small netlist the three valids of the memory port were unknown from the ninth cycle after reset, starting from deficit bits of vb_dma_wr_take whose mapped reset logic X simulation cannot resolve. On the current netlist `make gls-proof` shows that the take's reset registers are 0 after reset from any state, so this is X pessimism. The Icarus checks, the random-start one among them, need more than 6 GB to compile and have not been run on the current netlist. |
+| make pnr is only partly run, and the Verilator gate-level test does not fit in memory | vb_sm4_round, vb_sm4_iter and vb_err pass, and on the current tree vb_desc_admit and vb_desc_store. vb_csr at 8 queues stalled in detailed routing on a 120 by 120 µm die and has not been run on its 180 by 180 µm die with its pins four tracks apart. vb_keycache was stopped in detailed routing after 3 hours with 9,736 violations, vb_mode_post was stopped in detailed routing to leave the machine to a CI run, and vb_keystore, vb_ghash, vb_csr, vb_sched, vb_inline and the other parts of vb_desc, vb_dma and vb_mode have not completed. The rest of vb_dma_wr_ctrl (33,788 cells) and the small whole build are not laid out. The Verilator build of the small build's netlist (643,892 cells) needs about 10 GB and was killed when the machine ran out of memory. In the Icarus check of the previous small netlist the three valids of the memory port were unknown from the ninth cycle after reset, starting from deficit bits of vb_dma_wr_take whose mapped reset logic X simulation cannot resolve. On the current netlist `make gls-proof` shows that the take's reset registers are 0 after reset from any state, so this is X pessimism. The Icarus checks, the random-start one among them, need more than 6 GB to compile and have not been run on the current netlist. |
 | The `measure` throughput figures vary between runs | They are from seed 1 and move with any change of the scheduler or the write engine. |
 | Tenant caps limit one tenant at reset | CAP_READ_TAGS, CAP_BUF_BYTES, CAP_JOBS and CAP_CACHE reset to three quarters of their pools (48 tags, 43,008 bytes, 144 entries and 12 cache entries in the default build), so a tenant left at the reset values can hold at most those amounts. Software that wants one tenant to use a whole pool must write 0 to the cap. |
