@@ -585,9 +585,9 @@ tb_measure_fair_w8_s1              28,667 windows, lowest and highest deviation:
 tb_measure_isolation_gcm_cbc_s1    1,368 cycles                                    yes
 tb_measure_isolation_gcm_xts_s1    1,554 cycles                                    no
 tb_measure_isolation_gcm_gcm_s1    2,400 cycles                                    no
-tb_measure_slow_sgl_s1             alone 108.8 Gb/s and a mean latency of 9,060    yes
-                                   cycles, beside the slow tables 107.2 Gb/s
-                                   (-1.5%) and 9,286 cycles (+2.5%)
+tb_measure_slow_sgl_s1             alone 100.3 Gb/s and a mean latency of 10,008   no
+                                   cycles, beside the slow tables 80.1 Gb/s
+                                   (-20.1%) and 12,035 cycles (+20.3%)
 tb_measure_slow_write_s1           alone 110.5 Gb/s and 9,008 cycles, beside the   yes
                                    slow writes 100.7 Gb/s (-8.9%) and 9,773
                                    cycles (+8.5%)
@@ -622,9 +622,10 @@ deviation comes from the handovers of the pipes.
 
 The first runs of the two slow tenant tests differ in that half the jobs of
 ``tb_measure_slow_sgl_s1`` have destination SGLs. The row of
-``tb_measure_slow_sgl_s1`` was taken with ``make test`` once the cutter held
-back the queues whose destination request is parked, and the run took 124,075
-cycles. Before that rule it took 264,857 cycles, and on a machine shared by
+``tb_measure_slow_sgl_s1`` is from the CI test run of the merged tree, which
+took 125,304 cycles. With the cutter's rule for parked queues alone,
+``make test`` gave 108.8 and 107.2 Gb/s (-1.5%) and 9,060 and 9,286 cycles
+(+2.5%) in 124,075 cycles. Before that rule it took 264,857 cycles, and on a machine shared by
 several builds it and ``tb_measure_fair_w8_s1`` (236,072 cycles) each took
 about 30 minutes of wall time, beyond the 900-second limit of ``make test``.
 

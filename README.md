@@ -125,7 +125,7 @@ Figures at 533 MHz. Each row names the target that measured it.
 | 64-byte ECB job, then 64-byte CTR job, from an idle queue, 63 queues of ECB and CTR | 1,324 and 1,166 cycles at seed 1, 1,081 to 2,577 over seeds 1 to 6, missed at seeds 2, 4, 5 and 6 | 1,500 cycles (for GCM) | `make coverage` (CI test run) for seed 1, `make test` for seeds 1 to 6, tb_measure_isolation_ecb |
 | 64-byte ECB job, then 64-byte CTR job, from an idle queue, 63 queues of CBC encryption | 930 and 986 cycles at seed 1, 930 to 987 and 941 to 986 over seeds 1 to 6 | 1,500 cycles (for GCM) | `make coverage` (CI test run) for seed 1, `make test` for seeds 1 to 6, tb_measure_isolation_cbc |
 | 64-byte ECB job, then 64-byte CTR job, on an idle engine | 920 and 920 cycles | none | `make coverage` (CI test run), tb_measure_latency_idle |
-| Six tenants beside a tenant whose destination SGL tables answer after 5 us, against the same jobs alone | throughput -1.5% (108.8 to 107.2 Gb/s), mean completion latency +2.5% | -10% and +20% | `make test`, tb_measure_slow_sgl |
+| Six tenants beside a tenant whose destination SGL tables answer after 5 us, against the same jobs alone | throughput -20.1% (100.3 to 80.1 Gb/s), mean completion latency +20.3%, missed | -10% and +20% | `make coverage` (CI test run), tb_measure_slow_sgl |
 | Six tenants beside a tenant whose destinations answer writes after 5 us, against the same jobs alone | throughput -8.9%, mean completion latency +8.5% | -10% and +20% | `make test` (tb_measure_slow_write_s1) |
 | XTS pipe occupancy, 16 streams of 4 KiB sectors on one pipe | 100.0% | none | `make test` (mode_xts_load_16) |
 | CBC encryption pipe occupancy, 32 and 48 streams on one pipe | 91.3% and 99.0% | none | `make test` (mode_cbc_load_32, mode_cbc_load_48) |
@@ -461,6 +461,7 @@ testbench. Its first pass would still need about 6 GB.
 | The isolation latency target is missed at some seeds in every isolation case beside ECB, CTR, XTS and GCM load (tb_measure_isolation_gcm_gcm, tb_measure_isolation_gcm, tb_measure_isolation_gcm_xts, tb_measure_isolation_ecb) | Over seeds 1 to 6 the 64-byte GCM job beside 63 queues of GCM jobs takes 1,381 to 2,544 cycles and misses 1,500 at seeds 1, 3, 4 and 6. Beside ECB and CTR load it takes 1,114 to 2,634 cycles and misses at seeds 4 and 5, beside XTS load 1,113 to 2,634 cycles with misses at the same seeds, and the ECB and CTR jobs take 1,081 to 2,577 cycles and miss at seeds 2, 4, 5 and 6. Traces of the GCM job beside GCM load at seeds 1, 2 and 6 show where the time goes. Its descriptor read and its payload read take 1,105, 805 and 1,955 cycles together, against 267 cycles of memory latency each. Up to 64 payload reads and the descriptor reads are outstanding on the one R channel, more than it returns in 267 cycles, and the testbench memory picks the next ready read at random, so how long a read waits depends on the random stream. The other stages change little between seeds: 26 cycles from the descriptor to the payload read address, 139 to 206 cycles in the mode unit (six issues taken round robin among the busy streams of the pipe) and 318 to 360 cycles from the hand-over of the output slot to retirement. The 1,438 cycles that the earlier tree took at seed 1 lie inside this spread, and the earlier tree was not traced. Bounding the payload reads in flight near what the R channel returns in one memory latency (about 33 reads of 256 bytes at 500 ns) could shorten the wait. It was not tried. The failing seeds 4 and 6 are in the suite as tb_measure_isolation_ecb_s4, tb_measure_isolation_gcm_s4, tb_measure_isolation_gcm_xts_s4 and tb_measure_isolation_gcm_gcm_s6. |
 | The fairness target is missed (tb_measure_fair, tb_measure_fair_w8) | With the 8 KiB fetch bound per queue, the job entry rules, 32 control read tags, the cap reset values and the express rule, the tenant of 16-byte jobs gets 40.8% less than its share over the span at weight 1 (64.9% less before) and 88.0% less at weight 8 (98.5% before). The scheduler now keeps a client's credit in the two cycles after each of its grants, which `sched_share` had shown to be lost, and the unit runs `sched_q64_fair_gap` and `sched_q64_fair8_gap` pass with it. The top-level figures did not change (`make test TESTS=tb_measure_fair_s1`: weight 1 -40.78% over the span), because there a queue's backlog stays up while its ring holds unfetched descriptors, so the credit was not being dropped. The remaining cause lies in the supply of offers of the 16-byte queues and was not traced to a signal. Reading the write path gives a likely limit, not yet confirmed by a simulation: every 16-byte job holds one data write tag for about 275 cycles with 500 ns writes, and a tenant may hold 32 of the 64 tags (`TENANT_WRITE_TAGS`), so its jobs end at most once every 8.6 cycles, about 1.87 bytes per cycle. This matches the 1.81 and 1.87 bytes per cycle measured with the 16-byte tenant alone on two and four queues. At weight 8 its share needs about one job per cycle, or about 274 writes in flight, far more than the 64 data write tags. |
 | The inline port's share is missed (tb_measure_inline_fair) | The port at weight 4 beside four backlogged tenants weighted 1, 2, 4 and 8 gets 25.3% less than its share over the span (78.4% less before the port kept its offer up through the scheduler's rest and returned output slot numbers at hand-over), and the tenants weighted 1 and 2 get 148% and 133% more than theirs. Every sector and job matches the model. On the port's own tree, before the scheduler changes, pipe 0 had no free landing slot in 82% of the cycles in which the port offered a part. A reserve of eight landing slots of pipe 0 for the port (`make test`, tb_measure_inline_fair) left the port 25.9% below its share, with the weight-8 tenant 82.5% below and the weight-1 tenant 340.5% above, over a span of 236,288 bytes that holds no whole window, so it was taken out. The limit behind the landing slots is not traced. |
+| A tenant with slow destination SGL tables slows the others (tb_measure_slow_sgl) | The cutter now offers no new chunk of a queue whose destination request is parked on a table read. On the tree with that rule alone the six other tenants lost 1.5% of their throughput and their latency rose by 2.5% (`make test`), against 10% and 20%, where they lost 78.1% and rose by 300% before. On the merged tree, which also has the write flight budget of the take and the backlog held after grants, they lose 20.1% (100.3 to 80.1 Gb/s) and their latency rises by 20.3% (`make coverage`, CI test run). Which of the two other changes undoes part of the gain was not traced. |
 | The write engine take and the scheduler miss the clock in the small whole build | In the small build of the current tree the take fails by 307.9 ps (143 endpoints), from `queue_tenant_r` through its no-write arbiter into `entry_limit_r`, and vb_sched by 168.0 ps (550 endpoints), from a queue configuration register of vb_csr through vb_desc_fetch, the queue eligibility and both picks into `cand_charge_r`. Alone, the take meets +194.7 ps and vb_sched +27.8 ps flat, but vb_sched fails by 409.6 ps with its hierarchy kept (`make synth UNIT=vb_sched HIERARCHY=1 PARAMS="NUM_QUEUES=8 NUM_PIPES=1"`). The dispatcher path of the earlier build now meets +42.1 ps (`make synth UNIT=vb_top HIERARCHY=1 SYNTH_NAME=vb_top_small PARAMS="..."`). |
 | A tenant reset behind a stalled W channel takes longer than 3,000 cycles (tb_treset_writes) | With all 64 queues of 16 tenants busy and the W channel stalled in 30% of the cycles, so that payload writes are the bottleneck, the reset of tenant 7 does not end within 3,000 cycles. A copy of the program that polls longer measured 9,000 cycles at seed 1 with write responses 250 cycles after the data, against 13,509 before the write flight budget of the take. In a trace that sampled the busy inputs of the reset every 250 cycles, the write engine held no chunk of the tenant in 34 of 36 samples, while the descriptor engine, the scheduler, the key cache and the pipes still held work of it. Those units were not traced further. A likely reason is that every chunk of the tenant granted before the reset still passes a pipe as a discard and needs a free output slot, and output slots are freed at the rate of the stalled W channel. With 500 ns writes and no W stall the reset takes 371 cycles (tb_treset_writes_500ns). Every other tenant's output matches the model in each run. |
 | Payload writes are not shared by weight when they are the bottleneck (tb_measure_fair_writes) | Four backlogged tenants weighted 1, 2, 4 and 8 with 4 KiB jobs and a W channel stalled in 30% of the cycles: in the 13,291 windows of the span the weight-1 tenant gets 65.5% to 109.5% more than its share, the weight-2 tenant 71.4% to 108.7% more, the weight-4 tenant 15.7% to 23.4% more and the weight-8 tenant 37.6% to 49.1% less, against 5%. The write flight budget of the take moved the weight-8 tenant from -52.3% to -44.8% over the span. A monitor of the take (with a budget of four) found the weight-8 tenant at full credit with a listed record on 0.89 of its four queues on average, against 1.57 to 2.65 for the others, so the rest of the deviation comes from the chunks the pipes hand over, not from the take. The jobs of the case were doubled so that its span holds whole windows. |
