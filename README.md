@@ -467,7 +467,7 @@ testbench. Its first pass would still need about 6 GB.
 | Payload writes are not shared by weight when they are the bottleneck (tb_measure_fair_writes) | Four backlogged tenants weighted 1, 2, 4 and 8 with 4 KiB jobs and a W channel stalled in 30% of the cycles: in the 13,291 windows of the span the weight-1 tenant gets 65.5% to 109.5% more than its share, the weight-2 tenant 71.4% to 108.7% more, the weight-4 tenant 15.7% to 23.4% more and the weight-8 tenant 37.6% to 49.1% less, against 5%. The write flight budget of the take moved the weight-8 tenant from -52.3% to -44.8% over the span. A monitor of the take (with a budget of four) found the weight-8 tenant at full credit with a listed record on 0.89 of its four queues on average, against 1.57 to 2.65 for the others, so the rest of the deviation comes from the chunks the pipes hand over, not from the take. The jobs of the case were doubled so that its span holds whole windows. |
 | The slow-write case passes with little margin (tb_measure_slow_write) | With a limit of 32 write tags per tenant and the write flight budget the six tenants beside a tenant whose writes are answered after 5 us lose 8.9% of their throughput and their latency rises by 8.5%, against 10% and 20%, at seed 1. With 1.1 points of margin the figure moves with any change of the write engine, so the case stays listed in `dv/known_issues.txt`. |
 | The order proof does not close | The order proof (vb_mode, 2 queues, ECB, CBC and CTR chunks) does not close its induction step at depth 1. On this tree the step fails on `a_lemma_queue` after about 80 s of solving, and whether that state can be reached from reset was not traced. The proof stops at a timeout of 10 minutes. It is listed as `formal:order/order` in `dv/known_issues.txt`, so `make formal` reports it as KNOWN. Even when closed it leaves out GCM, XTS and inline chunks, block data, queue discard and sizes above 2 queues. The top-level service checker uses a starvation bound of 4,096 cycles, not the harness's wait bound, and the top-level key store checker does not follow tweak requests. |
-| The scheduler's wait proof fails with the express rule, its share proof takes longer than its time limit and its unbounded wait proof is undecided | With the express rule `sched` (3 queues in 2 tenants, chunks of 128 to 256 bytes, abc bmc3) finds a wait of 37 cycles against the harness's bound of 36 cycles, ending 51 cycles after reset. Queue 1 holds an express job whose pins the cache refuses, and after every retry period it is picked again ahead of queue 0, because a refused pin spends no express budget. The specification states its service bound in bytes, so it is open whether this is a fault or a low estimate. It is listed as `formal:sched/sched`. `sched` was not run again after the backlog held after grants, and it stops at a time limit of 20 minutes. With the held backlog `sched_share` (two queues of one tenant, abc bmc3) passes to depth 40 in 4,557 s (`make formal.sched__sched_share FORMAL_TIMEOUT=6000` on a loaded machine), so the byte bound between two queues of one tenant holds to 40 cycles, but that is past its time limit of 20 minutes, so in `make formal` it stops undecided and is listed as `formal:sched/sched_share`. `sched_bound` (abc pdr, 256-byte chunks, wait of 36 cycles) did not decide within 32 minutes, nor within its 10 minutes with the held backlog, stops at a timeout of 10 minutes and is listed as `formal:sched/sched_bound`. |
+| The scheduler's wait proof fails with the express rule, its share proof can run past its time limit and its unbounded wait proof is undecided | With the express rule `sched` (3 queues in 2 tenants, chunks of 128 to 256 bytes, abc bmc3) finds a wait of 37 cycles against the harness's bound of 36 cycles, ending 51 cycles after reset. Queue 1 holds an express job whose pins the cache refuses, and after every retry period it is picked again ahead of queue 0, because a refused pin spends no express budget. The specification states its service bound in bytes, so it is open whether this is a fault or a low estimate. It is listed as `formal:sched/sched`. With the backlog held after grants it still fails in frame 51 (412 s in the CI run of `make formal`), and SymbiYosys ends in ERROR because yosys-witness cannot convert the trace. With the held backlog `sched_share` (two queues of one tenant, abc bmc3) passes to depth 40 in 4,557 s (`make formal.sched__sched_share FORMAL_TIMEOUT=6000` on a loaded machine), so the byte bound between two queues of one tenant holds to 40 cycles, In the CI run of `make formal` it passed in 667 s, but on a loaded machine it runs past its time limit of 20 minutes and stops undecided, so it stays listed as `formal:sched/sched_share`. `sched_bound` (abc pdr, 256-byte chunks, wait of 36 cycles) did not decide within 32 minutes, nor within its 10 minutes with the held backlog, stops at a timeout of 10 minutes and is listed as `formal:sched/sched_bound`. |
 | The CI time targets are missed | In the last full CI run lint and elab took about 4 minutes, the tests with coverage points 41 minutes and all five CI targets about an hour on 8 cores, against 10 and 30 minutes. The three top-level builds dominated. In that run each of them compiled its C++ in its own compiler jobs beside the other builds, and every build compiled its own Verilator runtime. The builds now share the `JOBS` slots and one runtime, but `make coverage` has not been timed on 8 cores since. `make formal` and `make mutants` took 34 and 69 minutes in 3 slots of a machine loaded by other jobs, the first as long as its longest proof. No test was shortened. |
 | make pnr is only partly run, and the Verilator gate-level test does not fit in memory | vb_sm4_round, vb_sm4_iter and vb_err pass, and on the current tree vb_desc_admit and vb_desc_store. vb_csr at 8 queues stalled in detailed routing on a 120 by 120 µm die and has not been run on its 180 by 180 µm die with its pins four tracks apart. vb_keycache was stopped in detailed routing after 3 hours with 9,736 violations, vb_mode_post was stopped in detailed routing to leave the machine to a CI run, and vb_keystore, vb_ghash, vb_csr, vb_sched, vb_inline and the other parts of vb_desc, vb_dma and vb_mode have not completed. The rest of vb_dma_wr_ctrl (33,788 cells) and the small whole build are not laid out. The Verilator build of the small build's netlist (643,892 cells) needs about 10 GB and was killed when the machine ran out of memory. In the Icarus check of the previous small netlist the three valids of the memory port were unknown from the ninth cycle after reset, starting from deficit bits of vb_dma_wr_take whose mapped reset logic X simulation cannot resolve. On the current netlist `make gls-proof` shows that the take's reset registers are 0 after reset from any state, so this is X pessimism. The Icarus checks, the random-start one among them, need more than 6 GB to compile and have not been run on the current netlist. |
 | The `measure` throughput figures vary between runs | They are from seed 1 and move with any change of the scheduler or the write engine. |
