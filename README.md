@@ -106,23 +106,23 @@ Figures at 533 MHz. Each row names the target that measured it.
 
 | Result | Figure | Requirement | Measured by |
 |---|---|---|---|
-| SM4-XTS, 16 queues, 4 KiB sectors, 500 ns reads, 4 MiB | 118.1 Gb/s | 100 Gb/s | `make coverage` (CI test run), tb_measure_xts16 |
-| ECB, 16 queues of 4 KiB jobs, 500 ns reads, 1 MiB | 126.7 Gb/s | none | `make coverage` (CI test run), tb_measure_ecb16 |
+| SM4-XTS, 16 queues, 4 KiB sectors, 500 ns reads, 4 MiB | 127.5 Gb/s | 100 Gb/s | `make coverage` (CI test run), tb_measure_xts16 |
+| ECB, 16 queues of 4 KiB jobs, 500 ns reads, 1 MiB | 115.6 Gb/s | none | `make coverage` (CI test run), tb_measure_ecb16 |
 | CBC encryption, 32 queues of 4 KiB jobs, 500 ns reads, 1 MiB | 46.3 Gb/s | none | `make coverage` (CI test run), tb_measure_cbc32 |
 | Inline port alone, 4 KiB sectors, no output backpressure | 12.38 bytes per cycle (77.4% of pipe 0), 52.8 Gb/s | none | `make coverage` (CI test run), tb_measure_inline |
 | Payload read bandwidth, 500 ns reads, 16 reads per pipe | 27.8 bytes per cycle | 23.5 for 100 Gb/s | `make test` (dma_p2_bw_read_s1), before this tree |
 | Payload write bandwidth, 500 ns writes, 64 write tags | 0.966 beats per cycle (30.9 bytes per cycle) | 23.5 for 100 Gb/s | `make test-dma` (dma_p2_bw_write_s1) |
 | Tenant reset duration, min build | 353 cycles | 3,000 cycles | `make coverage` (CI test run), tb_treset_min |
-| Tenant reset duration, default build, 32 queues of all 16 tenants busy, 500 ns reads and writes | 703 cycles, other tenants' output unchanged | 3,000 cycles | `make coverage` (CI test run), tb_measure_treset |
+| Tenant reset duration, default build, 32 queues of all 16 tenants busy, 500 ns reads and writes | 641 cycles, other tenants' output unchanged | 3,000 cycles | `make coverage` (CI test run), tb_measure_treset |
 | Tenant reset duration, default build, 64 queues of all 16 tenants busy, payload writes the bottleneck through a W channel stalled in 30% of the cycles | above 3,000 cycles, other tenants' output unchanged, missed (9,000 cycles from a copy of the program that polls longer, 13,509 before the write flight budget) | 3,000 cycles | `make test` (tb_treset_writes_s1) |
 | The same with 500 ns writes and no W stall | 371 cycles, other tenants' output unchanged | 3,000 cycles | `make test` (tb_treset_writes_500ns_s1) |
-| Bytes per tenant, weights 1:2:4:8, 16-byte jobs at weight 1, 500 ns reads and writes, over the measured span | weight 1 -40.8%, weight 2 +34.8%, weight 4 +32.8%, weight 8 -20.0%, missed | within 5% of the share in every 256 KiB window | `make coverage` (CI test run), tb_measure_fair |
-| The same with the 16-byte jobs at weight 8 | weight 8 -88.0%, weight 1 +233.1%, weight 2 +229.3%, weight 4 +3.2%, missed | within 5% in every window | `make coverage` (CI test run), tb_measure_fair_w8 |
+| Bytes per tenant, weights 1:2:4:8, 16-byte jobs at weight 1, 500 ns reads and writes, over the measured span | weight 1 -40.8%, weight 2 +33.4%, weight 4 +34.4%, weight 8 -20.5%, missed | within 5% of the share in every 256 KiB window | `make coverage` (CI test run), tb_measure_fair |
+| The same with the 16-byte jobs at weight 8 | weight 8 -89.0%, weight 1 +246.7%, weight 2 +246.6%, weight 4 -7.0%, missed | within 5% in every window | `make coverage` (CI test run), tb_measure_fair_w8 |
 | Bytes written per tenant, weights 1:2:4:8, 4 KiB jobs, payload writes the bottleneck (W stalled in 30% of the cycles) | 13,291 windows, weight 1 +65.5% to +109.5%, weight 2 +71.4% to +108.7%, weight 4 +15.7% to +23.4%, weight 8 -49.1% to -37.6% (over the span -44.8%, against -52.3% before the write flight budget), missed | within 5% in every window | `make test` (tb_measure_fair_writes_s1) |
-| Inline port at weight 4 beside four tenants weighted 1, 2, 4 and 8 | the port 25.3% below its share over the span, weight 1 +147.6%, weight 2 +133.0%, weight 4 +26.3%, weight 8 -52.2%, missed | within 5% in every window | `make coverage` (CI test run), tb_measure_inline_fair |
+| Inline port at weight 4 beside four tenants weighted 1, 2, 4 and 8 | the port 21.7% below its share over the span and 18.4% to 33.2% below in the windows, weight 1 +138.9%, weight 2 +125.1%, weight 4 +30.0%, weight 8 -52.8%, missed | within 5% in every window | `make coverage` (CI test run), tb_measure_inline_fair |
 | 64-byte GCM encryption from an idle queue, 63 queues of ECB and CTR, 500 ns reads and writes | 1,404 cycles at seed 1, 1,114 to 2,634 over seeds 1 to 6, missed at seeds 4 and 5 | 1,500 cycles | `make coverage` (CI test run) for seed 1, `make test` for seeds 1 to 6, tb_measure_isolation_gcm |
-| The same job beside 63 queues of XTS, of GCM and of CBC encryption | at seed 1 1,404, 1,702 and 1,011 cycles. Over seeds 1 to 6 beside XTS 1,113 to 2,634, missed at seeds 4 and 5, beside GCM 1,381 to 2,544, missed at seeds 1, 3, 4 and 6, beside CBC 988 to 1,028, met at every seed | 1,500 cycles | `make coverage` (CI test run) for seed 1, `make test` for seeds 1 to 6, tb_measure_isolation_gcm_xts, _gcm, _cbc |
-| 64-byte ECB job, then 64-byte CTR job, from an idle queue, 63 queues of ECB and CTR | 1,324 and 1,166 cycles at seed 1, 1,081 to 2,577 over seeds 1 to 6, missed at seeds 2, 4, 5 and 6 | 1,500 cycles (for GCM) | `make coverage` (CI test run) for seed 1, `make test` for seeds 1 to 6, tb_measure_isolation_ecb |
+| The same job beside 63 queues of XTS, of GCM and of CBC encryption | at seed 1 1,404, 1,701 and 1,011 cycles. Over seeds 1 to 6 beside XTS 1,113 to 2,634, missed at seeds 4 and 5, beside GCM 1,381 to 2,544, missed at seeds 1, 3, 4 and 6, beside CBC 988 to 1,028, met at every seed | 1,500 cycles | `make coverage` (CI test run) for seed 1, `make test` for seeds 1 to 6, tb_measure_isolation_gcm_xts, _gcm, _cbc |
+| 64-byte ECB job, then 64-byte CTR job, from an idle queue, 63 queues of ECB and CTR | 1,324 and 1,177 cycles at seed 1, 1,081 to 2,577 over seeds 1 to 6, missed at seeds 2, 4, 5 and 6 | 1,500 cycles (for GCM) | `make coverage` (CI test run) for seed 1, `make test` for seeds 1 to 6, tb_measure_isolation_ecb |
 | 64-byte ECB job, then 64-byte CTR job, from an idle queue, 63 queues of CBC encryption | 930 and 986 cycles at seed 1, 930 to 987 and 941 to 986 over seeds 1 to 6 | 1,500 cycles (for GCM) | `make coverage` (CI test run) for seed 1, `make test` for seeds 1 to 6, tb_measure_isolation_cbc |
 | 64-byte ECB job, then 64-byte CTR job, on an idle engine | 920 and 920 cycles | none | `make coverage` (CI test run), tb_measure_latency_idle |
 | Six tenants beside a tenant whose destination SGL tables answer after 5 us, against the same jobs alone | throughput -20.1% (100.3 to 80.1 Gb/s), mean completion latency +20.3%, missed | -10% and +20% | `make coverage` (CI test run), tb_measure_slow_sgl |
@@ -459,8 +459,8 @@ testbench. Its first pass would still need about 6 GB.
 | Issue | Reason |
 |---|---|
 | The isolation latency target is missed at some seeds in every isolation case beside ECB, CTR, XTS and GCM load (tb_measure_isolation_gcm_gcm, tb_measure_isolation_gcm, tb_measure_isolation_gcm_xts, tb_measure_isolation_ecb) | Over seeds 1 to 6 the 64-byte GCM job beside 63 queues of GCM jobs takes 1,381 to 2,544 cycles and misses 1,500 at seeds 1, 3, 4 and 6. Beside ECB and CTR load it takes 1,114 to 2,634 cycles and misses at seeds 4 and 5, beside XTS load 1,113 to 2,634 cycles with misses at the same seeds, and the ECB and CTR jobs take 1,081 to 2,577 cycles and miss at seeds 2, 4, 5 and 6. Traces of the GCM job beside GCM load at seeds 1, 2 and 6 show where the time goes. Its descriptor read and its payload read take 1,105, 805 and 1,955 cycles together, against 267 cycles of memory latency each. Up to 64 payload reads and the descriptor reads are outstanding on the one R channel, more than it returns in 267 cycles, and the testbench memory picks the next ready read at random, so how long a read waits depends on the random stream. The other stages change little between seeds: 26 cycles from the descriptor to the payload read address, 139 to 206 cycles in the mode unit (six issues taken round robin among the busy streams of the pipe) and 318 to 360 cycles from the hand-over of the output slot to retirement. The 1,438 cycles that the earlier tree took at seed 1 lie inside this spread, and the earlier tree was not traced. Bounding the payload reads in flight near what the R channel returns in one memory latency (about 33 reads of 256 bytes at 500 ns) could shorten the wait. It was not tried. The failing seeds 4 and 6 are in the suite as tb_measure_isolation_ecb_s4, tb_measure_isolation_gcm_s4, tb_measure_isolation_gcm_xts_s4 and tb_measure_isolation_gcm_gcm_s6. |
-| The fairness target is missed (tb_measure_fair, tb_measure_fair_w8) | With the 8 KiB fetch bound per queue, the job entry rules, 32 control read tags, the cap reset values and the express rule, the tenant of 16-byte jobs gets 40.8% less than its share over the span at weight 1 (64.9% less before) and 88.0% less at weight 8 (98.5% before). The scheduler now keeps a client's credit in the two cycles after each of its grants, which `sched_share` had shown to be lost, and the unit runs `sched_q64_fair_gap` and `sched_q64_fair8_gap` pass with it. The top-level figures did not change (`make test TESTS=tb_measure_fair_s1`: weight 1 -40.78% over the span), because there a queue's backlog stays up while its ring holds unfetched descriptors, so the credit was not being dropped. The remaining cause lies in the supply of offers of the 16-byte queues and was not traced to a signal. Reading the write path gives a likely limit, not yet confirmed by a simulation: every 16-byte job holds one data write tag for about 275 cycles with 500 ns writes, and a tenant may hold 32 of the 64 tags (`TENANT_WRITE_TAGS`), so its jobs end at most once every 8.6 cycles, about 1.87 bytes per cycle. This matches the 1.81 and 1.87 bytes per cycle measured with the 16-byte tenant alone on two and four queues. At weight 8 its share needs about one job per cycle, or about 274 writes in flight, far more than the 64 data write tags. |
-| The inline port's share is missed (tb_measure_inline_fair) | The port at weight 4 beside four backlogged tenants weighted 1, 2, 4 and 8 gets 25.3% less than its share over the span (78.4% less before the port kept its offer up through the scheduler's rest and returned output slot numbers at hand-over), and the tenants weighted 1 and 2 get 148% and 133% more than theirs. Every sector and job matches the model. On the port's own tree, before the scheduler changes, pipe 0 had no free landing slot in 82% of the cycles in which the port offered a part. A reserve of eight landing slots of pipe 0 for the port (`make test`, tb_measure_inline_fair) left the port 25.9% below its share, with the weight-8 tenant 82.5% below and the weight-1 tenant 340.5% above, over a span of 236,288 bytes that holds no whole window, so it was taken out. The limit behind the landing slots is not traced. |
+| The fairness target is missed (tb_measure_fair, tb_measure_fair_w8) | With the 8 KiB fetch bound per queue, the job entry rules, 32 control read tags, the cap reset values and the express rule, the tenant of 16-byte jobs gets 40.8% less than its share over the span at weight 1 (64.9% less before) and 89.0% less at weight 8 (98.5% before). The scheduler now keeps a client's credit in the two cycles after each of its grants, which `sched_share` had shown to be lost, and the unit runs `sched_q64_fair_gap` and `sched_q64_fair8_gap` pass with it. The top-level figures did not change (`make test TESTS=tb_measure_fair_s1`: weight 1 -40.78% over the span), because there a queue's backlog stays up while its ring holds unfetched descriptors, so the credit was not being dropped. The remaining cause lies in the supply of offers of the 16-byte queues and was not traced to a signal. Reading the write path gives a likely limit, not yet confirmed by a simulation: every 16-byte job holds one data write tag for about 275 cycles with 500 ns writes, and a tenant may hold 32 of the 64 tags (`TENANT_WRITE_TAGS`), so its jobs end at most once every 8.6 cycles, about 1.87 bytes per cycle. This matches the 1.81 and 1.87 bytes per cycle measured with the 16-byte tenant alone on two and four queues. At weight 8 its share needs about one job per cycle, or about 274 writes in flight, far more than the 64 data write tags. |
+| The inline port's share is missed (tb_measure_inline_fair) | The port at weight 4 beside four backlogged tenants weighted 1, 2, 4 and 8 gets 21.7% less than its share over the span (25.3% less before the scheduler kept a client's credit in the two cycles after its grants, 78.4% less before the port kept its offer up through the scheduler's rest and returned output slot numbers at hand-over), and the tenants weighted 1 and 2 get 139% and 125% more than theirs. Every sector and job matches the model. On the port's own tree, before the scheduler changes, pipe 0 had no free landing slot in 82% of the cycles in which the port offered a part. A reserve of eight landing slots of pipe 0 for the port (`make test`, tb_measure_inline_fair) left the port 25.9% below its share, with the weight-8 tenant 82.5% below and the weight-1 tenant 340.5% above, over a span of 236,288 bytes that holds no whole window, so it was taken out. The limit behind the landing slots is not traced. |
 | A tenant with slow destination SGL tables slows the others (tb_measure_slow_sgl) | The cutter now offers no new chunk of a queue whose destination request is parked on a table read. On the tree with that rule alone the six other tenants lost 1.5% of their throughput and their latency rose by 2.5% (`make test`), against 10% and 20%, where they lost 78.1% and rose by 300% before. On the merged tree, which also has the write flight budget of the take and the backlog held after grants, they lose 20.1% (100.3 to 80.1 Gb/s) and their latency rises by 20.3% (`make coverage`, CI test run). Which of the two other changes undoes part of the gain was not traced. |
 | The write engine take and the scheduler miss the clock in the small whole build | In the small build of the current tree the take fails by 307.9 ps (143 endpoints), from `queue_tenant_r` through its no-write arbiter into `entry_limit_r`, and vb_sched by 168.0 ps (550 endpoints), from a queue configuration register of vb_csr through vb_desc_fetch, the queue eligibility and both picks into `cand_charge_r`. Alone, the take meets +194.7 ps and vb_sched +27.8 ps flat, but vb_sched fails by 409.6 ps with its hierarchy kept (`make synth UNIT=vb_sched HIERARCHY=1 PARAMS="NUM_QUEUES=8 NUM_PIPES=1"`). The dispatcher path of the earlier build now meets +42.1 ps (`make synth UNIT=vb_top HIERARCHY=1 SYNTH_NAME=vb_top_small PARAMS="..."`). |
 | A tenant reset behind a stalled W channel takes longer than 3,000 cycles (tb_treset_writes) | With all 64 queues of 16 tenants busy and the W channel stalled in 30% of the cycles, so that payload writes are the bottleneck, the reset of tenant 7 does not end within 3,000 cycles. A copy of the program that polls longer measured 9,000 cycles at seed 1 with write responses 250 cycles after the data, against 13,509 before the write flight budget of the take. In a trace that sampled the busy inputs of the reset every 250 cycles, the write engine held no chunk of the tenant in 34 of 36 samples, while the descriptor engine, the scheduler, the key cache and the pipes still held work of it. Those units were not traced further. A likely reason is that every chunk of the tenant granted before the reset still passes a pipe as a discard and needs a free output slot, and output slots are freed at the rate of the stalled W channel. With 500 ns writes and no W stall the reset takes 371 cycles (tb_treset_writes_500ns). Every other tenant's output matches the model in each run. |
