@@ -130,12 +130,12 @@ Figures at 533 MHz. Each row names the target that measured it.
 | XTS pipe occupancy, 16 streams of 4 KiB sectors on one pipe | 100.0% | none | `make test` (mode_xts_load_16) |
 | CBC encryption pipe occupancy, 32 and 48 streams on one pipe | 91.3% and 99.0% | none | `make test` (mode_cbc_load_32, mode_cbc_load_48) |
 | GCM encryption pipe occupancy, 32 streams of 2 KiB jobs on one pipe | 97.5% payload blocks | none | `make test` (mode_gcm_load) |
-| RTL lines and branch arms hit, all 263 tests | 99.8% of lines, 99.7% of branch arms | 90% each | `make coverage` (CI test run) |
+| RTL lines and branch arms hit, all 273 tests | 99.8% of lines, 99.7% of branch arms | 90% each | `make coverage` (CI test run) |
 | Covergroup bins hit, same run | 176 of 176 | every bin | `make coverage` (CI test run) |
-| `make lint` and `make elab` | 1 min 20 s and 1 min 51 s | lint, elab and test in 10 min | `.ci/run` |
-| `make coverage`, all tests with coverage points, 8 cores | 21 min 32 s | lint, elab and test in 10 min, missed | `.ci/run` |
-| `make formal`, 9 proofs, 3 slots on 8 cores loaded by other jobs (load average about 38) | 33 min 43 s, the time of its longest proof (sched, abc bmc3 to its counterexample at 51 cycles) | the five CI targets in 30 min, missed | `make formal JOBS=3` |
-| `make mutants`, 39 rows, 3 slots on the same loaded machine | 68 min 59 s, 36 rows killed by their tests, M006, M015 and M032 proved equivalent | every row killed or proved, the five CI targets in 30 min, missed | `make mutants JOBS=3` |
+| `make lint` and `make elab` | 50 s and 1 min 43 s | lint, elab and test in 10 min | `.ci/run` |
+| `make coverage`, all tests with coverage points, 8 cores | 43 min 58 s | lint, elab and test in 10 min, missed | `.ci/run` |
+| `make formal`, 9 proofs, 8 slots | 11 min 8 s, the time of its longest proof (sched_share, abc bmc3 to depth 40, 667 s); 6 pass, order, sched and sched_bound listed | the six CI targets in 30 min, missed | `.ci/run` |
+| `make mutants`, 39 rows, 8 slots | 18 min 18 s, 36 rows killed by their tests, M006, M015 and M032 proved equivalent | every row killed or proved, the six CI targets in 30 min, missed | `.ci/run` |
 | Round stage, slow corner, 1,875 ps | +518 ps slack, 1,816 cells | met | `make synth UNIT=vb_sm4_round` |
 | SM4 pipe, slow corner | +447 ps slack, 46,916 cells | met | `make synth UNIT=vb_sm4_pipe` |
 | Round-key cache, 16 entries, two pipes | +129 ps slack, 98,381 cells | met, cells over the 60,000 planned | `make synth UNIT=vb_keycache FILELIST="rtl/common/common.f rtl/sm4/sm4.f rtl/keycache/keycache.f"` |
@@ -468,7 +468,7 @@ testbench. Its first pass would still need about 6 GB.
 | The slow-write case passes with little margin (tb_measure_slow_write) | With a limit of 32 write tags per tenant and the write flight budget the six tenants beside a tenant whose writes are answered after 5 us lose 8.9% of their throughput and their latency rises by 8.5%, against 10% and 20%, at seed 1. With 1.1 points of margin the figure moves with any change of the write engine, so the case stays listed in `dv/known_issues.txt`. |
 | The order proof does not close | The order proof (vb_mode, 2 queues, ECB, CBC and CTR chunks) does not close its induction step at depth 1. On this tree the step fails on `a_lemma_queue` after about 80 s of solving, and whether that state can be reached from reset was not traced. The proof stops at a timeout of 10 minutes. It is listed as `formal:order/order` in `dv/known_issues.txt`, so `make formal` reports it as KNOWN. Even when closed it leaves out GCM, XTS and inline chunks, block data, queue discard and sizes above 2 queues. The top-level service checker uses a starvation bound of 4,096 cycles, not the harness's wait bound, and the top-level key store checker does not follow tweak requests. |
 | The scheduler's wait proof fails with the express rule, its share proof can run past its time limit and its unbounded wait proof is undecided | With the express rule `sched` (3 queues in 2 tenants, chunks of 128 to 256 bytes, abc bmc3) finds a wait of 37 cycles against the harness's bound of 36 cycles, ending 51 cycles after reset. Queue 1 holds an express job whose pins the cache refuses, and after every retry period it is picked again ahead of queue 0, because a refused pin spends no express budget. The specification states its service bound in bytes, so it is open whether this is a fault or a low estimate. It is listed as `formal:sched/sched`. With the backlog held after grants it still fails in frame 51 (412 s in the CI run of `make formal`), and SymbiYosys ends in ERROR because yosys-witness cannot convert the trace. With the held backlog `sched_share` (two queues of one tenant, abc bmc3) passes to depth 40 in 4,557 s (`make formal.sched__sched_share FORMAL_TIMEOUT=6000` on a loaded machine), so the byte bound between two queues of one tenant holds to 40 cycles, In the CI run of `make formal` it passed in 667 s, but on a loaded machine it runs past its time limit of 20 minutes and stops undecided, so it stays listed as `formal:sched/sched_share`. `sched_bound` (abc pdr, 256-byte chunks, wait of 36 cycles) did not decide within 32 minutes, nor within its 10 minutes with the held backlog, stops at a timeout of 10 minutes and is listed as `formal:sched/sched_bound`. |
-| The CI time targets are missed | In the last full CI run lint and elab took about 4 minutes, the tests with coverage points 41 minutes and all five CI targets about an hour on 8 cores, against 10 and 30 minutes. The three top-level builds dominated. In that run each of them compiled its C++ in its own compiler jobs beside the other builds, and every build compiled its own Verilator runtime. The builds now share the `JOBS` slots and one runtime, but `make coverage` has not been timed on 8 cores since. `make formal` and `make mutants` took 34 and 69 minutes in 3 slots of a machine loaded by other jobs, the first as long as its longest proof. No test was shortened. |
+| The CI time targets are missed | The last full `.ci/run` on a clean clone took 76 minutes on 8 cores, against 10 minutes for lint, elab and test and 30 minutes for all six targets: lint 50 s, elab 1 min 43 s, coverage with the tests 43 min 58 s, formal 11 min 8 s and mutants 18 min 18 s. In the coverage run the builds took 122.9 CPU minutes and the runs 81.3, and the longest chain was the build of tb_default (1,218 s, most of it one C++ file of the testbench classes) followed by tb_stress_mix_s1 (418 s). No test was shortened. |
 | make pnr is only partly run, and the Verilator gate-level test does not fit in memory | vb_sm4_round, vb_sm4_iter and vb_err pass, and on the current tree vb_desc_admit and vb_desc_store. vb_csr at 8 queues stalled in detailed routing on a 120 by 120 µm die and has not been run on its 180 by 180 µm die with its pins four tracks apart. vb_keycache was stopped in detailed routing after 3 hours with 9,736 violations, vb_mode_post was stopped in detailed routing to leave the machine to a CI run, and vb_keystore, vb_ghash, vb_csr, vb_sched, vb_inline and the other parts of vb_desc, vb_dma and vb_mode have not completed. The rest of vb_dma_wr_ctrl (33,788 cells) and the small whole build are not laid out. The Verilator build of the small build's netlist (643,892 cells) needs about 10 GB and was killed when the machine ran out of memory. In the Icarus check of the previous small netlist the three valids of the memory port were unknown from the ninth cycle after reset, starting from deficit bits of vb_dma_wr_take whose mapped reset logic X simulation cannot resolve. On the current netlist `make gls-proof` shows that the take's reset registers are 0 after reset from any state, so this is X pessimism. The Icarus checks, the random-start one among them, need more than 6 GB to compile and have not been run on the current netlist. |
 | The `measure` throughput figures vary between runs | They are from seed 1 and move with any change of the scheduler or the write engine. |
 | Tenant caps limit one tenant at reset | CAP_READ_TAGS, CAP_BUF_BYTES, CAP_JOBS and CAP_CACHE reset to three quarters of their pools (48 tags, 43,008 bytes, 144 entries and 12 cache entries in the default build), so a tenant left at the reset values can hold at most those amounts. Software that wants one tenant to use a whole pool must write 0 to the cap. |
