@@ -322,15 +322,20 @@ class Generator:
             tweak_key = bytes.fromhex(key["tweak"]) if "tweak" in key else self.rng.randbytes(16)
             self.key_values[slot] = (data_key, tweak_key)
         p.comment(f"key slot {slot} owner {key.get('owner', 0)}")
-        for index, word in enumerate(key_words(data_key, tweak_key)):
-            p.key_w(regs.KEY_DATA + 4 * index, word)
-        p.key_w(regs.KEY_SLOT, slot)
-        p.key_w(regs.KEY_OWNER, key.get("owner", 0))
-        p.key_w(regs.KEY_CMD, regs.KeyCommand.LOAD)
+        self.write_load(slot, key.get("owner", 0), key_words(data_key, tweak_key))
         p.key_poll(regs.KEY_STATUS, 0x1, KEY_CYCLES)
         result = p.key_r(regs.KEY_STATUS, 0xF01) >> 8
         if result == regs.KeyResult.OK:
             self.keys[slot] = key.get("owner", 0)
+
+    def write_load(self, slot, owner, words):
+        """The key words, slot, owner and LOAD command of one load, without waiting for its result."""
+        p = self.program
+        for index, word in enumerate(words):
+            p.key_w(regs.KEY_DATA + 4 * index, word)
+        p.key_w(regs.KEY_SLOT, slot)
+        p.key_w(regs.KEY_OWNER, owner)
+        p.key_w(regs.KEY_CMD, regs.KeyCommand.LOAD)
 
     def free_key(self, slot):
         p = self.program
@@ -563,11 +568,7 @@ class Generator:
 
         p.comment(f"LOAD of slot {slot} while its FREE runs")
         data_key, tweak_key = self.rng.randbytes(16), self.rng.randbytes(16)
-        for index, word in enumerate(key_words(data_key, tweak_key)):
-            p.key_w(regs.KEY_DATA + 4 * index, word)
-        p.key_w(regs.KEY_SLOT, slot)
-        p.key_w(regs.KEY_OWNER, (owner + 1) % regs.NUM_TENANTS)
-        p.key_w(regs.KEY_CMD, regs.KeyCommand.LOAD)
+        self.write_load(slot, (owner + 1) % regs.NUM_TENANTS, key_words(data_key, tweak_key))
         p.key_r(regs.KEY_STATUS)
         p.key_r(regs.KEY_SLOT_STATE)
         p.key_poll(regs.KEY_STATUS, 0x1, cycles)
@@ -575,11 +576,7 @@ class Generator:
         p.key_r(regs.KEY_SLOT_STATE)
 
         p.comment(f"new key in slot {slot}")
-        for index, word in enumerate(key_words(data_key, tweak_key)):
-            p.key_w(regs.KEY_DATA + 4 * index, word)
-        p.key_w(regs.KEY_SLOT, slot)
-        p.key_w(regs.KEY_OWNER, owner)
-        p.key_w(regs.KEY_CMD, regs.KeyCommand.LOAD)
+        self.write_load(slot, owner, key_words(data_key, tweak_key))
         p.key_poll(regs.KEY_STATUS, 0x1, KEY_CYCLES)
         p.key_r(regs.KEY_STATUS)
         p.key_r(regs.KEY_SLOT_STATE)
@@ -598,11 +595,7 @@ class Generator:
             if empty in self.key_values or empty >= self.num_key_slots:
                 raise CaseError(f"slot {empty} is not an empty slot for the busy LOAD")
             p.comment(f"LOAD of empty slot {empty} while a FREE runs")
-            for index in range(8):
-                p.key_w(regs.KEY_DATA + 4 * index, self.rng.getrandbits(32))
-            p.key_w(regs.KEY_SLOT, empty)
-            p.key_w(regs.KEY_OWNER, owner)
-            p.key_w(regs.KEY_CMD, regs.KeyCommand.LOAD)
+            self.write_load(empty, owner, [self.rng.getrandbits(32) for _ in range(8)])
             if p.key_r(regs.KEY_STATUS) != regs.KeyResult.BUSY << 8 | 1:
                 raise CaseError("the busy LOAD is not refused with BUSY")
             p.key_r(regs.KEY_SLOT_STATE)
@@ -884,11 +877,7 @@ class Generator:
             if slot not in self.keys:
                 raise CaseError(f"slot {slot} holds no key to rewrite")
             p.comment(f"LOAD of valid slot {slot} while its jobs run")
-            for index in range(8):
-                p.key_w(regs.KEY_DATA + 4 * index, self.rng.getrandbits(32))
-            p.key_w(regs.KEY_SLOT, slot)
-            p.key_w(regs.KEY_OWNER, (self.keys[slot] + 1) % regs.NUM_TENANTS)
-            p.key_w(regs.KEY_CMD, regs.KeyCommand.LOAD)
+            self.write_load(slot, (self.keys[slot] + 1) % regs.NUM_TENANTS, [self.rng.getrandbits(32) for _ in range(8)])
             p.key_poll(regs.KEY_STATUS, 0x1, KEY_CYCLES)
             if p.key_r(regs.KEY_STATUS) != regs.KeyResult.OCCUPIED << 8:
                 raise CaseError(f"the LOAD of valid slot {slot} is not refused with OCCUPIED")
