@@ -342,6 +342,12 @@ def report_synth(args):
     return 0
 
 
+def proof_name(sby):
+    # the proof as the known issues name it, and its build folder name
+    proof = Path(sby).with_suffix("").relative_to("dv/formal").as_posix()
+    return proof, proof.replace("/", "__")
+
+
 def proof_method(sby):
     # the method and depth a proof states, from its .sby options and engine
     text = Path(sby).read_text()
@@ -367,7 +373,7 @@ def order_proofs(args):
     # the deepest.
     def cost(indexed):
         index, sby = indexed
-        name = Path(sby).with_suffix("").relative_to("dv/formal").as_posix().replace("/", "__")
+        _, name = proof_name(sby)
         seconds = Path(args.results) / f"{name}.seconds"
         words = seconds.read_text().split() if seconds.exists() else []
         if words and words[0].isdigit():
@@ -385,8 +391,7 @@ def report_formal(args):
     known = read_known_issues(Path(args.known))
     blocking = passed = 0
     for sby in args.proofs:
-        proof = Path(sby).with_suffix("").relative_to("dv/formal").as_posix()
-        name = proof.replace("/", "__")
+        proof, name = proof_name(sby)
         status_file = Path(args.results) / name / "status"
         words = status_file.read_text().split() if status_file.exists() else []
         status = words[0] if words else "no status"
