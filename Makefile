@@ -38,12 +38,12 @@ ASAP7_CELLS := $(basename $(notdir $(ASAP7_MODELS)))
 comma := ,
 
 FORCE:
-.PHONY: FORCE help all lint elab test coverage coverage-report formal synth pnr pnr-report gls gls-reset gls-random gls-proof mutants mutants-prove clean
+.PHONY: FORCE help all lint elab test coverage coverage-report formal synth pnr pnr-report gls gls-inline gls-sim gls-reset gls-random gls-proof mutants mutants-prove clean
 
 help:
 	@echo "make lint | elab | test [JOBS=n] | test-<unit> | coverage | coverage-report | formal"
 	@echo "make synth UNIT=<module> [FILELIST=<.f files>] [PARAMS='NAME=VALUE ...']"
-	@echo "make pnr [UNIT=<module>] [PNR_STAGE=<flow target>]   make pnr-report   make gls | gls-reset | gls-random | gls-proof"
+	@echo "make pnr [UNIT=<module>] [PNR_STAGE=<flow target>]   make pnr-report   make gls | gls-sim | gls-reset | gls-random | gls-proof"
 	@echo "make clean"
 	@echo "make mutants [IDS='M001 ...'], rows drawn with scripts/mutants.py draw"
 	@echo "make mutants-prove [IDS='M001 ...'], the equivalence proofs in dv/mutants"
@@ -399,40 +399,75 @@ pnr-report:
 # gls: the small whole build as ASAP7 gates. One top-level program runs on the
 # netlist in Verilator, Icarus checks that every control output is known
 # after a reset from X and from random starts, and Yosys proves the reset of
-# the write engine take on its mapped cells. The platform's flip-flop models are UDP tables, which
-# Verilator does not read, so it takes the flow's dff.v, a model of the one
-# flip-flop that make synth maps to, and the clock gate model of syn/asap7. The netlist has its parameters bound, so the
-# overrides of the testbench find nothing (PINNOTFOUND). GLS_NETLIST names a
-# netlist of the same build to check instead of synthesizing one.
+# the write engine take on its mapped cells. GLS_NETLIST names a netlist of
+# the same build to check instead of synthesizing one.
+#
+# Both simulators read the netlist with every combinational cell replaced by
+# assignments built from the gates of the flow's model of that cell
+# (syn/gls/inline_cells.py), and Yosys proves each replaced cell type equal to
+# its liberty function first. Cell instances cost Verilator about 20 kB each,
+# which does not fit the small build in memory. For Verilator the flip-flops
+# are replaced as well, by the flow's dff.v and the model in syn/gls, because
+# the platform's models are UDP tables and Verilator takes several minutes per
+# ten thousand flip-flop instances to inline them. Icarus keeps the platform's
+# flip-flop and clock gate models. The netlist has its parameters bound, so
+# the overrides of the testbench find nothing (PINNOTFOUND), and its C++ is
+# compiled at GLS_CXX_OPT, since at -Os it takes five times as long to build.
 GLS_PARAMS := $(CONFIG_small) NUM_JOBS=64 CACHE_ENTRIES=4
 GLS_PROGRAM := dv/tests/cases/smoke_regs_small.prog
 GLS_DIR := $(BUILD)/gls
 GLS_NETLIST ?=
 GLS_GATES = $(or $(GLS_NETLIST),$(BUILD)/synth/vb_top_small/netlist.v)
+GLS_CXX_OPT ?= -O0
+GLS_TIMEOUT ?= 3600
 ASAP7_VERILOG := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 ASAP7_COMB_VERILOG := $(foreach g,AO INVBUF OA SIMPLE,$(wildcard $(ASAP7_VERILOG)/asap7sc7p5t_$(g)_RVT_*.v))
 ASAP7_MACRO_MODELS := $(filter-out %/ICGx1_ASAP7_75t_R.sv,$(ASAP7_MODELS))
+GLS_REGISTER_MODELS := $(ASAP7_VERILOG)/dff.v syn/gls/DFFHQx4_ASAP7_75t_R.sv
+
+# wall seconds, user seconds and peak memory of the largest process
+GLS_TIMED = /usr/bin/time -f "$(1): %e s wall, %U s user, %M kB peak" -a -o $(GLS_DIR)/times.txt
+
+# the inlined netlists, remade on every run because GLS_NETLIST may change
+gls-inline:
+	@mkdir -p $(GLS_DIR); rm -f $(GLS_DIR)/times.txt
+	@$(call logged,$(GLS_DIR)/inline.log,$(PYTHON) syn/gls/inline_cells.py --models $(ASAP7_COMB_VERILOG) \
+	  --netlist $(GLS_GATES) --out $(GLS_DIR)/netlist_cells.v --check $(GLS_DIR)/inline_check.v && \
+	  $(PYTHON) syn/gls/inline_cells.py --models $(ASAP7_COMB_VERILOG) --registers $(GLS_REGISTER_MODELS) \
+	  --netlist $(GLS_GATES) --out $(GLS_DIR)/netlist_gates.v && \
+	  LIB_DIR=$(dir $(GLS_GATES))lib CHECK=$(GLS_DIR)/inline_check.v $(YOSYS) -c syn/gls/inline_check.tcl)
+	@grep -h "^inline" $(GLS_DIR)/inline.log
 
 gls:
 	$(if $(GLS_NETLIST),,@$(MAKE) synth UNIT=vb_top SYNTH_NAME=vb_top_small HIERARCHY=1 PARAMS="$(GLS_PARAMS)")
-	@$(call logged,$(GLS_DIR)/verilator.log,$(VERILATOR) $(VERILATOR_TEST_FLAGS) --build-jobs $(JOBS) \
-	  -Wno-SPECIFYIGN -Wno-PINNOTFOUND --top-module tb_top --Mdir $(GLS_DIR)/obj -o sim rtl/common/vb_pkg.sv \
-	  $(ASAP7_COMB_VERILOG) $(ASAP7_VERILOG)/dff.v syn/gls/DFFHQx4_ASAP7_75t_R.sv \
-	  $(ASAP7_VERILOG)/empty.v $(ASAP7_MODELS) \
-	  $(GLS_GATES) $(TB_SOURCES) $(addprefix -G,$(CONFIG_small)))
-	@$(call logged,$(GLS_DIR)/test.log,timeout $(TEST_TIMEOUT) $(GLS_DIR)/obj/sim +verilator+seed+1 \
-	  +verilator+rand+reset+2 +program=$(GLS_PROGRAM) +test=gls_smoke_regs_small $(TB_PLUSARGS) && \
-	  grep -q "^TEST PASSED" $(GLS_DIR)/test.log)
-	@$(MAKE) gls-reset
-	@$(MAKE) gls-random
+	@$(MAKE) gls-inline
+	@$(MAKE) gls-sim GLS_INLINED=1
+	@$(MAKE) gls-reset GLS_INLINED=1
+	@$(MAKE) gls-random GLS_INLINED=1
 	@$(MAKE) gls-proof
 	@grep -h "TEST PASSED" $(GLS_DIR)/test.log $(GLS_DIR)/icarus.log
+	@cat $(GLS_DIR)/times.txt
+
+# the top-level program on the netlist in Verilator
+gls-sim: $(if $(GLS_INLINED),,gls-inline)
+	@rm -rf $(GLS_DIR)/obj; mkdir -p $(GLS_DIR)/obj
+	@$(call logged,$(GLS_DIR)/verilator.log,$(call GLS_TIMED,verilator build) $(VERILATOR) \
+	  $(VERILATOR_TEST_FLAGS) --build-jobs $(JOBS) \
+	  -MAKEFLAGS "OPT_FAST=$(GLS_CXX_OPT) OPT_SLOW=$(GLS_CXX_OPT) OPT_GLOBAL=$(GLS_CXX_OPT)" \
+	  -Wno-SPECIFYIGN -Wno-PINNOTFOUND --top-module tb_top --Mdir $(GLS_DIR)/obj -o sim rtl/common/vb_pkg.sv \
+	  $(ASAP7_COMB_VERILOG) $(GLS_REGISTER_MODELS) $(ASAP7_VERILOG)/empty.v $(ASAP7_MODELS) \
+	  $(GLS_DIR)/netlist_gates.v $(TB_SOURCES) $(addprefix -G,$(CONFIG_small)))
+	@$(call logged,$(GLS_DIR)/test.log,timeout $(GLS_TIMEOUT) $(call GLS_TIMED,verilator run) \
+	  $(GLS_DIR)/obj/sim +verilator+seed+1 \
+	  +verilator+rand+reset+2 +program=$(GLS_PROGRAM) +test=gls_smoke_regs_small $(TB_PLUSARGS) && \
+	  grep -q "^TEST PASSED" $(GLS_DIR)/test.log)
 
 # the Icarus check alone, on GLS_NETLIST or on the netlist make gls made
-gls-reset:
-	@$(call logged,$(GLS_DIR)/icarus.log,iverilog -g2012 -o $(GLS_DIR)/reset.vvp -s tb_gls_reset \
-	  syn/gls/tb_gls_reset.sv $(GLS_GATES) $(wildcard $(ASAP7_VERILOG)/*RVT*.v) \
-	  $(ASAP7_VERILOG)/empty.v $(ASAP7_MACRO_MODELS) && vvp -n $(GLS_DIR)/reset.vvp && \
+gls-reset: $(if $(GLS_INLINED),,gls-inline)
+	@$(call logged,$(GLS_DIR)/icarus.log,$(call GLS_TIMED,icarus compile) iverilog -g2012 \
+	  -o $(GLS_DIR)/reset.vvp -s tb_gls_reset syn/gls/tb_gls_reset.sv $(GLS_DIR)/netlist_cells.v \
+	  $(wildcard $(ASAP7_VERILOG)/*RVT*.v) $(ASAP7_VERILOG)/empty.v $(ASAP7_MACRO_MODELS) && \
+	  $(call GLS_TIMED,icarus run) vvp -n $(GLS_DIR)/reset.vvp && \
 	  grep -q "^TEST PASSED" $(GLS_DIR)/icarus.log)
 
 # gls-random: the same check with every flip-flop and clock gate latch of the
@@ -443,14 +478,15 @@ gls-reset:
 GLS_SEEDS ?= 1 2 3 4 5 6 7 8
 GLS_RANDOM_CELLS := $(sort $(wildcard syn/gls/random/*.sv))
 
-gls-random:
-	@$(call logged,$(GLS_DIR)/random.log,iverilog -g2012 -o $(GLS_DIR)/random.vvp -s tb_gls_reset \
-	  syn/gls/tb_gls_reset.sv $(GLS_GATES) $(ASAP7_COMB_VERILOG) $(GLS_RANDOM_CELLS) \
+gls-random: $(if $(GLS_INLINED),,gls-inline)
+	@$(call logged,$(GLS_DIR)/random.log,$(call GLS_TIMED,icarus random compile) iverilog -g2012 \
+	  -o $(GLS_DIR)/random.vvp -s tb_gls_reset \
+	  syn/gls/tb_gls_reset.sv $(GLS_DIR)/netlist_cells.v $(ASAP7_COMB_VERILOG) $(GLS_RANDOM_CELLS) \
 	  $(ASAP7_VERILOG)/empty.v $(ASAP7_MACRO_MODELS))
 	@failed=0; first=$(GLS_DIR)/random_$(firstword $(GLS_SEEDS)).trace; \
 	for seed in $(GLS_SEEDS); do \
 	  log=$(GLS_DIR)/random_$$seed.log; trace=$(GLS_DIR)/random_$$seed.trace; \
-	  vvp -n $(GLS_DIR)/random.vvp +seed=$$seed > $$log 2>&1; \
+	  $(call GLS_TIMED,icarus random run $$seed) vvp -n $(GLS_DIR)/random.vvp +seed=$$seed > $$log 2>&1; \
 	  grep "^controls" $$log > $$trace; \
 	  if ! grep -q "^TEST PASSED" $$log; then \
 	    grep -h "unknown\|TEST" $$log | head -n 20; echo "FAILED  random start seed $$seed"; failed=1; \
