@@ -402,23 +402,26 @@ pnr-report:
 # the write engine take on its mapped cells. GLS_NETLIST names a netlist of
 # the same build to check instead of synthesizing one.
 #
-# Both simulators read the netlist with every combinational cell replaced by
-# assignments built from the gates of the flow's model of that cell
-# (syn/gls/inline_cells.py), and Yosys proves each replaced cell type equal to
-# its liberty function first. Cell instances cost Verilator about 20 kB each,
-# which does not fit the small build in memory. For Verilator the flip-flops
-# are replaced as well, by the flow's dff.v and the model in syn/gls, because
-# the platform's models are UDP tables and Verilator takes several minutes per
-# ten thousand flip-flop instances to inline them. Icarus keeps the platform's
-# flip-flop and clock gate models. The netlist has its parameters bound, so
-# the overrides of the testbench find nothing (PINNOTFOUND), and its C++ is
-# compiled at GLS_CXX_OPT, since at -Os it takes five times as long to build.
+# Both simulators read the netlist with every combinational cell written as
+# assignments of the gates of its flow model (syn/gls/inline_cells.py), after
+# Yosys has proved each such cell type equal to its liberty function. As
+# instances the cells cost Verilator about 20 kB each, too much for the small
+# build. For Verilator the flip-flops are written as clocked assignments of
+# dff.v and the model in syn/gls as well, because with 102,208 flip-flop
+# instances it had not finished inlining them after 15 minutes. Icarus keeps
+# the platform's flip-flop and clock gate models. The netlist has its
+# parameters bound, so the overrides of the testbench find nothing
+# (PINNOTFOUND). The C++ is compiled after Verilator has ended, so that their
+# memory does not add up, at GLS_CXX_OPT, because -Os takes five times as
+# long, and in GLS_OUTPUT_GROUPS files, because each of two files of the
+# model's 511 MB of C++ took 2 GB to compile.
 GLS_PARAMS := $(CONFIG_small) NUM_JOBS=64 CACHE_ENTRIES=4
 GLS_PROGRAM := dv/tests/cases/smoke_regs_small.prog
 GLS_DIR := $(BUILD)/gls
 GLS_NETLIST ?=
 GLS_GATES = $(or $(GLS_NETLIST),$(BUILD)/synth/vb_top_small/netlist.v)
 GLS_CXX_OPT ?= -O0
+GLS_OUTPUT_GROUPS ?= 32
 GLS_TIMEOUT ?= 3600
 ASAP7_VERILOG := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 ASAP7_COMB_VERILOG := $(foreach g,AO INVBUF OA SIMPLE,$(wildcard $(ASAP7_VERILOG)/asap7sc7p5t_$(g)_RVT_*.v))
@@ -451,12 +454,13 @@ gls:
 # the top-level program on the netlist in Verilator
 gls-sim: $(if $(GLS_INLINED),,gls-inline)
 	@rm -rf $(GLS_DIR)/obj; mkdir -p $(GLS_DIR)/obj
-	@$(call logged,$(GLS_DIR)/verilator.log,$(call GLS_TIMED,verilator build) $(VERILATOR) \
-	  $(VERILATOR_TEST_FLAGS) --build-jobs $(JOBS) \
-	  -MAKEFLAGS "OPT_FAST=$(GLS_CXX_OPT) OPT_SLOW=$(GLS_CXX_OPT) OPT_GLOBAL=$(GLS_CXX_OPT)" \
-	  -Wno-SPECIFYIGN -Wno-PINNOTFOUND --top-module tb_top --Mdir $(GLS_DIR)/obj -o sim rtl/common/vb_pkg.sv \
-	  $(ASAP7_COMB_VERILOG) $(GLS_REGISTER_MODELS) $(ASAP7_VERILOG)/empty.v $(ASAP7_MODELS) \
+	@$(call logged,$(GLS_DIR)/verilator.log,$(call GLS_TIMED,verilator) $(VERILATOR) \
+	  $(TEST_BUILD_FLAGS) --output-groups $(GLS_OUTPUT_GROUPS) -Wno-SPECIFYIGN -Wno-PINNOTFOUND \
+	  --top-module tb_top --Mdir $(GLS_DIR)/obj -o sim \
+	  rtl/common/vb_pkg.sv $(ASAP7_COMB_VERILOG) $(GLS_REGISTER_MODELS) $(ASAP7_VERILOG)/empty.v $(ASAP7_MODELS) \
 	  $(GLS_DIR)/netlist_gates.v $(TB_SOURCES) $(addprefix -G,$(CONFIG_small)))
+	@$(call logged,$(GLS_DIR)/compile.log,$(call GLS_TIMED,c++ build) $(MAKE) -C $(GLS_DIR)/obj -f Vtb_top.mk \
+	  -j$(JOBS) OPT_FAST=$(GLS_CXX_OPT) OPT_SLOW=$(GLS_CXX_OPT) OPT_GLOBAL=$(GLS_CXX_OPT))
 	@$(call logged,$(GLS_DIR)/test.log,timeout $(GLS_TIMEOUT) $(call GLS_TIMED,verilator run) \
 	  $(GLS_DIR)/obj/sim +verilator+seed+1 \
 	  +verilator+rand+reset+2 +program=$(GLS_PROGRAM) +test=gls_smoke_regs_small $(TB_PLUSARGS) && \

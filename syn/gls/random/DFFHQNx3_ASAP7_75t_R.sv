@@ -1,15 +1,18 @@
 `timescale 1ns / 1ps
 
 module DFFHQNx3_ASAP7_75t_R (
-    input  logic CLK,
-    input  logic D,
-    output logic QN
+    input  wire CLK,
+    input  wire D,
+    output wire QN
 );
 
-  initial QN = tb_gls_reset.random_start_bit();
+  logic start;
+  wire  state;
 
-  always @(posedge CLK) begin
-    QN <= !D;
-  end
+  initial start = tb_gls_reset.random_start_bit();
+
+  vb_gls_random_dff u_state (state, CLK, D, start);
+
+  assign QN = !state;
 
 endmodule

@@ -1,15 +1,15 @@
 `timescale 1ns / 1ps
 
 module DFFHQx4_ASAP7_75t_R (
-    input  logic CLK,
-    input  logic D,
-    output logic Q
+    input  wire CLK,
+    input  wire D,
+    output wire Q
 );
 
-  initial Q = tb_gls_reset.random_start_bit();
+  logic start;
 
-  always @(posedge CLK) begin
-    Q <= D;
-  end
+  initial start = tb_gls_reset.random_start_bit();
+
+  vb_gls_random_dff u_state (Q, CLK, D, start);
 
 endmodule
