@@ -434,11 +434,14 @@ GLS_TIMED = /usr/bin/time -f "$(1): %e s wall, %U s user, %M kB peak" -a -o $(GL
 # the inlined netlists, remade on every run because GLS_NETLIST may change
 gls-inline:
 	@mkdir -p $(GLS_DIR); rm -f $(GLS_DIR)/times.txt
-	@$(call logged,$(GLS_DIR)/inline.log,$(PYTHON) syn/gls/inline_cells.py --models $(ASAP7_COMB_VERILOG) \
+	@$(call logged,$(GLS_DIR)/inline.log,$(call GLS_TIMED,inline for icarus) $(PYTHON) syn/gls/inline_cells.py \
+	  --models $(ASAP7_COMB_VERILOG) \
 	  --netlist $(GLS_GATES) --out $(GLS_DIR)/netlist_cells.v --check $(GLS_DIR)/inline_check.v && \
-	  $(PYTHON) syn/gls/inline_cells.py --models $(ASAP7_COMB_VERILOG) --registers $(GLS_REGISTER_MODELS) \
+	  $(call GLS_TIMED,inline for verilator) $(PYTHON) syn/gls/inline_cells.py \
+	  --models $(ASAP7_COMB_VERILOG) --registers $(GLS_REGISTER_MODELS) \
 	  --netlist $(GLS_GATES) --out $(GLS_DIR)/netlist_gates.v && \
-	  LIB_DIR=$(dir $(GLS_GATES))lib CHECK=$(GLS_DIR)/inline_check.v $(YOSYS) -c syn/gls/inline_check.tcl)
+	  LIB_DIR=$(dir $(GLS_GATES))lib CHECK=$(GLS_DIR)/inline_check.v $(call GLS_TIMED,inline check) \
+	  $(YOSYS) -c syn/gls/inline_check.tcl)
 	@grep -h "^inline" $(GLS_DIR)/inline.log
 
 gls:
@@ -511,7 +514,8 @@ PROOF_REGISTERS ?= record_nowrite_r* read_valid_r* nowrite_req_r* write_req_r* t
 
 gls-proof:
 	@$(call logged,$(GLS_DIR)/proof.log,LIB_DIR=$(dir $(GLS_GATES))lib NETLIST=$(GLS_GATES) OUT=$(GLS_DIR) \
-	  PROOF_MODULE='$(PROOF_MODULE)' PROOF_REGISTERS='$(PROOF_REGISTERS)' $(YOSYS) -c syn/gls/reset_proof.tcl)
+	  PROOF_MODULE='$(PROOF_MODULE)' PROOF_REGISTERS='$(PROOF_REGISTERS)' $(call GLS_TIMED,proof) \
+	  $(YOSYS) -c syn/gls/reset_proof.tcl)
 	@grep -h "^reset proof" $(GLS_DIR)/proof.log
 
 # mutants: deliberate faults from dv/mutants.tsv, each run in its own copy. A
