@@ -493,12 +493,12 @@ gls-random: $(if $(GLS_INLINED),,gls-inline)
 	@failed=0; first=$(GLS_DIR)/random_$(firstword $(GLS_SEEDS)).trace; \
 	for seed in $(GLS_SEEDS); do \
 	  log=$(GLS_DIR)/random_$$seed.log; trace=$(GLS_DIR)/random_$$seed.trace; \
-	  $(call GLS_TIMED,icarus random run $$seed) vvp -n $(GLS_DIR)/random.vvp +seed=$$seed > $$log 2>&1; \
-	  grep "^controls" $$log > $$trace; \
+	  $(call GLS_TIMED,icarus random run $$seed) vvp -n $(GLS_DIR)/random.vvp +seed=$$seed > $$log 2>&1 || true; \
+	  grep "^controls" $$log > $$trace || true; \
 	  if ! grep -q "^TEST PASSED" $$log; then \
-	    grep -h "unknown\|TEST" $$log | head -n 20; echo "FAILED  random start seed $$seed"; failed=1; \
+	    { grep -h "unknown\|TEST" $$log | head -n 20 || true; }; echo "FAILED  random start seed $$seed"; failed=1; \
 	  elif [ $$(wc -l < $$trace) -eq 0 ] || ! cmp -s $$first $$trace; then \
-	    diff $$first $$trace | head -n 4; echo "FAILED  random start seed $$seed, outputs differ"; failed=1; \
+	    { diff $$first $$trace | head -n 4 || true; }; echo "FAILED  random start seed $$seed, outputs differ"; failed=1; \
 	  else echo "ok      random start seed $$seed"; fi; \
 	done; exit $$failed
 
