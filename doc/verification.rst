@@ -1379,6 +1379,105 @@ polls instead. It has run with tb_smoke_regs_min, tb_ecb_one, tb_inline_min,
 tb_key_free_min, tb_abort_min and tb_treset_min, all passing, and not yet
 with a test of the default or small build.
 
+Gate-level checks
+-----------------
+
+The small whole build (8 queues, 64 key slots, one pipe, 64 jobs and 4 cache
+entries) is synthesized with its hierarchy kept, as under Layout in the
+README, and its netlist is checked in four ways. ``make gls`` synthesizes it
+and runs the four targets one after another. ``GLS_NETLIST`` names a netlist
+of the same build to check instead.
+
+==============  ==============================================================
+Target          Check
+==============  ==============================================================
+``gls-sim``     Verilator builds ``tb_top`` on the netlist, without the bound
+                checkers, and runs ``smoke_regs_small`` (registers, key port
+                and interrupts with no job). It passes on ``TEST PASSED``.
+``gls-reset``   Icarus starts every flip-flop and clock gate latch at X, holds
+                reset for 16 cycles with every input idle and checks that the
+                26 control outputs (every valid and ready of the host, key,
+                memory and stream ports, ``o_irq`` and ``o_err_irq``) are 0 or
+                1 in each of the 64 cycles after reset.
+``gls-random``  The same testbench with every flip-flop and clock gate latch
+                started from a random 0 or 1, for seeds 1 to 8. Every seed
+                must keep the control outputs known and give the same outputs
+                after reset as seed 1.
+``gls-proof``   Yosys proves on the mapped cells of ``vb_dma_wr_take`` and
+                their liberty functions that every register the take's RTL
+                resets is 0 one cycle after reset, from any state and with
+                any inputs, and reports whether the same holds from X.
+==============  ==============================================================
+
+A register that reset leaves unset fails ``gls-reset`` and the comparison of
+``gls-random``. A register whose reset logic an X simulation cannot resolve,
+such as a mapped cell fed by both a register's output and its inverse, fails
+only ``gls-reset``, so the two targets tell a reset fault from X pessimism,
+and ``gls-proof`` settles such a case for the take.
+
+Each simulation check was made to fail on a copy of the small build's
+netlist with one fault put in by hand, run in a build folder of its own with
+``GLS_INLINED=1`` so that the copy was not written over. With bit 8 of the
+read data of the host port's AXI-Lite slave inverted, ``gls-sim`` failed at
+the first register read (``56420000`` for ``56420100``). With the flip-flop of
+``b_valid_r`` in the same slave fed from its own output, so that reset leaves
+it unset, ``gls-reset`` found ``o_host_bvalid`` unknown in all 64 cycles with
+the other 25 outputs known, and ``gls-random`` (seeds 1 to 4) passed seeds 1,
+3 and 4 and failed seed 2, whose outputs differed from those of seed 1.
+
+Netlist as assignments
+~~~~~~~~~~~~~~~~~~~~~~
+
+Neither simulator reads the cells as instances. ``syn/gls/inline_cells.py``
+(target ``gls-inline``) writes every combinational cell of the netlist as one
+continuous assignment per output, built from the gate primitives of the cell's
+model in the flow's Verilog library. Every gate maps to a bitwise operator
+with the same truth table for 0, 1 and X, so a simulation from X sees the
+values it sees with the models. For Verilator the flip-flops are also written
+as clocked assignments of the flow's ``dff.v`` and of
+``syn/gls/DFFHQx4_ASAP7_75t_R.sv``, the flip-flop that ``make synth`` maps to.
+Icarus keeps the platform's flip-flop and clock gate models, and
+``gls-random`` the models in ``syn/gls/random``. The clock gates, RAM macros
+and tie cells stay instances. Before any simulation ``syn/gls/inline_check.tcl``
+proves every replaced cell type equal to its liberty function with a SAT
+miter, so a wrong gate model or a parsing fault stops the target. Changing
+one operator of one cell type by hand made the proof fail.
+
+On the ``vb_sm4_pipe`` netlist of ``make synth UNIT=vb_sm4_pipe`` (48,110
+cells, 7,796 flip-flops) Icarus gave the same outputs, X bits included, in each
+of 80 cycles with the cells as instances of the flow's models, with the
+combinational cells as assignments and with the flip-flops as assignments as
+well. The run held reset for 5 cycles and turned the inputs from X to known
+field by field. It was run by hand and is not a make target.
+
+The forms were measured on the same netlist. Verilator figures are the peak
+memory and CPU time that Verilator reports for verilating the netlist alone,
+and Icarus figures the peak memory and user time of the compile and the memory
+of loading the compiled design.
+
+=========================================  ==================  ==============  ===========
+Form of the netlist                        Verilator           Icarus compile  Icarus load
+=========================================  ==================  ==============  ===========
+cell instances with the flow's models      979 MB, 61.9 s      549 MB, 3.5 s   206 MB
+cells flattened by Yosys, a wire per gate  2,050 MB, 125.2 s   1,183 MB, 11 s  331 MB
+combinational cells as assignments         440 MB, 38.2 s      421 MB, 3.0 s   131 MB
+flip-flops as assignments as well          419 MB, 36.9 s
+=========================================  ==================  ==============  ===========
+
+Verilator's own ``-O0`` raised the peak resident memory of the instance form
+from 1,003 MB to 1,444 MB, and ``-fno-inline`` that of the assignment form
+from 450 MB to 485 MB. The 33 MB of C++ of the assignment form took 298 s of CPU
+time to compile at ``-Os`` and 58 s at ``-O0``, with 503 MB for the largest
+compiler in both, so ``gls-sim`` compiles at ``-O0`` (``GLS_CXX_OPT``). It
+compiles after Verilator has ended, in 32 files (``GLS_OUTPUT_GROUPS``),
+because with the two files that Verilator made for two build jobs each
+compiler of the small build took about 2 GB. Icarus used the same
+memory with ``-g2005-sv``, ``-g2009`` and ``-g2012`` and without the specify
+blocks of the models. With a clocked ``always`` block in each random-start
+flip-flop model, Icarus took 5.6 s instead of 3.4 s for the SM4 pipe and had
+not compiled the small build after 13 minutes, so these models load their
+start value through a table (``vb_gls_random_dff``).
+
 Coverage measurement
 --------------------
 

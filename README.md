@@ -146,7 +146,9 @@ Figures at 533 MHz. Each row names the target that measured it.
 | Default whole build, hierarchy kept, tree before the inline port and the write engine change | 1,396,065 cells, -641.0 ps worst slack in vb_sched, missed | met | `make synth UNIT=vb_top HIERARCHY=1` |
 | Small whole build, hierarchy kept | 686,431 cells, -307.9 ps in the write engine take and -168.0 ps in vb_sched, missed | met | `make synth UNIT=vb_top HIERARCHY=1 SYNTH_NAME=vb_top_small PARAMS="..."` (see Layout) |
 | Register block, 64 queues, synthesis step of the flow | 122,439 cells | none | `make pnr UNIT=vb_csr PNR_STAGE=synth VERILOG_TOP_PARAMS="NUM_QUEUES 64"` |
-| Small whole build as gates in Icarus, from X through reset, previous netlist | 3 of 26 control outputs (the valids of the memory port) unknown from the ninth cycle after reset, missed | every control output known | `make gls` |
+| Small whole build as gates, top-level program `smoke_regs_small` in Verilator | passes | one top-level test passes | `make gls-sim` |
+| Small whole build as gates in Icarus, from X through reset | all 26 control outputs known in each of the 64 cycles after reset, met | every control output known | `make gls-reset` |
+| Small whole build as gates in Icarus, from random starts, seeds 1 to 8 | all 26 control outputs known, and the same outputs at every seed | | `make gls-random` |
 | Write engine take of the small build, mapped cells: registers its RTL resets | 875 bits 0 one cycle after reset from any state, not all known from X | every reset register cleared | `make gls-proof` |
 | Layouts of vb_sm4_round, vb_sm4_iter and vb_err, both corners | no negative slack, DRC 0, no unrouted net (table under Layout) | no violation | `make pnr UNIT=...`, `make pnr-report` |
 | Key store proof, 4 slots: no slot written while a job or a tweak request references it, key material only for the slot's owner | unbounded (abc pdr), passes | | `make formal` |
@@ -399,7 +401,9 @@ in different cycles.
 ### Gate-level checks
 
 `make gls` (outside CI) synthesizes the small whole build as above and runs
-four checks on the netlist. Icarus starts the netlist from X with the ASAP7
+four checks on its netlist, one after another. Verilator runs the top-level
+program `smoke_regs_small` (registers, key port and interrupts with no job) on
+the netlist (`make gls-sim`). Icarus starts the netlist from X with the ASAP7
 cell models of the flow, holds reset for 16 cycles with every input idle and
 checks that all 26 control outputs (every valid and ready of the host, key,
 memory and stream ports, `o_irq` and `o_err_irq`) are known in each of the 64
@@ -411,48 +415,44 @@ leaves unset fails the second check, while X pessimism fails only the first.
 `make gls-proof` proves with Yosys, on the mapped cells of the write engine
 take and their liberty functions, that every register the take's RTL resets
 is 0 one cycle after reset from any state and with any inputs, and reports
-whether the same goal holds from X. The Icarus checks were run on small
-netlists made for them: a control output from a register that reset leaves
-unset fails both, and one from a register whose reset logic reads its own
-output and its inverse fails only the X check. The proof passes on the
-deficits of the two credit units of a vb_sched netlist and fails when reset is
-left high in its first cycle.
+whether the same goal holds from X. The proof passes on the deficits of the
+two credit units of a vb_sched netlist and fails when reset is left high in
+its first cycle.
 
-On the netlist of the current tree the proof passes: all 875 bits of the
-registers that the take's RTL resets, `deficit_r` among them, are 0 one cycle
-after reset from any state and with any inputs, and from X not every one of
-them is known (`make gls-proof`, about 4 minutes and 6.0 GB). The mapped reset
-logic of the take is therefore correct, and unknown values that an X
-simulation shows in these registers after reset are pessimism of that
-simulation. The Icarus checks have not been run on this netlist. Icarus took
-6.4 GB and 90 s to compile the previous netlist and 2.3 GB and 94 s to run it,
-so a compile of a netlist of this size does not fit a memory limit of 6 GB.
+Both simulators read the netlist with its combinational cells written as
+assignments of the gates of the flow's cell models, and Verilator with its
+flip-flops written as clocked assignments as well, after Yosys has proved
+every replaced cell type equal to its liberty function (`make gls-inline`).
+As instances the cells took Verilator about 20 kB each and Icarus about
+11 kB, too much for the small build. `doc/verification.rst` describes the
+form and its measurements.
 
-On the previous netlist the X check failed: `o_m_awvalid`, `o_m_wvalid` and
-`o_m_arvalid` were unknown from the ninth cycle after reset on (163 unknown
-samples), and the other 23 outputs stayed known. A dump showed the first
-unknown value at the first clock edge after reset, in `held_valid_r` of
-vb_dma_wr_ctrl, which is loaded from `o_take_valid` of vb_dma_wr_take. In the
-take, bits of the per-tenant deficits (`deficit_r`) stayed unknown through the
-whole reset. The mapping folded the reset into the deficit update, and the
-next value of such a bit was an AO32 cell fed by both the register's own
-output and its inverse, which a simulation with X cannot resolve.
+The checks were run on the netlist of the current tree (686,253 cells, of
+which 102,208 flip-flops, 132 clock gates and 58 RAM macros) with
+`GLS_NETLIST` and `JOBS=2`, on a machine shared with other synthesis and
+layout runs. Peak memory is that of the largest process of each step.
 
-Verilator runs the top-level program `smoke_regs_small` (registers, key port
-and interrupts with no job) on the same netlist. Its build does not fit in the
-memory of the machine, so this check has not passed. Verilator needs about
-16 kB per cell. The vb_csr netlist of the flow (26,667 cells) took 465 MB and
-58 s to verilate, and its C++ took 248 s to build at -Os and 67 s at -O0 with
-two jobs. The small build has 643,892 cells, about 10 GB. A hierarchical build
-was also tried, with each of the 64 modules of at least 2,000 cells of their
-own (537,888 cells in all) verilated as a block. Its first pass still
-elaborates the whole design, and it was killed at 5.8 GB when the machine ran
-out of memory. Each block run also reads the testbench, which instantiates
-vb_top, so the two block runs that had started had loaded the whole netlist
-(3.9 GB each) after 16 minutes. The test needs either about 12 GB free for one
-flat build, or a hierarchical build of the netlist alone as a library
-(`--lib-create`) that the testbench then links, so that no block run reads the
-testbench. Its first pass would still need about 6 GB.
+| Check | Result | Time | Peak memory | Measured by |
+|---|---|---|---|---|
+| Cells written as assignments, replaced cell types proved equal to their liberty functions | 583,778 cells replaced for Icarus and 685,986 for Verilator, all 70 cell types proved | 11 s for each netlist, 4 s for the proof | 15 MB, 93 MB for the proof | `make gls-inline` |
+| Top-level program `smoke_regs_small` in Verilator | passes, 686 cycles | verilating 515 s, C++ 335 s (417 s of CPU time), run 5 s | 5.4 GB verilating, 1.5 GB C++, 47 MB run | `make gls-sim` |
+| Control outputs after a reset from X, Icarus | all 26 known in each of the 64 cycles after reset | compile 63 s, run 48 s | 4.7 GB compile, 1.5 GB run | `make gls-reset` |
+| Control outputs after a reset from random starts, seeds 1 to 8, Icarus | all 26 known, every seed the same outputs as seed 1 and as the run from X | compile 53 s, 32 to 44 s per seed | 4.4 GB compile, 1.6 GB run | `make gls-random` |
+| Registers that the RTL of the write engine take resets, mapped cells | all 875 bits 0 one cycle after reset from any state and with any inputs, not every bit known from X | 154 s | 6.2 GB | `make gls-proof` |
+
+On the previous netlist of the small build the X check failed. `o_m_awvalid`,
+`o_m_wvalid` and `o_m_arvalid` were unknown from the ninth cycle after reset,
+starting from bits of the per-tenant deficits of the take (`deficit_r`), whose
+mapped reset logic fed an AO32 cell with both a register's output and its
+inverse. `make gls-proof` showed those registers 0 after reset from any state,
+so that failure was X pessimism. In the current netlist the proof still finds
+bits of the take that are not known from X, but no unknown value reaches a
+control output in the Icarus run.
+
+Each simulation check failed as expected on a copy of this netlist with one
+fault put in by hand (an inverted read data bit for `make gls-sim`, a
+register of the host port that reset leaves unset for the Icarus checks), as
+described in `doc/verification.rst`.
 
 ## Known issues
 
@@ -469,6 +469,6 @@ testbench. Its first pass would still need about 6 GB.
 | The order proof does not close | The order proof (vb_mode, 2 queues, ECB, CBC and CTR chunks) does not close its induction step at depth 1. On this tree the step fails on `a_lemma_queue` after about 80 s of solving, and whether that state can be reached from reset was not traced. The proof stops at a timeout of 10 minutes. It is listed as `formal:order/order` in `dv/known_issues.txt`, so `make formal` reports it as KNOWN. Even when closed it leaves out GCM, XTS and inline chunks, block data, queue discard and sizes above 2 queues. The top-level service checker uses a starvation bound of 4,096 cycles, not the harness's wait bound, and the top-level key store checker does not follow tweak requests. |
 | The scheduler's wait proof fails with the express rule, its share proof can run past its time limit and its unbounded wait proof is undecided | With the express rule `sched` (3 queues in 2 tenants, chunks of 128 to 256 bytes, abc bmc3) finds a wait of 37 cycles against the harness's bound of 36 cycles, ending 51 cycles after reset. Queue 1 holds an express job whose pins the cache refuses, and after every retry period it is picked again ahead of queue 0, because a refused pin spends no express budget. The specification states its service bound in bytes, so it is open whether this is a fault or a low estimate. It is listed as `formal:sched/sched`. With the backlog held after grants it still fails in frame 51 (412 s in the CI run of `make formal`), and SymbiYosys ends in ERROR because yosys-witness cannot convert the trace. With the held backlog `sched_share` (two queues of one tenant, abc bmc3) passes to depth 40 in 4,557 s (`make formal.sched__sched_share FORMAL_TIMEOUT=6000` on a loaded machine), so the byte bound between two queues of one tenant holds to 40 cycles, In the CI run of `make formal` it passed in 667 s, but on a loaded machine it runs past its time limit of 20 minutes and stops undecided, so it stays listed as `formal:sched/sched_share`. `sched_bound` (abc pdr, 256-byte chunks, wait of 36 cycles) did not decide within 32 minutes, nor within its 10 minutes with the held backlog, stops at a timeout of 10 minutes and is listed as `formal:sched/sched_bound`. |
 | The CI time targets are missed | The last full `.ci/run` on a clean clone took 76 minutes on 8 cores, against 10 minutes for lint, elab and test and 30 minutes for all six targets: lint 50 s, elab 1 min 43 s, coverage with the tests 43 min 58 s, formal 11 min 8 s and mutants 18 min 18 s. In the coverage run the builds took 122.9 CPU minutes and the runs 81.3, and the longest chain was the build of tb_default (1,218 s, most of it one C++ file of the testbench classes) followed by tb_stress_mix_s1 (418 s). No test was shortened. |
-| make pnr is only partly run, and the Verilator gate-level test does not fit in memory | vb_sm4_round, vb_sm4_iter and vb_err pass, and on the current tree vb_desc_admit and vb_desc_store. vb_csr at 8 queues stalled in detailed routing on a 120 by 120 µm die and has not been run on its 180 by 180 µm die with its pins four tracks apart. vb_keycache was stopped in detailed routing after 3 hours with 9,736 violations, vb_mode_post was stopped in detailed routing to leave the machine to a CI run, and vb_keystore, vb_ghash, vb_csr, vb_sched, vb_inline and the other parts of vb_desc, vb_dma and vb_mode have not completed. The rest of vb_dma_wr_ctrl (33,788 cells) and the small whole build are not laid out. The Verilator build of the small build's netlist (643,892 cells) needs about 10 GB and was killed when the machine ran out of memory. In the Icarus check of the previous small netlist the three valids of the memory port were unknown from the ninth cycle after reset, starting from deficit bits of vb_dma_wr_take whose mapped reset logic X simulation cannot resolve. On the current netlist `make gls-proof` shows that the take's reset registers are 0 after reset from any state, so this is X pessimism. The Icarus checks, the random-start one among them, need more than 6 GB to compile and have not been run on the current netlist. |
+| make pnr is only partly run | vb_sm4_round, vb_sm4_iter and vb_err pass, and on the current tree vb_desc_admit and vb_desc_store. vb_csr at 8 queues stalled in detailed routing on a 120 by 120 µm die and has not been run on its 180 by 180 µm die with its pins four tracks apart. vb_keycache was stopped in detailed routing after 3 hours with 9,736 violations, vb_mode_post was stopped in detailed routing to leave the machine to a CI run, and vb_keystore, vb_ghash, vb_csr, vb_sched, vb_inline and the other parts of vb_desc, vb_dma and vb_mode have not completed. The rest of vb_dma_wr_ctrl (33,788 cells) and the small whole build are not laid out. |
 | The `measure` throughput figures vary between runs | They are from seed 1 and move with any change of the scheduler or the write engine. |
 | Tenant caps limit one tenant at reset | CAP_READ_TAGS, CAP_BUF_BYTES, CAP_JOBS and CAP_CACHE reset to three quarters of their pools (48 tags, 43,008 bytes, 144 entries and 12 cache entries in the default build), so a tenant left at the reset values can hold at most those amounts. Software that wants one tenant to use a whole pool must write 0 to the cap. |
