@@ -413,8 +413,9 @@ pnr-report:
 # parameters bound, so the overrides of the testbench find nothing
 # (PINNOTFOUND). The C++ is compiled after Verilator has ended, so that their
 # memory does not add up, at GLS_CXX_OPT, because -Os takes five times as
-# long, and in GLS_OUTPUT_GROUPS files, because each of two files of the
-# model's 511 MB of C++ took 2 GB to compile.
+# long, and in GLS_OUTPUT_GROUPS files, because with two files of the model's
+# 511 MB of C++ each compiler took about 2 GB. GLS_INLINED=1 takes the inlined
+# netlists already in GLS_DIR, as make gls does after making them once.
 GLS_PARAMS := $(CONFIG_small) NUM_JOBS=64 CACHE_ENTRIES=4
 GLS_PROGRAM := dv/tests/cases/smoke_regs_small.prog
 GLS_DIR := $(BUILD)/gls

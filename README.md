@@ -427,18 +427,20 @@ As instances the cells took Verilator about 20 kB each and Icarus about
 11 kB, too much for the small build. `doc/verification.rst` describes the
 form and its measurements.
 
-The checks were run on the netlist of the current tree (686,253 cells, of
-which 102,208 flip-flops, 132 clock gates and 58 RAM macros) with
-`GLS_NETLIST` and `JOBS=2`, on a machine shared with other synthesis and
-layout runs. Peak memory is that of the largest process of each step.
+The figures are from one run of `make gls` with `GLS_NETLIST` set to the
+netlist of the current tree (686,253 cells, of which 102,208 flip-flops, 132
+clock gates and 58 RAM macros) and `JOBS=2`, which took 17 minutes on a
+machine shared with other synthesis and layout runs. Peak memory is that of
+the largest process of each step, and `times.txt` in the gate-level build
+folder lists every step.
 
 | Check | Result | Time | Peak memory | Measured by |
 |---|---|---|---|---|
-| Cells written as assignments, replaced cell types proved equal to their liberty functions | 583,778 cells replaced for Icarus and 685,986 for Verilator, all 70 cell types proved | 11 s for each netlist, 4 s for the proof | 15 MB, 93 MB for the proof | `make gls-inline` |
-| Top-level program `smoke_regs_small` in Verilator | passes, 686 cycles | verilating 515 s, C++ 335 s (417 s of CPU time), run 5 s | 5.4 GB verilating, 1.5 GB C++, 47 MB run | `make gls-sim` |
-| Control outputs after a reset from X, Icarus | all 26 known in each of the 64 cycles after reset | compile 63 s, run 48 s | 4.7 GB compile, 1.5 GB run | `make gls-reset` |
-| Control outputs after a reset from random starts, seeds 1 to 8, Icarus | all 26 known, every seed the same outputs as seed 1 and as the run from X | compile 53 s, 32 to 44 s per seed | 4.4 GB compile, 1.6 GB run | `make gls-random` |
-| Registers that the RTL of the write engine take resets, mapped cells | all 875 bits 0 one cycle after reset from any state and with any inputs, not every bit known from X | 154 s | 6.2 GB | `make gls-proof` |
+| Cells written as assignments, replaced cell types proved equal to their liberty functions | 583,778 cells replaced for Icarus and 685,986 for Verilator, all 70 cell types proved | 5 s for each netlist, 2 s for the proof | 15 MB, 94 MB for the proof | `make gls-inline` |
+| Top-level program `smoke_regs_small` in Verilator | passes, 686 cycles | verilating 376 s, C++ 172 s (275 s of CPU time), run 2 s | 5.4 GB verilating, 1.5 GB C++, 47 MB run | `make gls-sim` |
+| Control outputs after a reset from X, Icarus | all 26 known in each of the 64 cycles after reset | compile 47 s, run 28 s | 4.7 GB compile, 1.5 GB run | `make gls-reset` |
+| Control outputs after a reset from random starts, seeds 1 to 8, Icarus | all 26 known, every seed the same outputs as seed 1 and as the run from X | compile 37 s, 26 to 32 s per seed | 4.4 GB compile, 1.6 GB run | `make gls-random` |
+| Registers that the RTL of the write engine take resets, mapped cells | all 875 bits 0 one cycle after reset from any state and with any inputs, not every bit known from X | 99 s | 6.2 GB | `make gls-proof` |
 
 On the previous netlist of the small build the X check failed. `o_m_awvalid`,
 `o_m_wvalid` and `o_m_arvalid` were unknown from the ninth cycle after reset,
