@@ -1,4 +1,5 @@
 rtl/common/vb_pkg.sv
+rtl/common/vb_ram_init_pkg.sv
 rtl/common/vb_ram_1rw.sv
 rtl/common/vb_ram_1r1w.sv
 rtl/common/vb_fifo.sv

@@ -177,43 +177,16 @@ module vb_ram_1rw #(
   assign o_rdata = rdata_r;
 
 `ifdef VB_RAM_RANDOM_INIT
-  // The contents come from a generator of their own, seeded from the run's
-  // seed and the instance path. Drawing them with $urandom would shift every
-  // later random choice of the testbench when a RAM is added or resized.
-  localparam longint unsigned FNV_OFFSET = 64'hcbf29ce484222325;
-  localparam longint unsigned FNV_PRIME = 64'h00000100000001b3;
-  localparam longint unsigned GOLDEN_GAMMA = 64'h9e3779b97f4a7c15;
-
-  function automatic longint unsigned init_seed(string path);
-    longint unsigned hash;
-    longint unsigned run_seed;
-    if (!$value$plusargs("verilator+seed+%d", run_seed)) begin
-      run_seed = 0;
-    end
-    hash = FNV_OFFSET;
-    for (int i = 0; i < path.len(); i++) begin
-      hash = (hash ^ longint'(path[i])) * FNV_PRIME;
-    end
-    return hash ^ (run_seed * GOLDEN_GAMMA);
-  endfunction
-
-  // splitmix64 output function
-  function automatic longint unsigned mix(longint unsigned value);
-    longint unsigned mixed;
-    mixed = (value ^ (value >> 30)) * 64'hbf58476d1ce4e5b9;
-    mixed = (mixed ^ (mixed >> 27)) * 64'h94d049bb133111eb;
-    return mixed ^ (mixed >> 31);
-  endfunction
-
-  initial begin
+  initial begin : random_fill
     longint unsigned state;
+    longint unsigned random;
     logic [WIDTH-1:0] word;
-    state = init_seed($sformatf("%m"));
+    state = vb_ram_init_pkg::init_seed($sformatf("%m"));
     word  = '0;
     for (int i = 0; i < DEPTH; i++) begin
       for (int b = 0; b < WIDTH; b += 64) begin
-        state = state + GOLDEN_GAMMA;
-        word  = WIDTH'({word, mix(state)});
+        random = vb_ram_init_pkg::next_random(state);
+        word   = WIDTH'({word, random});
       end
       mem_r[i] = word;
     end
