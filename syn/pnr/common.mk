@@ -22,6 +22,10 @@ export ADDITIONAL_LEFS = $(foreach m,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export MACRO_PLACE_HALO = 2 2
 
+# no limit on hold buffers in the repairs after the clock tree
+export PRE_CTS_TCL = $(PNR_CONFIG_DIR)/hold.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PNR_CONFIG_DIR)/hold.tcl
+
 # worst setup and hold slack of each corner after routing
 export POST_FINAL_REPORT_TCL = $(PNR_CONFIG_DIR)/corners.tcl
 
