@@ -46,25 +46,26 @@ module vb_dma_wr_take
   typedef logic signed [DEFICIT_W-1:0] deficit_t;
 
   // record store
-  logic          [     OUT_LEN_W-1:0] record_bytes_r       [  NUM_PIPES] [OUT_SLOTS];
-  logic          [     OUT_SLOTS-1:0] record_nowrite_r     [  NUM_PIPES];
-  record_index_t                      record_next_r        [  NUM_PIPES] [OUT_SLOTS];
-  out_done_t                          record_data          [  NUM_PIPES];
+  logic          [     OUT_LEN_W-1:0] record_bytes_r      [  NUM_PIPES] [OUT_SLOTS];
+  logic          [     OUT_SLOTS-1:0] record_nowrite_r    [  NUM_PIPES];
+  record_index_t                      record_next_r       [  NUM_PIPES] [OUT_SLOTS];
+  out_done_t                          record_data         [  NUM_PIPES];
   logic          [     NUM_PIPES-1:0] append_nowrite;
-  record_index_t                      append_index         [  NUM_PIPES];
+  record_index_t                      append_index        [  NUM_PIPES];
 
   // one list per queue
   logic          [    MAX_QUEUES-1:0] list_valid_r;
-  record_index_t                      head_r               [ MAX_QUEUES];
-  record_index_t                      tail_r               [ MAX_QUEUES];
+  record_index_t                      head_r              [ MAX_QUEUES];
+  record_index_t                      tail_r              [ MAX_QUEUES];
   logic          [    MAX_QUEUES-1:0] head_nowrite_r;
-  logic          [     OUT_LEN_W-1:0] head_bytes_r         [ MAX_QUEUES];
-  tenant_t                            queue_tenant_r       [ MAX_QUEUES];
+  logic          [     OUT_LEN_W-1:0] head_bytes_r        [ MAX_QUEUES];
+  tenant_t                            queue_tenant_r      [ MAX_QUEUES];
+  logic          [   NUM_TENANTS-1:0] queue_member        [ MAX_QUEUES];
   logic          [    MAX_QUEUES-1:0] request_r;
   logic          [    MAX_QUEUES-1:0] list_keep;
 
   // ready head records
-  logic          [    MAX_QUEUES-1:0] claimed;
+  logic          [    MAX_QUEUES-1:0] claimed_r;
   logic          [    MAX_QUEUES-1:0] nowrite_req;
   logic          [    MAX_QUEUES-1:0] nowrite_req_r;
   logic          [    MAX_QUEUES-1:0] write_req;
@@ -72,9 +73,9 @@ module vb_dma_wr_take
   logic          [   NUM_TENANTS-1:0] tenant_ready;
 
   // tenants
-  deficit_t                           deficit_r            [NUM_TENANTS];
-  deficit_t                           quantum              [NUM_TENANTS];
-  logic          [ QUEUE_INDEX_W-1:0] queue_pointer_r      [NUM_TENANTS];
+  deficit_t                           deficit_r           [NUM_TENANTS];
+  deficit_t                           quantum             [NUM_TENANTS];
+  logic          [ QUEUE_INDEX_W-1:0] queue_pointer_r     [NUM_TENANTS];
   logic          [   NUM_TENANTS-1:0] tenant_active;
   logic          [   NUM_TENANTS-1:0] tenant_ready_r;
   logic          [   NUM_TENANTS-1:0] tenant_credit;
@@ -82,12 +83,25 @@ module vb_dma_wr_take
   logic          [   NUM_TENANTS-1:0] tenant_busy;
 
   // record entries per tenant, from the queue stage until retirement
-  logic          [ ENTRY_COUNT_W-1:0] tenant_entries_r     [NUM_TENANTS];
+  logic          [ ENTRY_COUNT_W-1:0] tenant_entries_r    [NUM_TENANTS];
   logic          [ ENTRY_COUNT_W-1:0] shared_entries_r;
   logic          [   NUM_TENANTS-1:0] entries_kept_r;
-  logic          [   NUM_TENANTS-1:0] entry_limit_r;
+  logic          [   NUM_TENANTS-1:0] entries_at_max_r;
+  logic                               shared_full_r;
+  logic          [   NUM_TENANTS-1:0] entry_limit;
+  logic          [ ENTRY_COUNT_W-1:0] tenant_entries_nxt  [NUM_TENANTS];
+  logic          [ ENTRY_COUNT_W-1:0] shared_entries_nxt;
+  logic          [   NUM_TENANTS-1:0] entries_kept_nxt;
+  logic          [   NUM_TENANTS-1:0] entries_at_max_nxt;
+  logic                               shared_full_nxt;
+  logic          [   NUM_TENANTS-1:0] entries_over_kept;
+  logic          [   NUM_TENANTS-1:0] share_on_take;
+  logic          [   NUM_TENANTS-1:0] take_hit;
+  logic          [   NUM_TENANTS-1:0] retire_hit;
   logic                               take_shared;
   logic                               retire_shared;
+  logic          [ ENTRY_COUNT_W-1:0] shared_stay;
+  logic          [ ENTRY_COUNT_W-1:0] shared_up;
 
   // writing records outside the destination mapper
   logic          [      FLIGHT_W-1:0] flight_r;
@@ -106,11 +120,14 @@ module vb_dma_wr_take
   logic          [    MAX_QUEUES-1:0] chosen_upper_r;
 
   // queue stage
+  logic          [    MAX_QUEUES-1:0] queue_limited;
   logic          [    MAX_QUEUES-1:0] nowrite_open;
-  logic          [    MAX_QUEUES-1:0] unused_nowrite_grant;
+  logic          [    MAX_QUEUES-1:0] nowrite_mask_r;
+  logic          [    MAX_QUEUES-1:0] nowrite_grant;
   logic          [ QUEUE_INDEX_W-1:0] nowrite_index;
   logic                               nowrite_any;
   logic          [    MAX_QUEUES-1:0] chosen_req;
+  logic          [    MAX_QUEUES-1:0] write_first;
   logic          [ QUEUE_INDEX_W-1:0] write_index;
   logic                               write_any;
   logic                               queue_load;
@@ -132,25 +149,37 @@ module vb_dma_wr_take
   logic                               held_write_r;
 
   // first set bit inside a mask, else the first set bit
-  function automatic logic [QUEUE_INDEX_W-1:0] first_from(input logic [MAX_QUEUES-1:0] value,
-                                                          input logic [MAX_QUEUES-1:0] mask);
+  function automatic logic [MAX_QUEUES-1:0] first_from(input logic [MAX_QUEUES-1:0] value,
+                                                       input logic [MAX_QUEUES-1:0] mask);
     logic [MAX_QUEUES-1:0] upper;
     logic [MAX_QUEUES-1:0] chosen;
     logic [MAX_QUEUES-1:0] fill;
-    logic [MAX_QUEUES-1:0] first;
-    logic [QUEUE_INDEX_W-1:0] index;
     upper  = value & mask;
     chosen = (upper != '0) ? upper : value;
     fill   = chosen;
     for (int shift = 1; shift < MAX_QUEUES; shift = shift * 2) begin
       fill = fill | (fill << shift);
     end
-    first = fill & ~(fill << 1);
+    return fill & ~(fill << 1);
+  endfunction
+
+  function automatic logic [QUEUE_INDEX_W-1:0] index_of(input logic [MAX_QUEUES-1:0] onehot);
+    logic [QUEUE_INDEX_W-1:0] index;
     index = '0;
     for (int q = 0; q < MAX_QUEUES; q++) begin
-      index = index | (first[q] ? QUEUE_INDEX_W'(q) : '0);
+      index = index | (onehot[q] ? QUEUE_INDEX_W'(q) : '0);
     end
     return index;
+  endfunction
+
+  // queues above a one-hot queue
+  function automatic logic [MAX_QUEUES-1:0] above(input logic [MAX_QUEUES-1:0] onehot);
+    logic [MAX_QUEUES-1:0] fill;
+    fill = onehot;
+    for (int shift = 1; shift < MAX_QUEUES; shift = shift * 2) begin
+      fill = fill | (fill << shift);
+    end
+    return fill << 1;
   endfunction
 
   // queues at or above a pointer
@@ -227,10 +256,14 @@ module vb_dma_wr_take
   for (genvar q = 0; q < MAX_QUEUES; q++) begin : g_req
     logic head_nowrite;
 
-    assign claimed[q] = pick_valid_r && (pick_queue_r == queue_t'(q));
-    assign head_nowrite = head_nowrite_r[q] || i_treset_active[queue_tenant_r[q]];
-    assign nowrite_req[q] = list_valid_r[q] && head_nowrite && !claimed[q];
-    assign write_req[q] = list_valid_r[q] && !head_nowrite && !claimed[q] && !request_r[q] &&
+    for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_member
+      assign queue_member[q][t] = queue_tenant_r[q] == tenant_t'(t);
+    end
+
+    assign head_nowrite = head_nowrite_r[q] || ((queue_member[q] & i_treset_active) != '0);
+    assign queue_limited[q] = (queue_member[q] & entry_limit) != '0;
+    assign nowrite_req[q] = list_valid_r[q] && head_nowrite && !claimed_r[q];
+    assign write_req[q] = list_valid_r[q] && !head_nowrite && !claimed_r[q] && !request_r[q] &&
         i_dst_queue_ready[q];
   end
 
@@ -240,15 +273,21 @@ module vb_dma_wr_take
     logic [ NUM_PIPES-1:0] appends;
 
     for (genvar q = 0; q < MAX_QUEUES; q++) begin : g_member
-      assign member[q] = queue_tenant_r[q] == tenant_t'(t);
+      assign member[q] = queue_member[q][t];
     end
     for (genvar p = 0; p < NUM_PIPES; p++) begin : g_appends
       assign appends[p] = i_out_done_valid[p] && (i_out_done[p].tenant == tenant_t'(t));
     end
 
     assign tenant_active[t] = (list_valid_r & member) != '0;
-    assign tenant_ready[t]  = (write_req & member) != '0;
+    assign tenant_ready[t] = (write_req & member) != '0;
     assign tenant_append[t] = appends != '0;
+
+    // The tenant of the queue stage's take is found from the grant rather
+    // than from its index, to keep the queue tenant mux off the limit path.
+    assign take_hit[t] = queue_load && (((nowrite_grant & member) != '0) ||
+        (queue_write && (chosen_tenant_r == tenant_t'(t))));
+    assign retire_hit[t] = i_retire_valid && (i_retire_tenant == tenant_t'(t));
   end
 
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_credit
@@ -279,7 +318,7 @@ module vb_dma_wr_take
   // Tenant stage, deficit round robin over the tenants with a ready queue. A
   // tenant on its way to the update stage is left out, so a charge is never
   // made against a deficit that an earlier take has not yet lowered.
-  assign tenant_open = tenant_ready_r & ~i_tenant_full & ~entry_limit_r;
+  assign tenant_open = tenant_ready_r & ~i_tenant_full & ~entry_limit;
   assign tenant_req  = tenant_open & tenant_credit & ~tenant_busy;
 
   vb_rr_arb #(
@@ -312,39 +351,46 @@ module vb_dma_wr_take
     end
   end
 
-  // queue stage, records that write nothing first
-  vb_rr_arb #(
-      .N(MAX_QUEUES)
-  ) u_nowrite_arb (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_req        (nowrite_open),
-      .i_advance    (queue_load),
-      .o_grant      (unused_nowrite_grant),
-      .o_grant_index(nowrite_index),
-      .o_valid      (nowrite_any)
-  );
+  // Queue stage, records that write nothing first, round robin from the
+  // queue after the last one picked. The pick is made in this module rather
+  // than in vb_rr_arb, so that a build with its hierarchy kept maps the path
+  // from the masks through the pick into the entry counters as one.
+  assign nowrite_grant = first_from(nowrite_open, nowrite_mask_r);
+  assign nowrite_any   = nowrite_open != '0;
+  assign nowrite_index = index_of(nowrite_grant);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      nowrite_mask_r <= '0;
+    end else if (queue_load && nowrite_any) begin
+      nowrite_mask_r <= above(nowrite_grant);
+    end
+  end
 
   // The chosen tenant may have lost its ready queue since its mask was taken,
   // and is then dropped for this round.
   for (genvar q = 0; q < MAX_QUEUES; q++) begin : g_chosen_req
-    assign nowrite_open[q] = nowrite_req_r[q] && !claimed[q] && !entry_limit_r[queue_tenant_r[q]];
-    assign chosen_req[q] = write_req_r[q] && !claimed[q] && (queue_tenant_r[q] == chosen_tenant_r);
+    assign nowrite_open[q] = nowrite_req_r[q] && !claimed_r[q] && !queue_limited[q] && i_rst_n;
+    assign chosen_req[q] = write_req_r[q] && !claimed_r[q] && (queue_tenant_r[q] == chosen_tenant_r);
   end
 
-  assign write_index = first_from(chosen_req, chosen_upper_r);
-  assign write_any   = chosen_valid_r && !entry_limit_r[chosen_tenant_r] && (chosen_req != '0) &&
+  assign write_first = first_from(chosen_req, chosen_upper_r);
+  assign write_index = index_of(write_first);
+  assign write_any   = chosen_valid_r && !entry_limit[chosen_tenant_r] && (chosen_req != '0) &&
       flight_room;
   assign queue_load = !pick_valid_r || pick;
   assign queue_write = !nowrite_any && write_any;
   assign queue_take = queue_load && (nowrite_any || write_any);
   assign take_tenant = nowrite_any ? queue_tenant_r[nowrite_index] : chosen_tenant_r;
 
+  // the update stage's queue is also held one-hot, for the masks
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pick_valid_r <= 1'b0;
+      claimed_r <= '0;
     end else if (queue_load) begin
       pick_valid_r <= nowrite_any || write_any;
+      claimed_r <= nowrite_any ? nowrite_grant : (write_any ? write_first : '0);
     end
   end
 
@@ -359,12 +405,35 @@ module vb_dma_wr_take
   // Entries are counted from the queue stage, so the held FIFO never holds a
   // record that finds the table full. Every tenant keeps TENANT_ENTRIES_KEPT
   // entries and the rest are shared up to TENANT_ENTRIES_MAX per tenant. The
-  // limits are registered from the next counts, so the pick sees them exactly.
-  assign take_shared = queue_take && entries_kept_r[take_tenant] &&
-      !(i_retire_valid && (i_retire_tenant == take_tenant));
-  assign retire_shared = i_retire_valid &&
-      (32'(tenant_entries_r[i_retire_tenant]) > TENANT_ENTRIES_KEPT) &&
-      !(queue_take && (i_retire_tenant == take_tenant));
+  // limit is registered as its three terms, and each term is formed for both
+  // outcomes of the take, so the queue stage's tenant only selects between
+  // results that are ready and the pick still sees every take before it.
+  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_entries
+    logic [ENTRY_COUNT_W-1:0] entries_stay;
+    logic [ENTRY_COUNT_W-1:0] entries_up;
+
+    assign entries_over_kept[t] = 32'(tenant_entries_r[t]) > TENANT_ENTRIES_KEPT;
+    assign entries_stay = tenant_entries_r[t] - ENTRY_COUNT_W'(retire_hit[t]);
+    assign entries_up = tenant_entries_r[t] + ENTRY_COUNT_W'(1) - ENTRY_COUNT_W'(retire_hit[t]);
+
+    assign tenant_entries_nxt[t] = take_hit[t] ? entries_up : entries_stay;
+    assign entries_kept_nxt[t] = take_hit[t] ? (32'(entries_up) >= TENANT_ENTRIES_KEPT) :
+        (32'(entries_stay) >= TENANT_ENTRIES_KEPT);
+    assign entries_at_max_nxt[t] = take_hit[t] ? (32'(entries_up) >= TENANT_ENTRIES_MAX) :
+        (32'(entries_stay) >= TENANT_ENTRIES_MAX);
+
+    // A take and a retirement of the same tenant leave the shared count as
+    // it is, so the take is counted as shared exactly when the retirement is.
+    assign share_on_take[t] = retire_hit[t] ? entries_over_kept[t] : entries_kept_r[t];
+  end
+
+  assign take_shared = (take_hit & share_on_take) != '0;
+  assign retire_shared = (retire_hit & entries_over_kept) != '0;
+  assign shared_stay = shared_entries_r - ENTRY_COUNT_W'(retire_shared);
+  assign shared_up = shared_entries_r + ENTRY_COUNT_W'(1) - ENTRY_COUNT_W'(retire_shared);
+  assign shared_entries_nxt = take_shared ? shared_up : shared_stay;
+  assign shared_full_nxt = take_shared ? (32'(shared_up) >= SHARED_ENTRIES) :
+      (32'(shared_stay) >= SHARED_ENTRIES);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -373,22 +442,18 @@ module vb_dma_wr_take
       end
       shared_entries_r <= '0;
       entries_kept_r <= '0;
-      entry_limit_r <= '0;
+      entries_at_max_r <= '0;
+      shared_full_r <= 1'b0;
     end else begin
-      logic [ENTRY_COUNT_W-1:0] shared;
-      shared = shared_entries_r + ENTRY_COUNT_W'(take_shared) - ENTRY_COUNT_W'(retire_shared);
-      shared_entries_r <= shared;
-      for (int t = 0; t < NUM_TENANTS; t++) begin
-        logic [ENTRY_COUNT_W-1:0] entries;
-        entries = tenant_entries_r[t] + ENTRY_COUNT_W'(queue_take && (take_tenant == tenant_t'(t))) -
-            ENTRY_COUNT_W'(i_retire_valid && (i_retire_tenant == tenant_t'(t)));
-        tenant_entries_r[t] <= entries;
-        entries_kept_r[t] <= 32'(entries) >= TENANT_ENTRIES_KEPT;
-        entry_limit_r[t] <= (32'(entries) >= TENANT_ENTRIES_MAX) ||
-            ((32'(entries) >= TENANT_ENTRIES_KEPT) && (32'(shared) >= SHARED_ENTRIES));
-      end
+      tenant_entries_r <= tenant_entries_nxt;
+      shared_entries_r <= shared_entries_nxt;
+      entries_kept_r <= entries_kept_nxt;
+      entries_at_max_r <= entries_at_max_nxt;
+      shared_full_r <= shared_full_nxt;
     end
   end
+
+  assign entry_limit = entries_at_max_r | (entries_kept_r & {NUM_TENANTS{shared_full_r}});
 
   // Writing records are counted from the take until the mapper accepts their
   // request, and again from their first segment until the segment that ends
@@ -588,12 +653,30 @@ module vb_dma_wr_take
       queue_load && queue_write |-> 32'(flight_r) < WRITE_FLIGHT_MAX);
   a_take_below_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      queue_take |-> !entry_limit_r[take_tenant]);
+      queue_take |-> !entry_limit[take_tenant]);
+  a_nowrite_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      nowrite_grant
+  ) && ((nowrite_grant & ~nowrite_open) == '0) && (nowrite_any == (nowrite_grant != '0)));
+  a_nowrite_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((nowrite_mask_r << 1) & ~nowrite_mask_r) == '0);
+  a_claimed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      claimed_r == (pick_valid_r ? MAX_QUEUES'(1) << pick_queue_r : '0));
+  a_take_hit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take_hit == (queue_take ? NUM_TENANTS'(1) << take_tenant : '0));
 
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_tenant_checks
     a_entries_max :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         32'(tenant_entries_r[t]) <= TENANT_ENTRIES_MAX);
+    a_entry_limit_terms :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        entry_limit[t] == ((32'(tenant_entries_r[t]) >= TENANT_ENTRIES_MAX) ||
+        ((32'(tenant_entries_r[t]) >= TENANT_ENTRIES_KEPT) &&
+        (32'(shared_entries_r) >= SHARED_ENTRIES))));
     a_entries_counted :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         32'(tenant_entries_r[t]) == entries_past_r[t] +
