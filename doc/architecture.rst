@@ -735,10 +735,14 @@ TENANT_ENTRIES_MAX       80      entries one tenant may hold
 
 A tenant that holds at least TENANT_ENTRIES_KEPT entries while the shared
 entries are used up, or that holds TENANT_ENTRIES_MAX, is left out of both the
-writing and the no-write pick of the take. The limits are registered from the
-next counts, so every pick sees the one before it. The counted records never
-exceed the 160 entries, so a record that reaches the in-order held FIFO always
-finds a free entry and never stops the records of another tenant behind it.
+writing and the no-write pick of the take. The three terms of the limit (at
+TENANT_ENTRIES_KEPT, at TENANT_ENTRIES_MAX, shared entries used up) are
+registered from the next counts, so every pick sees the one before it. Each
+term is formed for both outcomes of the queue stage, and the taken tenant only
+selects between them, which keeps the counters off the path through the pick.
+The counted records never exceed the 160 entries, so a record that reaches the
+in-order held FIFO always finds a free entry and never stops the records of
+another tenant behind it.
 A tenant whose chunks wait for a slow response holds at most half the table,
 and the other half is left to the other tenants. Every tenant keeps its four
 entries even when several tenants wait at once, so its retirement never stops,

@@ -141,7 +141,8 @@ Figures at 533 MHz. Each row names the target that measured it.
 | Round-key cache, 16 entries, two pipes | +129 ps slack, 98,381 cells | met, cells over the 60,000 planned | `make synth UNIT=vb_keycache FILELIST="rtl/common/common.f rtl/sm4/sm4.f rtl/keycache/keycache.f"` |
 | GHASH unit | +677 ps slack, 39,395 cells | met | `make synth UNIT=vb_ghash` |
 | Scheduler alone, 8 queues, one pipe, room flags registered | +27.8 ps slack, 19,320 cells, worst path from a cap input through the cap change check and both picks | met | `make synth UNIT=vb_sched PARAMS="NUM_QUEUES=8 NUM_PIPES=1"` |
-| Write engine take, with the per-tenant record limit | +194.7 ps slack | met | `make synth UNIT=vb_dma_wr_take` |
+| Write engine take, with the per-tenant record limit, two pipes | +416.3 ps slack flat (59,648 cells), +362.8 ps with the hierarchy kept (61,020 cells) | met | `make synth UNIT=vb_dma_wr_take`, and with `HIERARCHY=1` |
+| Write engine take, one pipe as in the small whole build, hierarchy kept | +252.5 ps slack, 41,517 cells | met | `make synth UNIT=vb_dma_wr_take HIERARCHY=1 PARAMS="NUM_PIPES=1"` |
 | Write engine record table, 160 entries | +525.2 ps slack, 53,784 cells | met | `make synth UNIT=vb_dma_records` |
 | Default whole build, hierarchy kept, tree before the inline port and the write engine change | 1,396,065 cells, -641.0 ps worst slack in vb_sched, missed | met | `make synth UNIT=vb_top HIERARCHY=1` |
 | Small whole build, hierarchy kept | 686,431 cells, -307.9 ps in the write engine take and -168.0 ps in vb_sched, missed | met | `make synth UNIT=vb_top HIERARCHY=1 SYNTH_NAME=vb_top_small PARAMS="..."` (see Layout) |
