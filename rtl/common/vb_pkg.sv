@@ -16,6 +16,7 @@ package vb_pkg;
   localparam int unsigned MAX_PIPES = 2;
   localparam int unsigned PIPE_W = 1;
   localparam int unsigned RING_IDX_W = 16;
+  localparam int unsigned RING_LOG2_W = 4;
 
   // cipher
   localparam int unsigned ROUNDS = 32;
@@ -87,6 +88,7 @@ package vb_pkg;
   typedef logic [DATA_W-1:0] beat_t;
   typedef logic [STRB_W-1:0] strb_t;
   typedef logic [RING_IDX_W-1:0] ring_idx_t;
+  typedef logic [RING_LOG2_W-1:0] ring_log2_t;
   typedef logic [CHUNK_LEN_W-1:0] chunk_len_t;
   typedef logic [READ_TAG_W-1:0] read_tag_t;
   typedef logic [CTRL_TAG_W-1:0] ctrl_tag_t;

@@ -12,8 +12,15 @@ module vb_desc
     input  logic                          i_clk,
     input  logic                          i_rst_n,
     // configuration and control
-    input  queue_cfg_t                    i_queue_cfg       [ NUM_QUEUES],
-    input  tenant_cfg_t                   i_tenant_cfg      [NUM_TENANTS],
+    input  logic        [ NUM_QUEUES-1:0] i_queue_enable,
+    input  addr_t                         i_queue_sq_base   [ NUM_QUEUES],
+    input  addr_t                         i_queue_cq_base   [ NUM_QUEUES],
+    input  ring_log2_t                    i_queue_sq_log2   [ NUM_QUEUES],
+    input  ring_log2_t                    i_queue_cq_log2   [ NUM_QUEUES],
+    input  ring_idx_t                     i_queue_sq_tail   [ NUM_QUEUES],
+    input  ring_idx_t                     i_queue_cq_head   [ NUM_QUEUES],
+    input  tenant_t                       i_queue_tenant    [ NUM_QUEUES],
+    input  logic        [ CAP_JOBS_W-1:0] i_tenant_cap_jobs [NUM_TENANTS],
     input  logic                          i_engine_enable,
     input  logic        [ NUM_QUEUES-1:0] i_abort_req,
     input  logic        [ NUM_QUEUES-1:0] i_queue_discard,
@@ -279,8 +286,12 @@ module vb_desc
   ) u_fetch (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
-      .i_queue_cfg       (i_queue_cfg),
-      .i_tenant_cfg      (i_tenant_cfg),
+      .i_queue_enable    (i_queue_enable),
+      .i_queue_sq_base   (i_queue_sq_base),
+      .i_queue_sq_log2   (i_queue_sq_log2),
+      .i_queue_sq_tail   (i_queue_sq_tail),
+      .i_queue_tenant    (i_queue_tenant),
+      .i_tenant_cap_jobs (i_tenant_cap_jobs),
       .i_engine_enable   (i_engine_enable),
       .i_queue_discard   (i_queue_discard),
       .i_queue_clear     (i_queue_clear),
@@ -642,7 +653,10 @@ module vb_desc
   ) u_cmpl (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_queue_cfg      (i_queue_cfg),
+      .i_queue_cq_base  (i_queue_cq_base),
+      .i_queue_sq_log2  (i_queue_sq_log2),
+      .i_queue_cq_log2  (i_queue_cq_log2),
+      .i_queue_cq_head  (i_queue_cq_head),
       .i_abort_req      (i_abort_req),
       .i_queue_discard  (i_queue_discard),
       .i_discard_settled(discard_settled),
@@ -700,7 +714,7 @@ module vb_desc
         active = (queue_jobs[q] != '0) || read_busy[q] || write_busy[q];
         queue_idle_r[q] <= !active;
         if (active) begin
-          busy[i_queue_cfg[q].tenant] = 1'b1;
+          busy[i_queue_tenant[q]] = 1'b1;
         end
       end
       tenant_busy_r <= busy;

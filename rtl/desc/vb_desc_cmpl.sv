@@ -9,7 +9,10 @@ module vb_desc_cmpl
 ) (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
-    input  queue_cfg_t                  i_queue_cfg      [NUM_QUEUES],
+    input  addr_t                       i_queue_cq_base  [NUM_QUEUES],
+    input  ring_log2_t                  i_queue_sq_log2  [NUM_QUEUES],
+    input  ring_log2_t                  i_queue_cq_log2  [NUM_QUEUES],
+    input  ring_idx_t                   i_queue_cq_head  [NUM_QUEUES],
     input  logic       [NUM_QUEUES-1:0] i_abort_req,
     input  logic       [NUM_QUEUES-1:0] i_queue_discard,
     input  logic       [NUM_QUEUES-1:0] i_discard_settled,
@@ -137,9 +140,9 @@ module vb_desc_cmpl
 
   // per-queue conditions
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
-    assign cq_mask[q] = ring_idx_t'((17'd1 << i_queue_cfg[q].cq_log2) - 1'b1);
+    assign cq_mask[q] = ring_idx_t'((17'd1 << i_queue_cq_log2[q]) - 1'b1);
     assign no_write[q] = i_queue_error[q] || (i_queue_discard[q] && !i_abort_req[q]);
-    assign room[q] = (((cq_tail_r[q] + 1'b1) & cq_mask[q]) != (i_queue_cfg[q].cq_head & cq_mask[q]));
+    assign room[q] = (((cq_tail_r[q] + 1'b1) & cq_mask[q]) != (i_queue_cq_head[q] & cq_mask[q]));
     assign eligible[q] = check_r[q] && (i_jobs[q] != '0) && (no_write[q] || (room[q] && tag_free));
   end
 
@@ -194,7 +197,7 @@ module vb_desc_cmpl
   assign tag_free = (tag_busy_r != '1);
 
   // run limits: ring room, 256-byte line of the ring, ring end, sixteen entries
-  assign prep_free = (i_queue_cfg[q_r].cq_head - cq_tail_r[q_r] - 1'b1) & cq_mask[q_r];
+  assign prep_free = (i_queue_cq_head[q_r] - cq_tail_r[q_r] - 1'b1) & cq_mask[q_r];
   assign prep_to_end = {1'b0, cq_mask[q_r]} - {1'b0, cq_tail_r[q_r]} + 1'b1;
 
   always_comb begin
@@ -279,10 +282,10 @@ module vb_desc_cmpl
         q_settled_r <= i_discard_settled[q_r];
         q_tail_r <= cq_tail_r[q_r];
         q_cq_mask_r <= cq_mask[q_r];
-        q_sq_mask_r <= ring_idx_t'((17'd1 << i_queue_cfg[q_r].sq_log2) - 1'b1);
+        q_sq_mask_r <= ring_idx_t'((17'd1 << i_queue_sq_log2[q_r]) - 1'b1);
         q_sq_idx_r <= sq_idx_r[q_r];
         q_phase_r <= phase_r[q_r];
-        q_base_r <= i_queue_cfg[q_r].cq_base;
+        q_base_r <= i_queue_cq_base[q_r];
         limit_r <= prep_limit;
         count_r <= '0;
         walk_job_r <= i_head[q_r];

@@ -6,57 +6,61 @@ module vb_desc_fetch
     parameter int unsigned NUM_JOBS = 256,
     localparam int unsigned COUNT_W = $clog2(NUM_JOBS + 1)
 ) (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  queue_cfg_t                    i_queue_cfg       [    NUM_QUEUES],
-    input  tenant_cfg_t                   i_tenant_cfg      [   NUM_TENANTS],
-    input  logic                          i_engine_enable,
-    input  logic        [ NUM_QUEUES-1:0] i_queue_discard,
-    input  logic        [ NUM_QUEUES-1:0] i_queue_clear,
-    input  logic        [ NUM_QUEUES-1:0] i_error_set,
-    input  logic                          i_head_valid,
-    input  queue_t                        i_head_queue,
-    input  logic        [            2:0] i_head_count,
-    output ring_idx_t                     o_sq_head         [    NUM_QUEUES],
-    output logic        [ NUM_QUEUES-1:0] o_queue_error,
-    output logic        [ NUM_QUEUES-1:0] o_restart,
-    output logic        [ NUM_QUEUES-1:0] o_has_work,
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic       [ NUM_QUEUES-1:0] i_queue_enable,
+    input  addr_t                        i_queue_sq_base   [    NUM_QUEUES],
+    input  ring_log2_t                   i_queue_sq_log2   [    NUM_QUEUES],
+    input  ring_idx_t                    i_queue_sq_tail   [    NUM_QUEUES],
+    input  tenant_t                      i_queue_tenant    [    NUM_QUEUES],
+    input  logic       [ CAP_JOBS_W-1:0] i_tenant_cap_jobs [   NUM_TENANTS],
+    input  logic                         i_engine_enable,
+    input  logic       [ NUM_QUEUES-1:0] i_queue_discard,
+    input  logic       [ NUM_QUEUES-1:0] i_queue_clear,
+    input  logic       [ NUM_QUEUES-1:0] i_error_set,
+    input  logic                         i_head_valid,
+    input  queue_t                       i_head_queue,
+    input  logic       [            2:0] i_head_count,
+    output ring_idx_t                    o_sq_head         [    NUM_QUEUES],
+    output logic       [ NUM_QUEUES-1:0] o_queue_error,
+    output logic       [ NUM_QUEUES-1:0] o_restart,
+    output logic       [ NUM_QUEUES-1:0] o_has_work,
     // job table
-    input  logic        [    COUNT_W-1:0] i_jobs            [    NUM_QUEUES],
-    input  logic        [    COUNT_W-1:0] i_shared_free,
-    input  logic        [    COUNT_W-1:0] i_shared_used     [   NUM_TENANTS],
+    input  logic       [    COUNT_W-1:0] i_jobs            [    NUM_QUEUES],
+    input  logic       [    COUNT_W-1:0] i_shared_free,
+    input  logic       [    COUNT_W-1:0] i_shared_used     [   NUM_TENANTS],
     // work admitted and cut
-    input  logic                          i_charge_valid,
-    input  queue_t                        i_charge_queue,
-    input  ahead_t                        i_charge_bytes,
-    input  logic        [    CLASS_W-1:0] i_charge_class,
-    input  logic                          i_release_valid,
-    input  queue_t                        i_release_queue,
-    input  ahead_t                        i_release_bytes,
-    input  logic                          i_alloc_ready,
-    input  job_t                          i_alloc_job,
-    output logic                          o_alloc_valid,
-    output queue_t                        o_alloc_queue,
-    output tenant_t                       o_alloc_tenant,
+    input  logic                         i_charge_valid,
+    input  queue_t                       i_charge_queue,
+    input  ahead_t                       i_charge_bytes,
+    input  logic       [    CLASS_W-1:0] i_charge_class,
+    input  logic                         i_release_valid,
+    input  queue_t                       i_release_queue,
+    input  ahead_t                       i_release_bytes,
+    input  logic                         i_alloc_ready,
+    input  job_t                         i_alloc_job,
+    output logic                         o_alloc_valid,
+    output queue_t                       o_alloc_queue,
+    output tenant_t                      o_alloc_tenant,
     // control read tags
-    input  logic        [ NUM_QUEUES-1:0] i_queue_reads_ok,
-    input  logic        [NUM_TENANTS-1:0] i_tenant_reads_ok,
-    input  logic                          i_prio_tag_avail,
-    input  ctrl_tag_t                     i_prio_tag,
-    input  logic                          i_shared_tag_avail,
-    input  ctrl_tag_t                     i_shared_tag,
-    output logic                          o_claim_valid,
-    output ctrl_tag_t                     o_claim_tag,
-    output queue_t                        o_claim_queue,
-    output tenant_t                       o_claim_tenant,
+    input  logic       [ NUM_QUEUES-1:0] i_queue_reads_ok,
+    input  logic       [NUM_TENANTS-1:0] i_tenant_reads_ok,
+    input  logic                         i_prio_tag_avail,
+    input  ctrl_tag_t                    i_prio_tag,
+    input  logic                         i_shared_tag_avail,
+    input  ctrl_tag_t                    i_shared_tag,
+    output logic                         o_claim_valid,
+    output ctrl_tag_t                    o_claim_tag,
+    output queue_t                       o_claim_queue,
+    output tenant_t                      o_claim_tenant,
     // descriptor read
-    output logic                          o_req_valid,
-    input  logic                          i_req_ready,
-    output ctrl_tag_t                     o_req_tag,
-    output addr_t                         o_req_addr,
-    output logic        [            2:0] o_req_count,
-    output tenant_t                       o_req_tenant,
-    output job_t                          o_req_jobs        [DESC_PER_FETCH]
+    output logic                         o_req_valid,
+    input  logic                         i_req_ready,
+    output ctrl_tag_t                    o_req_tag,
+    output addr_t                        o_req_addr,
+    output logic       [            2:0] o_req_count,
+    output tenant_t                      o_req_tenant,
+    output job_t                         o_req_jobs        [DESC_PER_FETCH]
 );
 
   localparam int unsigned QIDX_W = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1;
@@ -177,22 +181,22 @@ module vb_desc_fetch
 
   // queue state
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
-    assign size_mask[q] = ring_idx_t'((17'd1 << i_queue_cfg[q].sq_log2) - 1'b1);
-    assign o_restart[q] = i_queue_cfg[q].enable && !enable_r[q];
-    assign fetch_ok[q] = i_engine_enable && i_queue_cfg[q].enable && enable_r[q] && !error_r[q]
-        && !i_queue_discard[q] && (ptr_r[q] != (i_queue_cfg[q].sq_tail & size_mask[q]));
+    assign size_mask[q] = ring_idx_t'((17'd1 << i_queue_sq_log2[q]) - 1'b1);
+    assign o_restart[q] = i_queue_enable[q] && !enable_r[q];
+    assign fetch_ok[q] = i_engine_enable && i_queue_enable[q] && enable_r[q] && !error_r[q]
+        && !i_queue_discard[q] && (ptr_r[q] != (i_queue_sq_tail[q] & size_mask[q]));
     assign few_jobs[q] = i_jobs[q] < COUNT_W'(FAIR_JOBS);
     assign shared_ok[q] = fetch_ok[q] && ahead_ok_r[q] && (i_jobs[q] < COUNT_W'(QUEUE_JOBS_MAX))
-        && i_queue_reads_ok[q] && i_tenant_reads_ok[i_queue_cfg[q].tenant]
-        && ((i_jobs[q] == '0) || ((i_shared_free != '0) && tenant_room[i_queue_cfg[q].tenant]));
+        && i_queue_reads_ok[q] && i_tenant_reads_ok[i_queue_tenant[q]]
+        && ((i_jobs[q] == '0) || ((i_shared_free != '0) && tenant_room[i_queue_tenant[q]]));
     assign prio_req[q] = fetch_ok[q] && (i_jobs[q] == '0);
     assign low_req[q] = shared_ok[q] && few_jobs[q];
     assign norm_req[q] = shared_ok[q] && !few_jobs[q];
   end
 
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_tenant
-    assign tenant_room[t] = (i_tenant_cfg[t].cap_jobs == '0)
-        || (i_shared_used[t] < COUNT_W'(i_tenant_cfg[t].cap_jobs));
+    assign tenant_room[t] = (i_tenant_cap_jobs[t] == '0)
+        || (i_shared_used[t] < COUNT_W'(i_tenant_cap_jobs[t]));
   end
 
   always_ff @(posedge i_clk) begin
@@ -205,7 +209,7 @@ module vb_desc_fetch
       end
     end else begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        enable_r[q] <= i_queue_cfg[q].enable;
+        enable_r[q] <= i_queue_enable[q];
         if (o_restart[q]) begin
           error_r[q] <= 1'b0;
         end else if (i_error_set[q]) begin
@@ -275,7 +279,7 @@ module vb_desc_fetch
   assign o_claim_valid = take_prio || take_low || take_norm;
   assign o_claim_tag = take_prio ? i_prio_tag : i_shared_tag;
   assign o_claim_queue = queue_t'(pick_index);
-  assign o_claim_tenant = i_queue_cfg[pick_index].tenant;
+  assign o_claim_tenant = i_queue_tenant[pick_index];
 
   // work fetched ahead
   // Admissions, releases and requests each touch one queue per cycle. The
@@ -394,7 +398,7 @@ module vb_desc_fetch
   assign prep_avail = (tail_r - ptr_pick_r) & mask_r;
   assign prep_to_end = {1'b0, mask_r} - {1'b0, ptr_pick_r} + 1'b1;
   assign prep_page_slot = base_r[11:6] + ptr_pick_r[5:0];
-  assign cap_jobs = COUNT_W'(i_tenant_cfg[tenant_r].cap_jobs);
+  assign cap_jobs = COUNT_W'(i_tenant_cap_jobs[tenant_r]);
   assign shared_used = i_shared_used[tenant_r];
 
   always_comb begin
@@ -464,10 +468,10 @@ module vb_desc_fetch
     if (o_claim_valid) begin
       queue_r <= o_claim_queue;
       tag_r <= o_claim_tag;
-      tenant_r <= i_queue_cfg[pick_index].tenant;
-      base_r <= i_queue_cfg[pick_index].sq_base;
+      tenant_r <= i_queue_tenant[pick_index];
+      base_r <= i_queue_sq_base[pick_index];
       mask_r <= size_mask[pick_index];
-      tail_r <= i_queue_cfg[pick_index].sq_tail & size_mask[pick_index];
+      tail_r <= i_queue_sq_tail[pick_index] & size_mask[pick_index];
       ptr_pick_r <= ptr_r[pick_index];
       empty_r <= (i_jobs[pick_index] == '0);
       shared_free_r <= i_shared_free;
@@ -553,11 +557,11 @@ module vb_desc_fetch
   ));
   a_release_covered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      release_valid_r && !charge_same && i_queue_cfg[release_queue_r].enable
+      release_valid_r && !charge_same && i_queue_enable[release_queue_r]
       && !i_queue_discard[release_queue_r] |-> release_bytes_r <= ahead_r[release_queue_r]);
   a_charge_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      charge_valid_r && i_queue_cfg[charge_queue_r].enable && !i_queue_discard[charge_queue_r]
+      charge_valid_r && i_queue_enable[charge_queue_r] && !i_queue_discard[charge_queue_r]
       |-> inflight_r[charge_queue_r] != '0);
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_check

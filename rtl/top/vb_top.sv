@@ -103,7 +103,15 @@ module vb_top
   // register block signals
   queue_cfg_t                   queue_cfg          [NUM_QUEUES];
   tenant_t                      queue_tenant       [NUM_QUEUES];
+  logic        [NUM_QUEUES-1:0] queue_enable;
+  addr_t                        queue_sq_base      [NUM_QUEUES];
+  addr_t                        queue_cq_base      [NUM_QUEUES];
+  ring_log2_t                   queue_sq_log2      [NUM_QUEUES];
+  ring_log2_t                   queue_cq_log2      [NUM_QUEUES];
+  ring_idx_t                    queue_sq_tail      [NUM_QUEUES];
+  ring_idx_t                    queue_cq_head      [NUM_QUEUES];
   tenant_cfg_t                  tenant_cfg         [NUM_TENANTS];
+  logic        [ CAP_JOBS_W-1:0] tenant_cap_jobs    [NUM_TENANTS];
   logic                         engine_enable;
   logic        [NUM_QUEUES-1:0] abort_req;
   logic        [NUM_TENANTS-1:0] treset_start;
@@ -365,8 +373,23 @@ module vb_top
       .o_err_irq      (o_err_irq)
   );
 
+  // configuration fields, each to the units that read it
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_tenant
     assign queue_tenant[q] = queue_cfg[q].tenant;
+  end
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_ring
+    assign queue_enable[q]  = queue_cfg[q].enable;
+    assign queue_sq_base[q] = queue_cfg[q].sq_base;
+    assign queue_cq_base[q] = queue_cfg[q].cq_base;
+    assign queue_sq_log2[q] = queue_cfg[q].sq_log2;
+    assign queue_cq_log2[q] = queue_cfg[q].cq_log2;
+    assign queue_sq_tail[q] = queue_cfg[q].sq_tail;
+    assign queue_cq_head[q] = queue_cfg[q].cq_head;
+  end
+
+  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_tenant_caps
+    assign tenant_cap_jobs[t]       = tenant_cfg[t].cap_jobs;
   end
 
   vb_err #(
@@ -407,8 +430,15 @@ module vb_top
   ) u_desc (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
-      .i_queue_cfg       (queue_cfg),
-      .i_tenant_cfg      (tenant_cfg),
+      .i_queue_enable    (queue_enable),
+      .i_queue_sq_base   (queue_sq_base),
+      .i_queue_cq_base   (queue_cq_base),
+      .i_queue_sq_log2   (queue_sq_log2),
+      .i_queue_cq_log2   (queue_cq_log2),
+      .i_queue_sq_tail   (queue_sq_tail),
+      .i_queue_cq_head   (queue_cq_head),
+      .i_queue_tenant    (queue_tenant),
+      .i_tenant_cap_jobs (tenant_cap_jobs),
       .i_engine_enable   (engine_enable),
       .i_abort_req       (abort_req),
       .i_queue_discard   (queue_discard),

@@ -95,6 +95,15 @@ module tb_vb_desc #(
   // dut ports
   queue_cfg_t                    queue_cfg        [ NUM_QUEUES];
   tenant_cfg_t                   tenant_cfg       [NUM_TENANTS];
+  logic        [ NUM_QUEUES-1:0] queue_enable;
+  addr_t                         queue_sq_base    [ NUM_QUEUES];
+  addr_t                         queue_cq_base    [ NUM_QUEUES];
+  ring_log2_t                    queue_sq_log2    [ NUM_QUEUES];
+  ring_log2_t                    queue_cq_log2    [ NUM_QUEUES];
+  ring_idx_t                     queue_sq_tail    [ NUM_QUEUES];
+  ring_idx_t                     queue_cq_head    [ NUM_QUEUES];
+  tenant_t                       queue_tenant     [ NUM_QUEUES];
+  logic        [ CAP_JOBS_W-1:0] tenant_cap_jobs  [NUM_TENANTS];
   logic                          engine_enable;
   logic        [ NUM_QUEUES-1:0] abort_req;
   logic        [ NUM_QUEUES-1:0] queue_discard;
@@ -158,6 +167,22 @@ module tb_vb_desc #(
   logic                          log_valid;
   log_event_t                    log_event;
 
+  // configuration fields the engine reads
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_cfg
+    assign queue_enable[q]  = queue_cfg[q].enable;
+    assign queue_sq_base[q] = queue_cfg[q].sq_base;
+    assign queue_cq_base[q] = queue_cfg[q].cq_base;
+    assign queue_sq_log2[q] = queue_cfg[q].sq_log2;
+    assign queue_cq_log2[q] = queue_cfg[q].cq_log2;
+    assign queue_sq_tail[q] = queue_cfg[q].sq_tail;
+    assign queue_cq_head[q] = queue_cfg[q].cq_head;
+    assign queue_tenant[q]  = queue_cfg[q].tenant;
+  end
+
+  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_tenant_cfg
+    assign tenant_cap_jobs[t] = tenant_cfg[t].cap_jobs;
+  end
+
   vb_desc #(
       .NUM_QUEUES(NUM_QUEUES),
       .NUM_PIPES (2),
@@ -165,8 +190,15 @@ module tb_vb_desc #(
   ) u_dut (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
-      .i_queue_cfg       (queue_cfg),
-      .i_tenant_cfg      (tenant_cfg),
+      .i_queue_enable    (queue_enable),
+      .i_queue_sq_base   (queue_sq_base),
+      .i_queue_cq_base   (queue_cq_base),
+      .i_queue_sq_log2   (queue_sq_log2),
+      .i_queue_cq_log2   (queue_cq_log2),
+      .i_queue_sq_tail   (queue_sq_tail),
+      .i_queue_cq_head   (queue_cq_head),
+      .i_queue_tenant    (queue_tenant),
+      .i_tenant_cap_jobs (tenant_cap_jobs),
       .i_engine_enable   (engine_enable),
       .i_abort_req       (abort_req),
       .i_queue_discard   (queue_discard),
