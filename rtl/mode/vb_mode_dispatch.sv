@@ -6,44 +6,44 @@ module vb_mode_dispatch
     parameter  int unsigned CACHE_ENTRIES  = 16,
     localparam int unsigned STREAM_INDEX_W = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1
 ) (
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
-    input  tenant_cfg_t                      i_tenant_cfg    [NUM_TENANTS],
-    input  logic        [   NUM_STREAMS-1:0] i_discard,
-    input  logic        [ CACHE_ENTRIES-1:0] i_entry_ready,
-    input  logic        [ CACHE_ENTRIES-1:0] i_entry_refused,
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic       [    CAP_PIPE_W-1:0] i_tenant_cap_pipe_slots[NUM_TENANTS],
+    input  logic       [   NUM_STREAMS-1:0] i_discard,
+    input  logic       [ CACHE_ENTRIES-1:0] i_entry_ready,
+    input  logic       [ CACHE_ENTRIES-1:0] i_entry_refused,
     // head chunks
-    input  head_load_t                       i_load_new,
-    input  head_load_t                       i_load_next,
-    input  logic        [   NUM_STREAMS-1:0] i_head_landed,
-    input  status_e                          i_head_status   [NUM_STREAMS],
-    output logic                             o_pop_valid,
-    output logic        [STREAM_INDEX_W-1:0] o_pop_stream,
+    input  head_load_t                      i_load_new,
+    input  head_load_t                      i_load_next,
+    input  logic       [   NUM_STREAMS-1:0] i_head_landed,
+    input  status_e                         i_head_status          [NUM_STREAMS],
+    output logic                            o_pop_valid,
+    output logic       [STREAM_INDEX_W-1:0] o_pop_stream,
     // output slot claims
-    input  logic                             i_out_avail,
-    input  out_t                             i_out_slot,
-    output logic                             o_out_claim,
-    output logic                             o_own_claim,
-    output out_t                             o_own_slot,
+    input  logic                            i_out_avail,
+    input  out_t                            i_out_slot,
+    output logic                            o_out_claim,
+    output logic                            o_own_claim,
+    output out_t                            o_own_slot,
     // pipe exits
-    input  logic                             i_exit_valid,
-    input  tenant_t                          i_exit_tenant,
+    input  logic                            i_exit_valid,
+    input  tenant_t                         i_exit_tenant,
     // xts unit tweaks
-    output logic                             o_tw_req_valid,
-    input  logic                             i_tw_req_ready,
-    output logic        [STREAM_INDEX_W-1:0] o_tw_req_stream,
-    output logic                             o_tw_req_first,
-    output land_t                            o_tw_req_land,
-    output tenant_t                          o_tw_req_tenant,
-    input  logic                             i_tw_done_valid,
-    input  logic        [STREAM_INDEX_W-1:0] i_tw_done_stream,
-    input  logic                             i_tw_none_valid,
-    input  logic        [STREAM_INDEX_W-1:0] i_tw_none_stream,
-    input  logic                             i_tw_fail_valid,
-    input  logic        [STREAM_INDEX_W-1:0] i_tw_fail_stream,
+    output logic                            o_tw_req_valid,
+    input  logic                            i_tw_req_ready,
+    output logic       [STREAM_INDEX_W-1:0] o_tw_req_stream,
+    output logic                            o_tw_req_first,
+    output land_t                           o_tw_req_land,
+    output tenant_t                         o_tw_req_tenant,
+    input  logic                            i_tw_done_valid,
+    input  logic       [STREAM_INDEX_W-1:0] i_tw_done_stream,
+    input  logic                            i_tw_none_valid,
+    input  logic       [STREAM_INDEX_W-1:0] i_tw_none_stream,
+    input  logic                            i_tw_fail_valid,
+    input  logic       [STREAM_INDEX_W-1:0] i_tw_fail_stream,
     // issue, one cycle after the pick
-    output issue_t                           o_issue,
-    output logic        [   NUM_TENANTS-1:0] o_tenant_busy
+    output issue_t                          o_issue,
+    output logic       [   NUM_TENANTS-1:0] o_tenant_busy
 );
 
   // A block picked in cycle t enters the pipe in cycle t+4 and returns in
@@ -521,7 +521,7 @@ module vb_mode_dispatch
       discard_r <= i_discard;
       claim_req_r <= claim_req;
       for (int t = 0; t < NUM_TENANTS; t++) begin
-        cap_r[t] <= i_tenant_cfg[t].cap_pipe_slots;
+        cap_r[t] <= i_tenant_cap_pipe_slots[t];
       end
     end
   end

@@ -96,7 +96,7 @@ module fv_order
   entry_t                           exit_entry_r;
 
   // unit connections
-  tenant_cfg_t                      tenant_cfg         [NUM_TENANTS];
+  logic        [      CAP_PIPE_W-1:0] tenant_cap_pipe_slots [NUM_TENANTS];
   chunk_t                           chunk;
   job_params_t                      chunk_params;
   logic                             land_valid;
@@ -172,9 +172,9 @@ module fv_order
   // environment
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      tenant_cfg[t] = '0;
+      tenant_cap_pipe_slots[t] = '0;
       if (t < 2) begin
-        tenant_cfg[t].cap_pipe_slots = CAP_PIPE_W'(i_cap[t]);
+        tenant_cap_pipe_slots[t] = CAP_PIPE_W'(i_cap[t]);
       end
     end
   end
@@ -229,57 +229,57 @@ module fv_order
       .PIPE_INDEX   (0),
       .CACHE_ENTRIES(CACHE_ENTRIES)
   ) u_mode (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_tenant_cfg      (tenant_cfg),
-      .i_queue_discard   ('0),
-      .i_inline_discard  (1'b0),
-      .i_chunk_inline    (1'b0),
-      .i_chunk_out       ('0),
-      .o_tenant_busy     (tenant_busy),
-      .i_chunk_valid     (accept),
-      .i_chunk           (chunk),
-      .i_chunk_params    (chunk_params),
-      .i_land_valid      (land_valid),
-      .i_land_slot       (land_slot),
-      .i_land_status     (land_status),
-      .o_land_rd_valid   (land_rd_valid),
-      .o_land_rd_slot    (land_rd_slot),
-      .o_land_rd_offset  (land_rd_offset),
-      .i_land_rd_data    ('0),
-      .o_land_free_valid (land_free_valid),
-      .o_land_free_slot  (land_free_slot),
-      .o_land_free_tenant(land_free_tenant),
-      .i_out_avail       (out_avail),
-      .i_out_slot        (out_slot),
-      .o_out_claim       (out_claim),
-      .o_out_wr_valid    (out_wr_valid),
-      .o_out_wr_slot     (out_wr_slot),
-      .o_out_wr_block    (out_wr_block),
-      .o_out_wr_data     (out_wr_data),
-      .o_out_done_valid  (out_done_valid),
-      .o_out_done        (out_done),
-      .i_entry_ready     (i_entry_ready),
-      .i_entry_refused   ('0),
-      .o_unpin_valid     (unpin_valid),
-      .o_unpin_entry     (unpin_entry),
-      .o_h_rd_entry      (),
-      .i_h               ('0),
-      .o_pipe_slot       (pipe_in),
-      .o_pipe_block      (pipe_in_block),
-      .o_pipe_side       (pipe_in_side),
-      .i_pipe_slot       (pipe_out),
-      .i_pipe_block      ('0),
-      .i_pipe_side       ('0),
-      .o_tk_rd_valid     (),
-      .i_tk_rd_ready     (1'b0),
-      .o_tk_rd_slot      (),
-      .i_tk_rd_data_valid(1'b0),
-      .o_tk_rd_tenant    (),
-      .i_tk_rd_data      ('0),
-      .i_tk_rd_error     (1'b0),
-      .o_tk_pending      (),
-      .o_tk_answer       ()
+      .i_clk                  (i_clk),
+      .i_rst_n                (i_rst_n),
+      .i_tenant_cap_pipe_slots(tenant_cap_pipe_slots),
+      .i_queue_discard        ('0),
+      .i_inline_discard       (1'b0),
+      .i_chunk_inline         (1'b0),
+      .i_chunk_out            ('0),
+      .o_tenant_busy          (tenant_busy),
+      .i_chunk_valid          (accept),
+      .i_chunk                (chunk),
+      .i_chunk_params         (chunk_params),
+      .i_land_valid           (land_valid),
+      .i_land_slot            (land_slot),
+      .i_land_status          (land_status),
+      .o_land_rd_valid        (land_rd_valid),
+      .o_land_rd_slot         (land_rd_slot),
+      .o_land_rd_offset       (land_rd_offset),
+      .i_land_rd_data         ('0),
+      .o_land_free_valid      (land_free_valid),
+      .o_land_free_slot       (land_free_slot),
+      .o_land_free_tenant     (land_free_tenant),
+      .i_out_avail            (out_avail),
+      .i_out_slot             (out_slot),
+      .o_out_claim            (out_claim),
+      .o_out_wr_valid         (out_wr_valid),
+      .o_out_wr_slot          (out_wr_slot),
+      .o_out_wr_block         (out_wr_block),
+      .o_out_wr_data          (out_wr_data),
+      .o_out_done_valid       (out_done_valid),
+      .o_out_done             (out_done),
+      .i_entry_ready          (i_entry_ready),
+      .i_entry_refused        ('0),
+      .o_unpin_valid          (unpin_valid),
+      .o_unpin_entry          (unpin_entry),
+      .o_h_rd_entry           (),
+      .i_h                    ('0),
+      .o_pipe_slot            (pipe_in),
+      .o_pipe_block           (pipe_in_block),
+      .o_pipe_side            (pipe_in_side),
+      .i_pipe_slot            (pipe_out),
+      .i_pipe_block           ('0),
+      .i_pipe_side            ('0),
+      .o_tk_rd_valid          (),
+      .i_tk_rd_ready          (1'b0),
+      .o_tk_rd_slot           (),
+      .i_tk_rd_data_valid     (1'b0),
+      .o_tk_rd_tenant         (),
+      .i_tk_rd_data           ('0),
+      .i_tk_rd_error          (1'b0),
+      .o_tk_pending           (),
+      .o_tk_answer            ()
   );
 
   // The pipe is a fixed delay of the slot tags, its blocks are cut.

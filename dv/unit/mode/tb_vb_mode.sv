@@ -84,7 +84,7 @@ module tb_vb_mode;
   // clock, reset and DUT ports
   logic                            clk;
   logic                            rst_n = 1'b0;
-  tenant_cfg_t                     tenant_cfg              [NUM_TENANTS];
+  logic        [   CAP_PIPE_W-1:0] tenant_cap_pipe_slots   [NUM_TENANTS];
   logic        [   NUM_QUEUES-1:0] queue_discard = '0;
   logic        [  NUM_TENANTS-1:0] tenant_busy;
   logic                            chunk_valid = 1'b0;
@@ -136,57 +136,57 @@ module tb_vb_mode;
       .PIPE_INDEX   (PIPE_INDEX),
       .CACHE_ENTRIES(CACHE_ENTRIES)
   ) u_dut (
-      .i_clk             (clk),
-      .i_rst_n           (rst_n),
-      .i_tenant_cfg      (tenant_cfg),
-      .i_queue_discard   (queue_discard),
-      .i_inline_discard  (1'b0),
-      .i_chunk_inline    (1'b0),
-      .i_chunk_out       ('0),
-      .o_tenant_busy     (tenant_busy),
-      .i_chunk_valid     (chunk_valid),
-      .i_chunk           (chunk),
-      .i_chunk_params    (chunk_params),
-      .i_land_valid      (land_valid),
-      .i_land_slot       (land_slot),
-      .i_land_status     (land_status),
-      .o_land_rd_valid   (land_rd_valid),
-      .o_land_rd_slot    (land_rd_slot),
-      .o_land_rd_offset  (land_rd_offset),
-      .i_land_rd_data    (land_rd_data),
-      .o_land_free_valid (land_free_valid),
-      .o_land_free_slot  (land_free_slot),
-      .o_land_free_tenant(land_free_tenant),
-      .i_out_avail       (out_avail),
-      .i_out_slot        (out_slot),
-      .o_out_claim       (out_claim),
-      .o_out_wr_valid    (out_wr_valid),
-      .o_out_wr_slot     (out_wr_slot),
-      .o_out_wr_block    (out_wr_block),
-      .o_out_wr_data     (out_wr_data),
-      .o_out_done_valid  (out_done_valid),
-      .o_out_done        (out_done),
-      .i_entry_ready     (entry_ready),
-      .i_entry_refused   (entry_refused),
-      .o_unpin_valid     (unpin_valid),
-      .o_unpin_entry     (unpin_entry),
-      .o_h_rd_entry      (h_rd_entry),
-      .i_h               (h),
-      .o_pipe_slot       (pipe_in_slot),
-      .o_pipe_block      (pipe_in_block),
-      .o_pipe_side       (pipe_in_side),
-      .i_pipe_slot       (pipe_out_slot),
-      .i_pipe_block      (pipe_out_block),
-      .i_pipe_side       (pipe_out_side),
-      .o_tk_rd_valid     (tk_rd_valid),
-      .i_tk_rd_ready     (tk_rd_ready),
-      .o_tk_rd_slot      (tk_rd_slot),
-      .o_tk_rd_tenant    (tk_rd_tenant),
-      .i_tk_rd_data_valid(tk_rd_data_valid),
-      .i_tk_rd_data      (tk_rd_data),
-      .i_tk_rd_error     (tk_rd_error),
-      .o_tk_pending      (tk_pending),
-      .o_tk_answer       (tk_answer)
+      .i_clk                  (clk),
+      .i_rst_n                (rst_n),
+      .i_tenant_cap_pipe_slots(tenant_cap_pipe_slots),
+      .i_queue_discard        (queue_discard),
+      .i_inline_discard       (1'b0),
+      .i_chunk_inline         (1'b0),
+      .i_chunk_out            ('0),
+      .o_tenant_busy          (tenant_busy),
+      .i_chunk_valid          (chunk_valid),
+      .i_chunk                (chunk),
+      .i_chunk_params         (chunk_params),
+      .i_land_valid           (land_valid),
+      .i_land_slot            (land_slot),
+      .i_land_status          (land_status),
+      .o_land_rd_valid        (land_rd_valid),
+      .o_land_rd_slot         (land_rd_slot),
+      .o_land_rd_offset       (land_rd_offset),
+      .i_land_rd_data         (land_rd_data),
+      .o_land_free_valid      (land_free_valid),
+      .o_land_free_slot       (land_free_slot),
+      .o_land_free_tenant     (land_free_tenant),
+      .i_out_avail            (out_avail),
+      .i_out_slot             (out_slot),
+      .o_out_claim            (out_claim),
+      .o_out_wr_valid         (out_wr_valid),
+      .o_out_wr_slot          (out_wr_slot),
+      .o_out_wr_block         (out_wr_block),
+      .o_out_wr_data          (out_wr_data),
+      .o_out_done_valid       (out_done_valid),
+      .o_out_done             (out_done),
+      .i_entry_ready          (entry_ready),
+      .i_entry_refused        (entry_refused),
+      .o_unpin_valid          (unpin_valid),
+      .o_unpin_entry          (unpin_entry),
+      .o_h_rd_entry           (h_rd_entry),
+      .i_h                    (h),
+      .o_pipe_slot            (pipe_in_slot),
+      .o_pipe_block           (pipe_in_block),
+      .o_pipe_side            (pipe_in_side),
+      .i_pipe_slot            (pipe_out_slot),
+      .i_pipe_block           (pipe_out_block),
+      .i_pipe_side            (pipe_out_side),
+      .o_tk_rd_valid          (tk_rd_valid),
+      .i_tk_rd_ready          (tk_rd_ready),
+      .o_tk_rd_slot           (tk_rd_slot),
+      .o_tk_rd_tenant         (tk_rd_tenant),
+      .i_tk_rd_data_valid     (tk_rd_data_valid),
+      .i_tk_rd_data           (tk_rd_data),
+      .i_tk_rd_error          (tk_rd_error),
+      .o_tk_pending           (tk_pending),
+      .o_tk_answer            (tk_answer)
   );
 
   // test configuration
@@ -1315,9 +1315,8 @@ module tb_vb_mode;
     foreach (caps[t]) caps[t] = 0;
     foreach (discard_since[q]) discard_since[q] = -1;
     read_vectors(path);
-    foreach (tenant_cfg[t]) begin
-      tenant_cfg[t] = '0;
-      tenant_cfg[t].cap_pipe_slots = CAP_PIPE_W'(caps[t]);
+    foreach (tenant_cap_pipe_slots[t]) begin
+      tenant_cap_pipe_slots[t] = CAP_PIPE_W'(caps[t]);
     end
     cycle = 0;
     errors = 0;
