@@ -113,6 +113,7 @@ module vb_top
   tenant_cfg_t                  tenant_cfg         [NUM_TENANTS];
   logic        [ CAP_PIPE_W-1:0] tenant_cap_pipe_slots [NUM_TENANTS];
   logic        [ CAP_JOBS_W-1:0] tenant_cap_jobs    [NUM_TENANTS];
+  logic        [CAP_CACHE_W-1:0] tenant_cap_cache   [NUM_TENANTS];
   logic                         engine_enable;
   logic        [NUM_QUEUES-1:0] abort_req;
   logic        [NUM_TENANTS-1:0] treset_start;
@@ -392,6 +393,7 @@ module vb_top
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_tenant_caps
     assign tenant_cap_pipe_slots[t] = tenant_cfg[t].cap_pipe_slots;
     assign tenant_cap_jobs[t]       = tenant_cfg[t].cap_jobs;
+    assign tenant_cap_cache[t]      = tenant_cfg[t].cap_cache;
   end
 
   vb_err #(
@@ -615,7 +617,7 @@ module vb_top
   ) u_keycache (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
-      .i_tenant_cfg       (tenant_cfg),
+      .i_tenant_cap_cache (tenant_cap_cache),
       .i_pin_req_valid    (pin_req_valid),
       .i_pin_req_slot     (pin_req_slot),
       .i_pin_req_tenant   (pin_req_tenant),

@@ -123,7 +123,7 @@ module fv_ownership
   logic                              lemma_tweak;
 
   // cache and pipe connections
-  tenant_cfg_t                       tenant_cfg      [NUM_TENANTS];
+  logic         [ CAP_CACHE_W-1:0]   tenant_cap_cache [NUM_TENANTS];
   logic                              pin_req_valid;
   key_slot_t                         pin_req_slot;
   tenant_t                           pin_req_tenant;
@@ -221,9 +221,9 @@ module fv_ownership
   // two tenants of the owner map with arbitrary caps
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      tenant_cfg[t] = '0;
+      tenant_cap_cache[t] = '0;
       if (t < OWNERS) begin
-        tenant_cfg[t].cap_cache = i_cap[t];
+        tenant_cap_cache[t] = i_cap[t];
       end
     end
   end
@@ -509,7 +509,7 @@ module fv_ownership
   ) u_cache (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
-      .i_tenant_cfg       (tenant_cfg),
+      .i_tenant_cap_cache (tenant_cap_cache),
       .i_pin_req_valid    (pin_req_valid),
       .i_pin_req_slot     (pin_req_slot),
       .i_pin_req_tenant   (pin_req_tenant),

@@ -46,43 +46,43 @@ module tb_vb_sm4
   end
 
   // design
-  tenant_cfg_t                     tenant_cfg        [NUM_TENANTS];
-  logic                            pin_req_valid;
-  key_slot_t                       pin_req_slot;
-  tenant_t                         pin_req_tenant;
-  logic                            pin_ack;
-  entry_t                          pin_entry;
-  logic                            pin_commit;
-  logic                            commit_enable;
-  logic        [    NUM_PIPES-1:0] unpin_valid;
-  entry_t                          unpin_entry       [  NUM_PIPES];
-  logic        [CACHE_ENTRIES-1:0] entry_ready;
-  logic        [  NUM_TENANTS-1:0] tenant_busy;
-  entry_t                          rk_entry          [  NUM_PIPES] [ROUNDS];
-  logic                            rk_decrypt        [  NUM_PIPES] [ROUNDS];
-  word_t                           rk                [  NUM_PIPES] [ROUNDS];
-  entry_t                          h_rd_entry        [  NUM_PIPES];
-  block_t                          h                 [  NUM_PIPES];
-  logic                            key_rd_valid;
-  logic                            key_rd_ready;
-  key_slot_t                       key_rd_slot;
-  tenant_t                         key_rd_tenant;
-  logic                            key_rd_data_valid;
-  logic        [        KEY_W-1:0] key_rd_data;
-  logic                            key_rd_error;
-  logic        [CACHE_ENTRIES-1:0] entry_refused;
-  logic                            inval_valid;
-  key_slot_t                       inval_slot;
-  logic                            inval_done;
-  logic                            free_query_valid;
-  key_slot_t                       free_query_slot;
-  logic                            free_busy;
-  slot_t                           pipe_in_slot      [  NUM_PIPES];
-  block_t                          pipe_in_block     [  NUM_PIPES];
-  block_t                          pipe_in_side      [  NUM_PIPES];
-  slot_t                           pipe_out_slot     [  NUM_PIPES];
-  block_t                          pipe_out_block    [  NUM_PIPES];
-  block_t                          pipe_out_side     [  NUM_PIPES];
+  logic      [  CAP_CACHE_W-1:0] tenant_cap_cache  [NUM_TENANTS];
+  logic                          pin_req_valid;
+  key_slot_t                     pin_req_slot;
+  tenant_t                       pin_req_tenant;
+  logic                          pin_ack;
+  entry_t                        pin_entry;
+  logic                          pin_commit;
+  logic                          commit_enable;
+  logic      [    NUM_PIPES-1:0] unpin_valid;
+  entry_t                        unpin_entry       [  NUM_PIPES];
+  logic      [CACHE_ENTRIES-1:0] entry_ready;
+  logic      [  NUM_TENANTS-1:0] tenant_busy;
+  entry_t                        rk_entry          [  NUM_PIPES] [ROUNDS];
+  logic                          rk_decrypt        [  NUM_PIPES] [ROUNDS];
+  word_t                         rk                [  NUM_PIPES] [ROUNDS];
+  entry_t                        h_rd_entry        [  NUM_PIPES];
+  block_t                        h                 [  NUM_PIPES];
+  logic                          key_rd_valid;
+  logic                          key_rd_ready;
+  key_slot_t                     key_rd_slot;
+  tenant_t                       key_rd_tenant;
+  logic                          key_rd_data_valid;
+  logic      [        KEY_W-1:0] key_rd_data;
+  logic                          key_rd_error;
+  logic      [CACHE_ENTRIES-1:0] entry_refused;
+  logic                          inval_valid;
+  key_slot_t                     inval_slot;
+  logic                          inval_done;
+  logic                          free_query_valid;
+  key_slot_t                     free_query_slot;
+  logic                          free_busy;
+  slot_t                         pipe_in_slot      [  NUM_PIPES];
+  block_t                        pipe_in_block     [  NUM_PIPES];
+  block_t                        pipe_in_side      [  NUM_PIPES];
+  slot_t                         pipe_out_slot     [  NUM_PIPES];
+  block_t                        pipe_out_block    [  NUM_PIPES];
+  block_t                        pipe_out_side     [  NUM_PIPES];
 
   assign pin_commit = commit_enable && pin_ack;
 
@@ -93,7 +93,7 @@ module tb_vb_sm4
   ) u_keycache (
       .i_clk              (clk),
       .i_rst_n            (rst_n),
-      .i_tenant_cfg       (tenant_cfg),
+      .i_tenant_cap_cache (tenant_cap_cache),
       .i_pin_req_valid    (pin_req_valid),
       .i_pin_req_slot     (pin_req_slot),
       .i_pin_req_tenant   (pin_req_tenant),
@@ -986,8 +986,7 @@ module tb_vb_sm4
           default: tenant_cap[t] = 0;
         endcase
       end
-      tenant_cfg[t] = '0;
-      tenant_cfg[t].cap_cache = CAP_CACHE_W'(tenant_cap[t]);
+      tenant_cap_cache[t] = CAP_CACHE_W'(tenant_cap[t]);
     end
   endtask
 
@@ -1191,7 +1190,7 @@ module tb_vb_sm4
     set_caps(1'b0);
     t = tenant_of_slot(3);
     tenant_cap[t] = 1;
-    tenant_cfg[t].cap_cache = 1;
+    tenant_cap_cache[t] = 1;
     cap_checked = 1'b1;
     wait_cycles(2);
     first = create_chunk(3, 1'b0, 2, 0, 1'b1);
@@ -1228,7 +1227,7 @@ module tb_vb_sm4
     for (int k = 0; k < TENANTS; k++) begin
       if (tenant_cap[k] == 0) begin
         tenant_cap[k] = 1 + k % 2;
-        tenant_cfg[k].cap_cache = CAP_CACHE_W'(tenant_cap[k]);
+        tenant_cap_cache[k] = CAP_CACHE_W'(tenant_cap[k]);
       end
     end
     wait_cycles(2);
