@@ -9,7 +9,7 @@ module vb_inline
     input  tenant_t                         i_inline_tenant,
     // only the job cap is used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  tenant_cfg_t                     i_tenant_cfg       [NUM_TENANTS],
+    input  logic        [   CAP_JOBS_W-1:0] i_tenant_cap_jobs  [NUM_TENANTS],
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic        [  NUM_TENANTS-1:0] i_treset_active,
     output logic        [  NUM_TENANTS-1:0] o_tenant_busy,
@@ -202,8 +202,8 @@ module vb_inline
   assign beat_frame_error = beat_size_end != i_in_tlast;
 
   // Every record belongs to the inline tenant, which changes only while the port is idle.
-  assign cap_room = (i_tenant_cfg[i_inline_tenant].cap_jobs == '0) ||
-      (CAP_JOBS_W'(rec_count_r) < i_tenant_cfg[i_inline_tenant].cap_jobs);
+  assign cap_room = (i_tenant_cap_jobs[i_inline_tenant] == '0) ||
+      (CAP_JOBS_W'(rec_count_r) < i_tenant_cap_jobs[i_inline_tenant]);
 
   always_comb begin
     if (in_drop_r) begin

@@ -869,7 +869,7 @@ module vb_top
       .i_rst_n            (i_rst_n),
       .i_engine_enable    (engine_enable),
       .i_inline_tenant    (inline_tenant),
-      .i_tenant_cfg       (tenant_cfg),
+      .i_tenant_cap_jobs  (tenant_cap_jobs),
       .i_treset_active    (treset_active),
       .o_tenant_busy      (busy_inline),
       .o_idle             (inline_idle),
