@@ -10,7 +10,7 @@ module vb_dma_wr_ctrl
     input  logic         [  NUM_PIPES-1:0] i_out_done_valid,
     input  out_done_t                      i_out_done       [  NUM_PIPES],
     // tenant weights and resets in progress
-    input  tenant_cfg_t                    i_tenant_cfg     [NUM_TENANTS],
+    input  logic         [   WEIGHT_W-1:0] i_tenant_weight  [NUM_TENANTS],
     input  logic         [NUM_TENANTS-1:0] i_treset_active,
     // destination mapping
     output logic                           o_dst_req_valid,
@@ -139,6 +139,16 @@ module vb_dma_wr_ctrl
   logic         [    $clog2(BURST_DEPTH+1)-1:0] unused_burst_count;
   logic         [    $clog2(BURST_DEPTH+1)-1:0] unused_desc_count;
 
+  // the take reads only the weights of its tenant configuration
+  tenant_cfg_t                                  take_tenant_cfg    [    NUM_TENANTS];
+
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      take_tenant_cfg[t] = '0;
+      take_tenant_cfg[t].weight = i_tenant_weight[t];
+    end
+  end
+
   // tenant-weighted take from the queue lists
   vb_dma_wr_take #(
       .NUM_PIPES(NUM_PIPES)
@@ -147,7 +157,7 @@ module vb_dma_wr_ctrl
       .i_rst_n          (i_rst_n),
       .i_out_done_valid (i_out_done_valid),
       .i_out_done       (i_out_done),
-      .i_tenant_cfg     (i_tenant_cfg),
+      .i_tenant_cfg     (take_tenant_cfg),
       .i_treset_active  (i_treset_active),
       .i_tenant_full    (tenant_full_r),
       .i_dst_accept     (o_dst_req_valid && i_dst_req_ready),

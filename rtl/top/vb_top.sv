@@ -111,6 +111,7 @@ module vb_top
   ring_idx_t                    queue_sq_tail      [NUM_QUEUES];
   ring_idx_t                    queue_cq_head      [NUM_QUEUES];
   tenant_cfg_t                  tenant_cfg         [NUM_TENANTS];
+  logic        [   WEIGHT_W-1:0] tenant_weight      [NUM_TENANTS];
   logic        [ CAP_PIPE_W-1:0] tenant_cap_pipe_slots [NUM_TENANTS];
   logic        [ CAP_JOBS_W-1:0] tenant_cap_jobs    [NUM_TENANTS];
   logic        [CAP_CACHE_W-1:0] tenant_cap_cache   [NUM_TENANTS];
@@ -391,6 +392,7 @@ module vb_top
   end
 
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_tenant_caps
+    assign tenant_weight[t]         = tenant_cfg[t].weight;
     assign tenant_cap_pipe_slots[t] = tenant_cfg[t].cap_pipe_slots;
     assign tenant_cap_jobs[t]       = tenant_cfg[t].cap_jobs;
     assign tenant_cap_cache[t]      = tenant_cfg[t].cap_cache;
@@ -825,7 +827,7 @@ module vb_top
       .i_out_wr_data    (out_wr_data),
       .i_out_done_valid (dma_out_done_valid),
       .i_out_done       (out_done),
-      .i_tenant_cfg     (tenant_cfg),
+      .i_tenant_weight  (tenant_weight),
       .i_treset_active  (treset_active),
       .o_dst_req_valid  (dst_req_valid),
       .i_dst_req_ready  (dst_req_ready),
