@@ -17,6 +17,7 @@ package vb_pkg;
   localparam int unsigned PIPE_W = 1;
   localparam int unsigned RING_IDX_W = 16;
   localparam int unsigned RING_LOG2_W = 4;
+  localparam int unsigned RING_ALIGN_W = 8;
 
   // cipher
   localparam int unsigned ROUNDS = 32;
@@ -89,6 +90,7 @@ package vb_pkg;
   typedef logic [STRB_W-1:0] strb_t;
   typedef logic [RING_IDX_W-1:0] ring_idx_t;
   typedef logic [RING_LOG2_W-1:0] ring_log2_t;
+  typedef logic [ADDR_W-RING_ALIGN_W-1:0] ring_base_t;
   typedef logic [CHUNK_LEN_W-1:0] chunk_len_t;
   typedef logic [READ_TAG_W-1:0] read_tag_t;
   typedef logic [CTRL_TAG_W-1:0] ctrl_tag_t;

@@ -13,8 +13,8 @@ module vb_desc
     input  logic                          i_rst_n,
     // configuration and control
     input  logic        [ NUM_QUEUES-1:0] i_queue_enable,
-    input  addr_t                         i_queue_sq_base   [ NUM_QUEUES],
-    input  addr_t                         i_queue_cq_base   [ NUM_QUEUES],
+    input  ring_base_t                    i_queue_sq_base   [ NUM_QUEUES],
+    input  ring_base_t                    i_queue_cq_base   [ NUM_QUEUES],
     input  ring_log2_t                    i_queue_sq_log2   [ NUM_QUEUES],
     input  ring_log2_t                    i_queue_cq_log2   [ NUM_QUEUES],
     input  ring_idx_t                     i_queue_sq_tail   [ NUM_QUEUES],

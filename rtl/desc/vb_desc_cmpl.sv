@@ -9,7 +9,7 @@ module vb_desc_cmpl
 ) (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
-    input  addr_t                       i_queue_cq_base  [NUM_QUEUES],
+    input  ring_base_t                  i_queue_cq_base  [NUM_QUEUES],
     input  ring_log2_t                  i_queue_sq_log2  [NUM_QUEUES],
     input  ring_log2_t                  i_queue_cq_log2  [NUM_QUEUES],
     input  ring_idx_t                   i_queue_cq_head  [NUM_QUEUES],
@@ -285,7 +285,7 @@ module vb_desc_cmpl
         q_sq_mask_r <= ring_idx_t'((17'd1 << i_queue_sq_log2[q_r]) - 1'b1);
         q_sq_idx_r <= sq_idx_r[q_r];
         q_phase_r <= phase_r[q_r];
-        q_base_r <= i_queue_cq_base[q_r];
+        q_base_r <= {i_queue_cq_base[q_r], RING_ALIGN_W'(0)};
         limit_r <= prep_limit;
         count_r <= '0;
         walk_job_r <= i_head[q_r];

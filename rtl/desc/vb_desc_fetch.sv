@@ -9,7 +9,7 @@ module vb_desc_fetch
     input  logic                         i_clk,
     input  logic                         i_rst_n,
     input  logic       [ NUM_QUEUES-1:0] i_queue_enable,
-    input  addr_t                        i_queue_sq_base   [    NUM_QUEUES],
+    input  ring_base_t                   i_queue_sq_base   [    NUM_QUEUES],
     input  ring_log2_t                   i_queue_sq_log2   [    NUM_QUEUES],
     input  ring_idx_t                    i_queue_sq_tail   [    NUM_QUEUES],
     input  tenant_t                      i_queue_tenant    [    NUM_QUEUES],
@@ -469,7 +469,7 @@ module vb_desc_fetch
       queue_r <= o_claim_queue;
       tag_r <= o_claim_tag;
       tenant_r <= i_queue_tenant[pick_index];
-      base_r <= i_queue_sq_base[pick_index];
+      base_r <= {i_queue_sq_base[pick_index], RING_ALIGN_W'(0)};
       mask_r <= size_mask[pick_index];
       tail_r <= i_queue_sq_tail[pick_index] & size_mask[pick_index];
       ptr_pick_r <= ptr_r[pick_index];

@@ -104,8 +104,8 @@ module vb_top
   queue_cfg_t                   queue_cfg          [NUM_QUEUES];
   tenant_t                      queue_tenant       [NUM_QUEUES];
   logic        [NUM_QUEUES-1:0] queue_enable;
-  addr_t                        queue_sq_base      [NUM_QUEUES];
-  addr_t                        queue_cq_base      [NUM_QUEUES];
+  ring_base_t                   queue_sq_base      [NUM_QUEUES];
+  ring_base_t                   queue_cq_base      [NUM_QUEUES];
   ring_log2_t                   queue_sq_log2      [NUM_QUEUES];
   ring_log2_t                   queue_cq_log2      [NUM_QUEUES];
   ring_idx_t                    queue_sq_tail      [NUM_QUEUES];
@@ -383,8 +383,8 @@ module vb_top
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_ring
     assign queue_enable[q]  = queue_cfg[q].enable;
-    assign queue_sq_base[q] = queue_cfg[q].sq_base;
-    assign queue_cq_base[q] = queue_cfg[q].cq_base;
+    assign queue_sq_base[q] = queue_cfg[q].sq_base[ADDR_W-1:RING_ALIGN_W];
+    assign queue_cq_base[q] = queue_cfg[q].cq_base[ADDR_W-1:RING_ALIGN_W];
     assign queue_sq_log2[q] = queue_cfg[q].sq_log2;
     assign queue_cq_log2[q] = queue_cfg[q].cq_log2;
     assign queue_sq_tail[q] = queue_cfg[q].sq_tail;
@@ -939,6 +939,16 @@ module vb_top
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(key_rd_data_valid && key_rd_error));
   a_tweak_not_refused :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (tk_rd_data_valid & tk_rd_error) == '0);
+`endif
+
+`ifndef SYNTHESIS
+  // vb_desc takes the ring bases without the low bits that vb_csr holds at zero
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_base_check
+    a_ring_base_aligned :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        queue_cfg[q].sq_base[RING_ALIGN_W-1:0] == '0
+        && queue_cfg[q].cq_base[RING_ALIGN_W-1:0] == '0);
+  end
 `endif
 
 endmodule

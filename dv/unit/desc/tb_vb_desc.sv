@@ -96,8 +96,8 @@ module tb_vb_desc #(
   queue_cfg_t                    queue_cfg        [ NUM_QUEUES];
   tenant_cfg_t                   tenant_cfg       [NUM_TENANTS];
   logic        [ NUM_QUEUES-1:0] queue_enable;
-  addr_t                         queue_sq_base    [ NUM_QUEUES];
-  addr_t                         queue_cq_base    [ NUM_QUEUES];
+  ring_base_t                    queue_sq_base    [ NUM_QUEUES];
+  ring_base_t                    queue_cq_base    [ NUM_QUEUES];
   ring_log2_t                    queue_sq_log2    [ NUM_QUEUES];
   ring_log2_t                    queue_cq_log2    [ NUM_QUEUES];
   ring_idx_t                     queue_sq_tail    [ NUM_QUEUES];
@@ -170,8 +170,8 @@ module tb_vb_desc #(
   // configuration fields the engine reads
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_cfg
     assign queue_enable[q]  = queue_cfg[q].enable;
-    assign queue_sq_base[q] = queue_cfg[q].sq_base;
-    assign queue_cq_base[q] = queue_cfg[q].cq_base;
+    assign queue_sq_base[q] = queue_cfg[q].sq_base[ADDR_W-1:RING_ALIGN_W];
+    assign queue_cq_base[q] = queue_cfg[q].cq_base[ADDR_W-1:RING_ALIGN_W];
     assign queue_sq_log2[q] = queue_cfg[q].sq_log2;
     assign queue_cq_log2[q] = queue_cfg[q].cq_log2;
     assign queue_sq_tail[q] = queue_cfg[q].sq_tail;
