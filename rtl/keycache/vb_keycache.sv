@@ -6,45 +6,45 @@ module vb_keycache
     parameter int unsigned CACHE_ENTRIES = 16,
     parameter int unsigned HOLD_CYCLES   = 2048
 ) (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  logic      [  CAP_CACHE_W-1:0] i_tenant_cap_cache [NUM_TENANTS],
+    input  logic                                           i_clk,
+    input  logic                                           i_rst_n,
+    input  logic      [  NUM_TENANTS-1:0][CAP_CACHE_W-1:0] i_tenant_cap_cache,
     // pins
-    input  logic                          i_pin_req_valid,
-    input  key_slot_t                     i_pin_req_slot,
-    input  tenant_t                       i_pin_req_tenant,
-    output logic                          o_pin_ack,
-    output entry_t                        o_pin_entry,
-    input  logic                          i_pin_commit,
-    input  logic      [    NUM_PIPES-1:0] i_unpin_valid,
-    input  entry_t                        i_unpin_entry      [  NUM_PIPES],
-    output logic      [CACHE_ENTRIES-1:0] o_entry_ready,
-    output logic      [CACHE_ENTRIES-1:0] o_entry_refused,
-    output logic      [  NUM_TENANTS-1:0] o_tenant_busy,
+    input  logic                                           i_pin_req_valid,
+    input  key_slot_t                                      i_pin_req_slot,
+    input  tenant_t                                        i_pin_req_tenant,
+    output logic                                           o_pin_ack,
+    output entry_t                                         o_pin_entry,
+    input  logic                                           i_pin_commit,
+    input  logic      [    NUM_PIPES-1:0]                  i_unpin_valid,
+    input  entry_t                                         i_unpin_entry      [NUM_PIPES],
+    output logic      [CACHE_ENTRIES-1:0]                  o_entry_ready,
+    output logic      [CACHE_ENTRIES-1:0]                  o_entry_refused,
+    output logic      [  NUM_TENANTS-1:0]                  o_tenant_busy,
     // round keys
-    input  entry_t                        i_rk_entry         [  NUM_PIPES][ROUNDS],
-    input  logic                          i_rk_decrypt       [  NUM_PIPES][ROUNDS],
-    output word_t                         o_rk               [  NUM_PIPES][ROUNDS],
+    input  entry_t                                         i_rk_entry         [NUM_PIPES][ROUNDS],
+    input  logic                                           i_rk_decrypt       [NUM_PIPES][ROUNDS],
+    output word_t                                          o_rk               [NUM_PIPES][ROUNDS],
     // hash subkey
-    input  entry_t                        i_h_rd_entry       [  NUM_PIPES],
-    output block_t                        o_h                [  NUM_PIPES],
+    input  entry_t                                         i_h_rd_entry       [NUM_PIPES],
+    output block_t                                         o_h                [NUM_PIPES],
     // key store
-    output logic                          o_key_rd_valid,
-    input  logic                          i_key_rd_ready,
-    output key_slot_t                     o_key_rd_slot,
-    output tenant_t                       o_key_rd_tenant,
-    input  logic                          i_key_rd_data_valid,
-    input  logic                          i_key_rd_error,
+    output logic                                           o_key_rd_valid,
+    input  logic                                           i_key_rd_ready,
+    output key_slot_t                                      o_key_rd_slot,
+    output tenant_t                                        o_key_rd_tenant,
+    input  logic                                           i_key_rd_data_valid,
+    input  logic                                           i_key_rd_error,
     // the tweak key half of the slot is not cached
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic      [        KEY_W-1:0] i_key_rd_data,
+    input  logic      [        KEY_W-1:0]                  i_key_rd_data,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                          i_inval_valid,
-    input  key_slot_t                     i_inval_slot,
-    output logic                          o_inval_done,
-    input  logic                          i_free_query_valid,
-    input  key_slot_t                     i_free_query_slot,
-    output logic                          o_free_busy
+    input  logic                                           i_inval_valid,
+    input  key_slot_t                                      i_inval_slot,
+    output logic                                           o_inval_done,
+    input  logic                                           i_free_query_valid,
+    input  key_slot_t                                      i_free_query_slot,
+    output logic                                           o_free_busy
 );
 
   localparam int unsigned PIN_W = 8;

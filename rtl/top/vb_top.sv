@@ -103,24 +103,27 @@ module vb_top
   // register block signals
   queue_cfg_t                   queue_cfg          [NUM_QUEUES];
   tenant_t                      queue_tenant       [NUM_QUEUES];
-  logic        [NUM_QUEUES-1:0] queue_enable;
-  ring_base_t                   queue_sq_base      [NUM_QUEUES];
-  ring_base_t                   queue_cq_base      [NUM_QUEUES];
-  ring_log2_t                   queue_sq_log2      [NUM_QUEUES];
-  ring_log2_t                   queue_cq_log2      [NUM_QUEUES];
-  ring_idx_t                    queue_sq_tail      [NUM_QUEUES];
-  ring_idx_t                    queue_cq_head      [NUM_QUEUES];
   tenant_cfg_t                  tenant_cfg         [NUM_TENANTS];
-  logic        [   WEIGHT_W-1:0] tenant_weight      [NUM_TENANTS];
-  logic        [ CAP_PIPE_W-1:0] tenant_cap_pipe_slots [NUM_TENANTS];
-  logic        [ CAP_JOBS_W-1:0] tenant_cap_jobs    [NUM_TENANTS];
-  logic        [CAP_CACHE_W-1:0] tenant_cap_cache   [NUM_TENANTS];
   logic                         engine_enable;
   logic        [NUM_QUEUES-1:0] abort_req;
   logic        [NUM_TENANTS-1:0] treset_start;
   logic        [   WEIGHT_W-1:0] inline_weight;
   tenant_t                      inline_tenant;
   logic                         inline_idle;
+
+  // configuration fields
+  logic       [ NUM_QUEUES-1:0]                  queue_enable;
+  ring_base_t [ NUM_QUEUES-1:0]                  queue_sq_base;
+  ring_base_t [ NUM_QUEUES-1:0]                  queue_cq_base;
+  ring_log2_t [ NUM_QUEUES-1:0]                  queue_sq_log2;
+  ring_log2_t [ NUM_QUEUES-1:0]                  queue_cq_log2;
+  ring_idx_t  [ NUM_QUEUES-1:0]                  queue_sq_tail;
+  ring_idx_t  [ NUM_QUEUES-1:0]                  queue_cq_head;
+  tenant_t    [ NUM_QUEUES-1:0]                  desc_queue_tenant;
+  logic       [NUM_TENANTS-1:0][   WEIGHT_W-1:0] tenant_weight;
+  logic       [NUM_TENANTS-1:0][ CAP_PIPE_W-1:0] tenant_cap_pipe_slots;
+  logic       [NUM_TENANTS-1:0][ CAP_JOBS_W-1:0] tenant_cap_jobs;
+  logic       [NUM_TENANTS-1:0][CAP_CACHE_W-1:0] tenant_cap_cache;
 
   // error and reset controller signals
   logic        [NUM_QUEUES-1:0] queue_discard;
@@ -382,13 +385,14 @@ module vb_top
   end
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_ring
-    assign queue_enable[q]  = queue_cfg[q].enable;
-    assign queue_sq_base[q] = queue_cfg[q].sq_base[ADDR_W-1:RING_ALIGN_W];
-    assign queue_cq_base[q] = queue_cfg[q].cq_base[ADDR_W-1:RING_ALIGN_W];
-    assign queue_sq_log2[q] = queue_cfg[q].sq_log2;
-    assign queue_cq_log2[q] = queue_cfg[q].cq_log2;
-    assign queue_sq_tail[q] = queue_cfg[q].sq_tail;
-    assign queue_cq_head[q] = queue_cfg[q].cq_head;
+    assign queue_enable[q]      = queue_cfg[q].enable;
+    assign queue_sq_base[q]     = queue_cfg[q].sq_base[ADDR_W-1:RING_ALIGN_W];
+    assign queue_cq_base[q]     = queue_cfg[q].cq_base[ADDR_W-1:RING_ALIGN_W];
+    assign queue_sq_log2[q]     = queue_cfg[q].sq_log2;
+    assign queue_cq_log2[q]     = queue_cfg[q].cq_log2;
+    assign queue_sq_tail[q]     = queue_cfg[q].sq_tail;
+    assign queue_cq_head[q]     = queue_cfg[q].cq_head;
+    assign desc_queue_tenant[q] = queue_cfg[q].tenant;
   end
 
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_tenant_caps
@@ -443,7 +447,7 @@ module vb_top
       .i_queue_cq_log2   (queue_cq_log2),
       .i_queue_sq_tail   (queue_sq_tail),
       .i_queue_cq_head   (queue_cq_head),
-      .i_queue_tenant    (queue_tenant),
+      .i_queue_tenant    (desc_queue_tenant),
       .i_tenant_cap_jobs (tenant_cap_jobs),
       .i_engine_enable   (engine_enable),
       .i_abort_req       (abort_req),

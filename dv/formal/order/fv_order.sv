@@ -96,7 +96,7 @@ module fv_order
   entry_t                           exit_entry_r;
 
   // unit connections
-  logic        [      CAP_PIPE_W-1:0] tenant_cap_pipe_slots [NUM_TENANTS];
+  logic [NUM_TENANTS-1:0][CAP_PIPE_W-1:0] tenant_cap_pipe_slots;
   chunk_t                           chunk;
   job_params_t                      chunk_params;
   logic                             land_valid;

@@ -123,7 +123,7 @@ module fv_ownership
   logic                              lemma_tweak;
 
   // cache and pipe connections
-  logic         [ CAP_CACHE_W-1:0]   tenant_cap_cache [NUM_TENANTS];
+  logic [NUM_TENANTS-1:0][CAP_CACHE_W-1:0] tenant_cap_cache;
   logic                              pin_req_valid;
   key_slot_t                         pin_req_slot;
   tenant_t                           pin_req_tenant;

@@ -32,7 +32,7 @@ module tb_vb_inline;
   int errors;
   longint cycle;
 
-  logic [CAP_JOBS_W-1:0] tenant_cap_jobs[NUM_TENANTS];
+  logic [NUM_TENANTS-1:0][CAP_JOBS_W-1:0] tenant_cap_jobs;
   logic [NUM_TENANTS-1:0] treset_active;
   logic [NUM_TENANTS-1:0] tenant_busy;
   logic idle;
