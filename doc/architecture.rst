@@ -177,6 +177,75 @@ A queue is enabled by writing its enable bit while it is disabled and idle.
 The rising edge of ``o_queue_cfg[q].enable`` tells vb_desc to zero its SQ head,
 CQ tail and error state and set the phase to one.
 
+Configuration fields
+~~~~~~~~~~~~~~~~~~~~
+
+vb_top splits ``o_queue_cfg`` and ``o_tenant_cfg`` into one array per field,
+and every unit except vb_sched takes only the fields its logic reads, so that
+its pin count follows its logic. The field arrays are packed (for example
+``ring_idx_t [NUM_QUEUES-1:0] i_queue_sq_tail``), except ``i_queue_tenant``
+of vb_err, which is unpacked. The ring bases travel without
+their low 8 bits (``ring_base_t``), which vb_csr holds at zero because the
+rings are 256-byte aligned. vb_desc appends the zeros, and vb_top asserts
+that the dropped bits are zero (``a_ring_base_aligned``).
+
+===========  ==============================================================  ==================================
+Unit         Per-queue fields                                                Per-tenant fields
+===========  ==============================================================  ==================================
+vb_err       ``i_queue_tenant``                                              none
+vb_desc      ``i_queue_enable``, ``i_queue_sq_base``, ``i_queue_cq_base``,   ``i_tenant_cap_jobs``
+             ``i_queue_sq_log2``, ``i_queue_cq_log2``, ``i_queue_sq_tail``,
+             ``i_queue_cq_head``, ``i_queue_tenant``
+vb_keycache  none                                                            ``i_tenant_cap_cache``
+vb_mode      none                                                            ``i_tenant_cap_pipe_slots``
+vb_dma       none                                                            ``i_tenant_weight``
+vb_inline    none                                                            ``i_tenant_cap_jobs``
+===========  ==============================================================  ==================================
+
+Inside vb_desc, vb_desc_fetch takes the enable, SQ base, SQ size, SQ tail and
+tenant of each queue and the job caps, and vb_desc_cmpl takes the CQ base,
+both ring sizes and the CQ head. vb_desc reads the tenants for its busy
+vector. The write engine take (vb_dma_wr_take) still takes a whole
+``tenant_cfg_t`` array and reads only its weights, so vb_dma_wr_ctrl fills
+one with the weights and zero caps.
+
+The pins below are the port bits of each module elaborated alone, before and
+after the split. The default columns use the sizes of the default whole
+build (64 queues, 256 jobs, two pipes, 16 cache entries and 65 streams in the
+dispatcher of pipe 0), and the small columns those of the small whole build
+(NUM_QUEUES 8, NUM_JOBS 64, NUM_PIPES 1, CACHE_ENTRIES 4 and 9 streams), each
+module with the parameters it has. vb_mode is the pipe 0 instance
+(``INLINE=1``).
+
+================  ==================  ==================  ================  ================
+Module            Default, before     Default, after      Small, before     Small, after
+================  ==================  ==================  ================  ================
+vb_desc           17,831              15,463              4,167             3,199
+vb_desc_fetch     15,006              7,774               2,972             1,396
+vb_desc_cmpl      18,722              12,194              3,418             2,602
+vb_keycache       3,923               3,091               2,578             1,746
+vb_mode           2,657               1,873               2,577             1,793
+vb_mode_dispatch  1,609               825                 1,234             450
+vb_dma            3,517               2,733               3,095             2,311
+vb_dma_wr_ctrl    1,413               629                 1,372             588
+vb_inline         2,291               1,523               no size           no size
+================  ==================  ==================  ================  ================
+
+Each figure is the ``port bits`` line of the Yosys ``stat`` of the module,
+read through read_slang with the macro models as black boxes, as
+``make elab`` reads them. For vb_desc_fetch at the small size:
+
+.. code-block:: sh
+
+   yosys -p "read_slang $(for m in syn/asap7/*.sv; do echo -n "--blackboxed-module $(basename $m .sv) "; done) \
+     $(ls syn/asap7/*.sv | tr '\n' ' ') -f rtl/common/common.f -f rtl/desc/desc.f \
+     --top vb_desc_fetch -G NUM_QUEUES=8 -G NUM_JOBS=64; \
+     hierarchy -top vb_desc_fetch; stat -top vb_desc_fetch" | grep "port bits"
+
+The other modules take the file lists of their unit (``rtl/mode/mode.f`` after
+``rtl/ghash/ghash.f`` and ``rtl/sm4/sm4.f``, ``rtl/keycache/keycache.f`` after
+``rtl/sm4/sm4.f``).
+
 Register block size
 ~~~~~~~~~~~~~~~~~~~
 

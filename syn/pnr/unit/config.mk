@@ -7,7 +7,9 @@ endif
 # 80% of the slots taken. At two tracks apart vb_csr (8 queues, 120 by 120 um)
 # filled every second track along most of each edge, and detailed routing was
 # 70% through its first pass after an hour. vb_err passed at two tracks and
-# keeps them.
+# keeps them. vb_inline fills about half of its slots and keeps its side for
+# its cells and RAM macros (6,181 um2 from make synth UNIT=vb_inline) at about
+# 35% utilization.
 PNR_SIDE_vb_err := 60
 PNR_PIN_TRACKS_vb_err := 2
 PNR_SIDE_vb_csr := 180
@@ -16,10 +18,10 @@ PNR_SIDE_vb_sched := 170
 PNR_SIDE_vb_inline := 140
 PNR_SIDE_vb_desc_admit := 40
 PNR_SIDE_vb_desc_store := 100
-PNR_SIDE_vb_desc_fetch := 180
+PNR_SIDE_vb_desc_fetch := 90
 PNR_SIDE_vb_desc_ctrl_rd := 90
 PNR_SIDE_vb_desc_offer := 90
-PNR_SIDE_vb_desc_cmpl := 210
+PNR_SIDE_vb_desc_cmpl := 160
 PNR_SIDE_vb_desc_dst := 110
 PNR_SIDE_vb_desc_cut := 150
 PNR_SIDE_vb_desc_jobs := 170

@@ -267,11 +267,17 @@ take their die from 40% utilization. The dies of every part are in
 | vb_err | 734 | 60 by 60 µm |
 | vb_csr at 8 queues | 2,895 | 180 by 180 µm |
 | vb_sched at 8 queues | 2,723 | 170 by 170 µm |
-| vb_inline | 2,291 | 140 by 140 µm |
-| vb_desc_cmpl | 3,416 | 210 by 210 µm |
-| vb_desc_fetch | 2,882 | 180 by 180 µm |
+| vb_inline | 1,523 | 140 by 140 µm |
+| vb_desc_cmpl | 2,602 | 160 by 160 µm |
+| vb_desc_fetch | 1,396 | 90 by 90 µm |
 | vb_desc_jobs | 2,710 | 170 by 170 µm |
 | vb_desc_cut | 2,474 | 150 by 150 µm |
+
+The pins of vb_inline, vb_desc_cmpl and vb_desc_fetch are those after each
+unit was given only the configuration fields it reads, counted at the sizes
+they are laid out at by the Yosys elaboration given under "Configuration
+fields" in `doc/architecture.rst`. vb_inline now keeps its die for its cells
+and RAM macros.
 
 Unloaded inputs are left without input delays because they have no path, and
 because OpenSTA keeps a separate tag for the delay of every input port and finds
