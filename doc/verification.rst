@@ -1156,7 +1156,9 @@ job on the same min build, which ``make mutants IDS=M042`` ran afterwards.
 When the units were given their configuration fields instead of the whole
 arrays, M016, M023, M026, M027 and M042 moved to the lines in the table, and
 M027 and M040 were rewritten on the per-tenant job cap port with the same
-fault. These rows have not been run since.
+fault. M027 and M040 were then applied to a copy of the tree and killed by
+desc_smoke_s1 and inline_s1. The rows that only moved have not been run on
+their new lines.
 
 Formal proofs
 -------------
