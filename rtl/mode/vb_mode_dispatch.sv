@@ -132,7 +132,13 @@ module vb_mode_dispatch
   // tenant pipeline slots
   slot_count_t                           slots_r           [  NUM_TENANTS];
   slot_count_t                           slots_nxt         [  NUM_TENANTS];
-  slot_count_t                           cap_r             [  NUM_TENANTS];
+  logic          [      NUM_TENANTS-1:0] slot_taken;
+  logic          [      NUM_TENANTS-1:0] slot_freed;
+  logic          [      NUM_TENANTS-1:0] room_same;
+  logic          [      NUM_TENANTS-1:0] room_taken;
+  logic          [      NUM_TENANTS-1:0] room_freed;
+  logic          [      NUM_TENANTS-1:0] cap_ok_nxt;
+  logic          [      NUM_TENANTS-1:0] cap_ok_r;
   logic          [      NUM_TENANTS-1:0] cap_ok;
 
   // inputs of the pick, registered
@@ -224,11 +230,7 @@ module vb_mode_dispatch
   plan_t                                 plan_next;
 
   // tenant caps, zero means no cap
-  always_comb begin
-    for (int t = 0; t < NUM_TENANTS; t++) begin
-      cap_ok[t] = (cap_r[t] == '0) || (slots_r[t] < cap_r[t]);
-    end
-  end
+  assign cap_ok = cap_ok_r;
 
   // requests
   always_comb begin
@@ -512,17 +514,11 @@ module vb_mode_dispatch
       entry_refused_r <= '0;
       discard_r <= '0;
       claim_req_r <= '0;
-      for (int t = 0; t < NUM_TENANTS; t++) begin
-        cap_r[t] <= '0;
-      end
     end else begin
       entry_ready_r <= MAX_CACHE_ENTRIES'(i_entry_ready);
       entry_refused_r <= MAX_CACHE_ENTRIES'(i_entry_refused);
       discard_r <= i_discard;
       claim_req_r <= claim_req;
-      for (int t = 0; t < NUM_TENANTS; t++) begin
-        cap_r[t] <= i_tenant_cap_pipe_slots[t];
-      end
     end
   end
 
@@ -675,14 +671,38 @@ module vb_mode_dispatch
   // tenant pipeline slots
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      slots_nxt[t] = slots_r[t];
-      if (issue_valid && issue_nxt.slot_valid && (plan.tenant == tenant_t'(t))) begin
+      slot_taken[t] = issue_valid && issue_nxt.slot_valid && (plan.tenant == tenant_t'(t));
+      slot_freed[t] = i_exit_valid && (i_exit_tenant == tenant_t'(t));
+      slots_nxt[t]  = slots_r[t];
+      if (slot_taken[t]) begin
         slots_nxt[t] = slots_nxt[t] + 1'b1;
       end
-      if (i_exit_valid && (i_exit_tenant == tenant_t'(t))) begin
+      if (slot_freed[t]) begin
         slots_nxt[t] = slots_nxt[t] - 1'b1;
       end
       o_tenant_busy[t] = (slots_r[t] != '0) || (tw_req_valid_r && (tw_req_tenant_r == tenant_t'(t)));
+    end
+  end
+
+  // The cap check of the next cycle is compared for each way the count can
+  // move and only steered by the pick, which keeps the compare off the path
+  // from the pick into the issue request.
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      room_same[t] = slots_r[t] < i_tenant_cap_pipe_slots[t];
+      room_taken[t] = ({1'b0, slots_r[t]} + 1'b1) < {1'b0, i_tenant_cap_pipe_slots[t]};
+      room_freed[t] = slots_r[t] <= i_tenant_cap_pipe_slots[t];
+      cap_ok_nxt[t] = (i_tenant_cap_pipe_slots[t] == '0) ||
+          (slot_taken[t] && !slot_freed[t] ? room_taken[t] :
+           slot_freed[t] && !slot_taken[t] ? room_freed[t] : room_same[t]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cap_ok_r <= '1;
+    end else begin
+      cap_ok_r <= cap_ok_nxt;
     end
   end
 
@@ -808,12 +828,30 @@ module vb_mode_dispatch
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       issue_valid && wheel_steal |-> steal_wait_r[issue_grant_index] != '1);
 
+  // the cap as a plain register, against which the cap check is compared
+  slot_count_t cap_seen_r[NUM_TENANTS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        cap_seen_r[t] <= '0;
+      end
+    end else begin
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        cap_seen_r[t] <= i_tenant_cap_pipe_slots[t];
+      end
+    end
+  end
+
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_slot_checks
     a_slots_no_underflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_exit_valid && (i_exit_tenant == tenant_t'(t)) |-> slots_r[t] != '0);
     a_slots_no_overflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) slots_r[t] != '1);
+    a_cap_ok_current :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        cap_ok_r[t] == ((cap_seen_r[t] == '0) || (slots_r[t] < cap_seen_r[t])));
   end
 `endif
 
