@@ -934,6 +934,28 @@ flags are computed with the caps of the cycle before. A tenant whose
 CAP_READ_TAGS or CAP_BUF_BYTES has just changed has no room for that cycle,
 so a grant never passes a cap that was lowered.
 
+vb_sched takes from the register block only the fields it uses, as packed
+arrays:
+
+==========================  =================================  ==============================
+Port                        Width                              Use
+==========================  =================================  ==============================
+i_queue_enable              NUM_QUEUES                         queue live with i_queue_discard
+i_queue_tenant              NUM_QUEUES by 4                    membership of the picks
+i_queue_weight              NUM_QUEUES by 8                    level-two quantum
+i_tenant_weight             16 by 8                            level-one quantum
+i_tenant_cap_read_tags      16 by CAP_TAGS_W                   read tag room
+i_tenant_cap_buf_bytes      16 by BUF_BYTES_W                  buffer room
+i_retire_queue,             queue and tenant of a retirement   chunks in flight
+i_retire_tenant
+==========================  =================================  ==============================
+
+With the whole queue_cfg_t and tenant_cfg_t arrays and retire_t, vb_sched had
+14,280 pins in the default build (64 queues, two pipes) and 2,723 at 8 queues
+and one pipe. With the fields it has 3,099 and 1,006. The counts are the
+port bits of vb_sched after read_slang and hierarchy in Yosys, without
+synthesis.
+
 Mode unit
 ---------
 

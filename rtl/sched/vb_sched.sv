@@ -6,53 +6,53 @@ module vb_sched
     parameter int unsigned PIN_RETRY_CYCLES = 2 * NUM_QUEUES,
     parameter int unsigned ROUND_HOLD_CYCLES = 8
 ) (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    // only enable, tenant and weight of a queue and the scheduler's caps are used
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  queue_cfg_t                    i_queue_cfg           [ NUM_QUEUES],
-    input  tenant_cfg_t                   i_tenant_cfg          [NUM_TENANTS],
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  logic        [ NUM_QUEUES-1:0] i_queue_discard,
-    input  logic        [NUM_TENANTS-1:0] i_tenant_clear,
+    input  logic                                         i_clk,
+    input  logic                                         i_rst_n,
+    // configuration
+    input  logic      [ NUM_QUEUES-1:0]                  i_queue_enable,
+    input  tenant_t   [ NUM_QUEUES-1:0]                  i_queue_tenant,
+    input  logic      [ NUM_QUEUES-1:0][   WEIGHT_W-1:0] i_queue_weight,
+    input  logic      [NUM_TENANTS-1:0][   WEIGHT_W-1:0] i_tenant_weight,
+    input  logic      [NUM_TENANTS-1:0][ CAP_TAGS_W-1:0] i_tenant_cap_read_tags,
+    input  logic      [NUM_TENANTS-1:0][BUF_BYTES_W-1:0] i_tenant_cap_buf_bytes,
+    input  logic      [ NUM_QUEUES-1:0]                  i_queue_discard,
+    input  logic      [NUM_TENANTS-1:0]                  i_tenant_clear,
     // offers
-    input  offer_t                        i_offer               [ NUM_QUEUES],
-    input  logic        [ NUM_QUEUES-1:0] i_backlog,
-    output grant_t                        o_grant,
+    input  offer_t                                       i_offer               [NUM_QUEUES],
+    input  logic      [ NUM_QUEUES-1:0]                  i_backlog,
+    output grant_t                                       o_grant,
     // data mover allocation
-    input  logic        [  NUM_PIPES-1:0] i_tag_avail,
-    input  read_tag_t                     i_tag_id              [  NUM_PIPES],
-    input  logic        [  NUM_PIPES-1:0] i_land_avail,
-    input  land_t                         i_land_id             [  NUM_PIPES],
-    output logic        [  NUM_PIPES-1:0] o_alloc,
-    output logic        [  NUM_PIPES-1:0] o_alloc_has_tag,
+    input  logic      [  NUM_PIPES-1:0]                  i_tag_avail,
+    input  read_tag_t                                    i_tag_id              [ NUM_PIPES],
+    input  logic      [  NUM_PIPES-1:0]                  i_land_avail,
+    input  land_t                                        i_land_id             [ NUM_PIPES],
+    output logic      [  NUM_PIPES-1:0]                  o_alloc,
+    output logic      [  NUM_PIPES-1:0]                  o_alloc_has_tag,
     // round-key cache pins
-    output logic                          o_pin_req_valid,
-    output key_slot_t                     o_pin_req_slot,
-    output tenant_t                       o_pin_req_tenant,
-    input  logic                          i_pin_ack,
-    input  entry_t                        i_pin_entry,
-    output logic                          o_pin_commit,
+    output logic                                         o_pin_req_valid,
+    output key_slot_t                                    o_pin_req_slot,
+    output tenant_t                                      o_pin_req_tenant,
+    input  logic                                         i_pin_ack,
+    input  entry_t                                       i_pin_entry,
+    output logic                                         o_pin_commit,
     // releases
-    input  logic                          i_tag_free_valid,
-    input  tenant_t                       i_tag_free_tenant,
-    input  logic        [  NUM_PIPES-1:0] i_land_free_valid,
-    input  tenant_t                       i_land_free_tenant    [  NUM_PIPES],
-    input  logic                          i_retire_valid,
-    // a retirement is counted by queue and tenant only
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  retire_t                       i_retire,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                         i_tag_free_valid,
+    input  tenant_t                                      i_tag_free_tenant,
+    input  logic      [  NUM_PIPES-1:0]                  i_land_free_valid,
+    input  tenant_t                                      i_land_free_tenant    [ NUM_PIPES],
+    input  logic                                         i_retire_valid,
+    input  queue_t                                       i_retire_queue,
+    input  tenant_t                                      i_retire_tenant,
     // inline port, one more level-one client
-    input  tenant_t                       i_inline_tenant,
-    input  logic        [   WEIGHT_W-1:0] i_inline_weight,
-    input  logic                          i_inline_offer_valid,
-    input  key_slot_t                     i_inline_offer_slot,
-    input  tenant_t                       i_inline_offer_tenant,
-    output logic                          o_inline_grant,
-    input  logic                          i_inline_retire_valid,
-    input  tenant_t                       i_inline_retire_tenant,
-    output logic        [NUM_TENANTS-1:0] o_tenant_busy
+    input  tenant_t                                      i_inline_tenant,
+    input  logic      [   WEIGHT_W-1:0]                  i_inline_weight,
+    input  logic                                         i_inline_offer_valid,
+    input  key_slot_t                                    i_inline_offer_slot,
+    input  tenant_t                                      i_inline_offer_tenant,
+    output logic                                         o_inline_grant,
+    input  logic                                         i_inline_retire_valid,
+    input  tenant_t                                      i_inline_retire_tenant,
+    output logic      [NUM_TENANTS-1:0]                  o_tenant_busy
 );
 
   localparam int unsigned TENANT_QUANTUM = 512;
@@ -199,13 +199,13 @@ module vb_sched
   // queue decode
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      queue_live[q] = i_queue_cfg[q].enable && !i_queue_discard[q];
+      queue_live[q] = i_queue_enable[q] && !i_queue_discard[q];
       queue_backlog[q] = queue_live[q] && i_backlog[q];
       offer_valid[q] = i_offer[q].valid;
       offer_first[q] = i_offer[q].first;
       offer_zero[q] = i_offer[q].zero;
       for (int t = 0; t < NUM_TENANTS; t++) begin
-        queue_tenant[q][t] = i_queue_cfg[q].tenant == tenant_t'(t);
+        queue_tenant[q][t] = i_queue_tenant[q] == tenant_t'(t);
         member[t][q] = queue_tenant[q][t];
       end
       queue_clear[q] = |(queue_tenant[q] & i_tenant_clear);
@@ -263,7 +263,7 @@ module vb_sched
         .i_grant_queue (cand_queue_r),
         .i_grant_pipe  (cand_pipe_r),
         .i_retire_valid(i_retire_valid),
-        .i_retire_queue(i_retire.queue),
+        .i_retire_queue(i_retire_queue),
         .o_queue_pipe  (queue_pipe),
         .o_queue_room  (queue_room)
     );
@@ -472,13 +472,13 @@ module vb_sched
       select_queue_index |= queue_t'(q) & {QUEUE_W{select_queue[q]}};
       select_offer |= i_offer[q] & {$bits(offer_t) {select_queue[q]}};
       select_pipe |= queue_pipe[q] & {PIPE_W{select_queue[q]}};
-      select_queue_weight |= i_queue_cfg[q].weight & {WEIGHT_W{select_queue[q]}};
+      select_queue_weight |= i_queue_weight[q] & {WEIGHT_W{select_queue[q]}};
     end
     select_tenant_index  = '0;
     select_tenant_weight = '0;
     for (int t = 0; t < NUM_TENANTS; t++) begin
       select_tenant_index |= tenant_t'(t) & {TENANT_W{tenant_pick[t]}};
-      select_tenant_weight |= i_tenant_cfg[t].weight & {WEIGHT_W{tenant_pick[t]}};
+      select_tenant_weight |= i_tenant_weight[t] & {WEIGHT_W{tenant_pick[t]}};
     end
     if (select_inline) begin
       select_tenant_index = i_inline_offer_tenant;
@@ -668,7 +668,8 @@ module vb_sched
   ) u_count (
       .i_clk                 (i_clk),
       .i_rst_n               (i_rst_n),
-      .i_tenant_cfg          (i_tenant_cfg),
+      .i_cap_read_tags       (i_tenant_cap_read_tags),
+      .i_cap_buf_bytes       (i_tenant_cap_buf_bytes),
       .i_grant               (grant),
       .i_grant_tenant        (cand_tenant_r),
       .i_grant_has_tag       (cand_has_tag_r),
@@ -679,8 +680,8 @@ module vb_sched
       .i_land_free_valid     (i_land_free_valid),
       .i_land_free_tenant    (i_land_free_tenant),
       .i_retire_valid        (i_retire_valid),
-      .i_retire_queue        (i_retire.queue),
-      .i_retire_tenant       (i_retire.tenant),
+      .i_retire_queue        (i_retire_queue),
+      .i_retire_tenant       (i_retire_tenant),
       .i_inline_retire_valid (i_inline_retire_valid),
       .i_inline_retire_tenant(i_inline_retire_tenant),
       .o_tag_room            (tag_room),
@@ -701,7 +702,7 @@ module vb_sched
   assign grant_queue_oh = cand_queue_oh_r & {NUM_QUEUES{grant}};
   assign grant_queue_index = o_grant.queue[QUEUE_INDEX_W-1:0];
   assign cand_queue_index = cand_queue_r[QUEUE_INDEX_W-1:0];
-  assign retire_queue_index = i_retire.queue[QUEUE_INDEX_W-1:0];
+  assign retire_queue_index = i_retire_queue[QUEUE_INDEX_W-1:0];
 
   initial begin
     a_pipes_supported : assert (NUM_PIPES >= 1 && NUM_PIPES <= MAX_PIPES);
@@ -720,7 +721,7 @@ module vb_sched
   a_grant_not_discarded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_grant.valid |-> !i_queue_discard[grant_queue_index] &&
-      i_queue_cfg[grant_queue_index].enable);
+      i_queue_enable[grant_queue_index]);
   a_alloc_land_avail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_alloc & ~i_land_avail) == '0);
   a_alloc_tag_avail :
@@ -763,8 +764,8 @@ module vb_sched
       o_grant.valid |-> o_grant.has_tag == !i_offer[grant_queue_index].zero);
   a_retire_tenant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_retire_valid |-> 32'(i_retire.queue) < NUM_QUEUES &&
-      i_queue_cfg[retire_queue_index].tenant == i_retire.tenant);
+      i_retire_valid |-> 32'(i_retire_queue) < NUM_QUEUES &&
+      i_queue_tenant[retire_queue_index] == i_retire_tenant);
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_check
     a_offer_hazard :

@@ -6,7 +6,8 @@ module vb_sched_count
 ) (
     input  logic                          i_clk,
     input  logic                          i_rst_n,
-    input  tenant_cfg_t                   i_tenant_cfg          [NUM_TENANTS],
+    input  logic        [NUM_TENANTS-1:0][ CAP_TAGS_W-1:0] i_cap_read_tags,
+    input  logic        [NUM_TENANTS-1:0][BUF_BYTES_W-1:0] i_cap_buf_bytes,
     // grant
     input  logic                          i_grant,
     input  tenant_t                       i_grant_tenant,
@@ -138,15 +139,15 @@ module vb_sched_count
   // a tenant without caps has room in the first cycle.
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      tag_room_zero_nxt[t] = i_tenant_cfg[t].cap_read_tags == '0 ||
-          tags_nxt[t] <= i_tenant_cfg[t].cap_read_tags;
-      tag_room_nxt[t] = i_tenant_cfg[t].cap_read_tags == '0 ||
-          tags_nxt[t] < i_tenant_cfg[t].cap_read_tags;
-      buf_room_nxt[t] = i_tenant_cfg[t].cap_buf_bytes == '0 ||
+      tag_room_zero_nxt[t] = i_cap_read_tags[t] == '0 ||
+          tags_nxt[t] <= i_cap_read_tags[t];
+      tag_room_nxt[t] = i_cap_read_tags[t] == '0 ||
+          tags_nxt[t] < i_cap_read_tags[t];
+      buf_room_nxt[t] = i_cap_buf_bytes[t] == '0 ||
           (SLOT_COUNT_W + 1)'(slots_nxt[t]) + (SLOT_COUNT_W + 1)'(SLOTS_PER_GRANT) <=
-          (SLOT_COUNT_W + 1)'(i_tenant_cfg[t].cap_buf_bytes[BUF_BYTES_W-1:SLOT_SHIFT]);
-      cap_same[t] = cap_tags_seen_r[t] == i_tenant_cfg[t].cap_read_tags &&
-          cap_bytes_seen_r[t] == i_tenant_cfg[t].cap_buf_bytes;
+          (SLOT_COUNT_W + 1)'(i_cap_buf_bytes[t][BUF_BYTES_W-1:SLOT_SHIFT]);
+      cap_same[t] = cap_tags_seen_r[t] == i_cap_read_tags[t] &&
+          cap_bytes_seen_r[t] == i_cap_buf_bytes[t];
     end
   end
 
@@ -164,8 +165,8 @@ module vb_sched_count
       tag_room_zero_r <= tag_room_zero_nxt;
       buf_room_r <= buf_room_nxt;
       for (int t = 0; t < NUM_TENANTS; t++) begin
-        cap_tags_seen_r[t]  <= i_tenant_cfg[t].cap_read_tags;
-        cap_bytes_seen_r[t] <= i_tenant_cfg[t].cap_buf_bytes;
+        cap_tags_seen_r[t]  <= i_cap_read_tags[t];
+        cap_bytes_seen_r[t] <= i_cap_buf_bytes[t];
       end
     end
   end
@@ -212,29 +213,29 @@ module vb_sched_count
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_room_check
     a_tag_room_exact :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_tag_room[t] == (cap_same[t] && (i_tenant_cfg[t].cap_read_tags == '0 ||
-        tags_r[t] < i_tenant_cfg[t].cap_read_tags)));
+        o_tag_room[t] == (cap_same[t] && (i_cap_read_tags[t] == '0 ||
+        tags_r[t] < i_cap_read_tags[t])));
     a_tag_room_zero_exact :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_tag_room_zero[t] == (cap_same[t] && (i_tenant_cfg[t].cap_read_tags == '0 ||
-        tags_r[t] <= i_tenant_cfg[t].cap_read_tags)));
+        o_tag_room_zero[t] == (cap_same[t] && (i_cap_read_tags[t] == '0 ||
+        tags_r[t] <= i_cap_read_tags[t])));
     a_buf_room_exact :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_buf_room[t] == (cap_same[t] && (i_tenant_cfg[t].cap_buf_bytes == '0 ||
+        o_buf_room[t] == (cap_same[t] && (i_cap_buf_bytes[t] == '0 ||
         (32'(slots_r[t]) + SLOTS_PER_GRANT) * SLOT_CHARGE_BYTES <=
-        32'(i_tenant_cfg[t].cap_buf_bytes) / SLOT_CHARGE_BYTES * SLOT_CHARGE_BYTES)));
+        32'(i_cap_buf_bytes[t]) / SLOT_CHARGE_BYTES * SLOT_CHARGE_BYTES)));
   end
 
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_cap_check
     a_tag_cap :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        tag_inc[t] && i_tenant_cfg[t].cap_read_tags != '0 |->
-        tags_r[t] < i_tenant_cfg[t].cap_read_tags);
+        tag_inc[t] && i_cap_read_tags[t] != '0 |->
+        tags_r[t] < i_cap_read_tags[t]);
     a_buf_cap :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        chunk_inc[t] && i_tenant_cfg[t].cap_buf_bytes != '0 |->
+        chunk_inc[t] && i_cap_buf_bytes[t] != '0 |->
         (32'(slots_r[t]) + SLOTS_PER_GRANT) * SLOT_CHARGE_BYTES <=
-        32'(i_tenant_cfg[t].cap_buf_bytes));
+        32'(i_cap_buf_bytes[t]));
   end
 `endif
 

@@ -58,6 +58,26 @@ module vb_sched_fv
   logic signed [    SHARE_W-1:0] share_diff_r;
   logic signed [    SHARE_W-1:0] share_step;
 
+  // scheduler configuration fields
+  logic    [ NUM_QUEUES-1:0]                  sched_queue_enable;
+  tenant_t [ NUM_QUEUES-1:0]                  sched_queue_tenant;
+  logic    [ NUM_QUEUES-1:0][   WEIGHT_W-1:0] sched_queue_weight;
+  logic    [NUM_TENANTS-1:0][   WEIGHT_W-1:0] sched_tenant_weight;
+  logic    [NUM_TENANTS-1:0][ CAP_TAGS_W-1:0] sched_cap_read_tags;
+  logic    [NUM_TENANTS-1:0][BUF_BYTES_W-1:0] sched_cap_buf_bytes;
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_sched_queue
+    assign sched_queue_enable[q] = queue_cfg[q].enable;
+    assign sched_queue_tenant[q] = queue_cfg[q].tenant;
+    assign sched_queue_weight[q] = queue_cfg[q].weight;
+  end
+
+  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_sched_tenant
+    assign sched_tenant_weight[t] = tenant_cfg[t].weight;
+    assign sched_cap_read_tags[t] = tenant_cfg[t].cap_read_tags;
+    assign sched_cap_buf_bytes[t] = tenant_cfg[t].cap_buf_bytes;
+  end
+
   // reset for the first two cycles
   always_ff @(posedge i_clk) begin
     if (reset_count_r != 2'd3) reset_count_r <= reset_count_r + 2'd1;
@@ -90,8 +110,12 @@ module vb_sched_fv
   ) u_dut (
       .i_clk                 (i_clk),
       .i_rst_n               (rst_n),
-      .i_queue_cfg           (queue_cfg),
-      .i_tenant_cfg          (tenant_cfg),
+      .i_queue_enable        (sched_queue_enable),
+      .i_queue_tenant        (sched_queue_tenant),
+      .i_queue_weight        (sched_queue_weight),
+      .i_tenant_weight       (sched_tenant_weight),
+      .i_tenant_cap_read_tags(sched_cap_read_tags),
+      .i_tenant_cap_buf_bytes(sched_cap_buf_bytes),
       .i_queue_discard       ('0),
       .i_tenant_clear        ('0),
       .i_offer               (i_offer),
@@ -114,7 +138,8 @@ module vb_sched_fv
       .i_land_free_valid     ('0),
       .i_land_free_tenant    (land_free_tenant),
       .i_retire_valid        (1'b0),
-      .i_retire              ('0),
+      .i_retire_queue        ('0),
+      .i_retire_tenant       ('0),
       .i_inline_tenant       ('0),
       .i_inline_weight       ('0),
       .i_inline_offer_valid  (1'b0),

@@ -175,38 +175,63 @@ module tb_vb_sched
   logic        [NUM_TENANTS-1:0] tenant_busy;
   logic                          inline_grant;
 
+  // scheduler configuration fields
+  logic    [ NUM_QUEUES-1:0]                  sched_queue_enable;
+  tenant_t [ NUM_QUEUES-1:0]                  sched_queue_tenant;
+  logic    [ NUM_QUEUES-1:0][   WEIGHT_W-1:0] sched_queue_weight;
+  logic    [NUM_TENANTS-1:0][   WEIGHT_W-1:0] sched_tenant_weight;
+  logic    [NUM_TENANTS-1:0][ CAP_TAGS_W-1:0] sched_cap_read_tags;
+  logic    [NUM_TENANTS-1:0][BUF_BYTES_W-1:0] sched_cap_buf_bytes;
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_sched_queue
+    assign sched_queue_enable[q] = queue_cfg[q].enable;
+    assign sched_queue_tenant[q] = queue_cfg[q].tenant;
+    assign sched_queue_weight[q] = queue_cfg[q].weight;
+  end
+
+  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_sched_tenant
+    assign sched_tenant_weight[t] = tenant_cfg[t].weight;
+    assign sched_cap_read_tags[t] = tenant_cfg[t].cap_read_tags;
+    assign sched_cap_buf_bytes[t] = tenant_cfg[t].cap_buf_bytes;
+  end
+
   vb_sched #(
       .NUM_QUEUES       (NUM_QUEUES),
       .NUM_PIPES        (NUM_PIPES),
       .ROUND_HOLD_CYCLES(ROUND_HOLD)
   ) u_dut (
-      .i_clk             (clk),
-      .i_rst_n           (rst_n),
-      .i_queue_cfg       (queue_cfg),
-      .i_tenant_cfg      (tenant_cfg),
-      .i_queue_discard   (queue_discard),
-      .i_tenant_clear    (tenant_clear),
-      .i_offer           (offer),
-      .i_backlog         (backlog),
-      .o_grant           (grant),
-      .i_tag_avail       (tag_avail),
-      .i_tag_id          (tag_id),
-      .i_land_avail      (land_avail),
-      .i_land_id         (land_id),
-      .o_alloc           (alloc),
-      .o_alloc_has_tag   (alloc_has_tag),
-      .o_pin_req_valid   (pin_req_valid),
-      .o_pin_req_slot    (pin_req_slot),
-      .o_pin_req_tenant  (pin_req_tenant),
-      .i_pin_ack         (pin_ack),
-      .i_pin_entry       (pin_entry),
-      .o_pin_commit      (pin_commit),
-      .i_tag_free_valid  (tag_free_valid),
-      .i_tag_free_tenant (tag_free_tenant),
-      .i_land_free_valid (land_free_valid),
-      .i_land_free_tenant(land_free_tenant),
-      .i_retire_valid    (retire_valid),
-      .i_retire          (retire),
+      .i_clk                 (clk),
+      .i_rst_n               (rst_n),
+      .i_queue_enable        (sched_queue_enable),
+      .i_queue_tenant        (sched_queue_tenant),
+      .i_queue_weight        (sched_queue_weight),
+      .i_tenant_weight       (sched_tenant_weight),
+      .i_tenant_cap_read_tags(sched_cap_read_tags),
+      .i_tenant_cap_buf_bytes(sched_cap_buf_bytes),
+      .i_queue_discard       (queue_discard),
+      .i_tenant_clear        (tenant_clear),
+      .i_offer               (offer),
+      .i_backlog             (backlog),
+      .o_grant               (grant),
+      .i_tag_avail           (tag_avail),
+      .i_tag_id              (tag_id),
+      .i_land_avail          (land_avail),
+      .i_land_id             (land_id),
+      .o_alloc               (alloc),
+      .o_alloc_has_tag       (alloc_has_tag),
+      .o_pin_req_valid       (pin_req_valid),
+      .o_pin_req_slot        (pin_req_slot),
+      .o_pin_req_tenant      (pin_req_tenant),
+      .i_pin_ack             (pin_ack),
+      .i_pin_entry           (pin_entry),
+      .o_pin_commit          (pin_commit),
+      .i_tag_free_valid      (tag_free_valid),
+      .i_tag_free_tenant     (tag_free_tenant),
+      .i_land_free_valid     (land_free_valid),
+      .i_land_free_tenant    (land_free_tenant),
+      .i_retire_valid        (retire_valid),
+      .i_retire_queue        (retire.queue),
+      .i_retire_tenant       (retire.tenant),
       .i_inline_tenant       ('0),
       .i_inline_weight       ('0),
       .i_inline_offer_valid  (1'b0),
@@ -215,7 +240,7 @@ module tb_vb_sched
       .o_inline_grant        (inline_grant),
       .i_inline_retire_valid (1'b0),
       .i_inline_retire_tenant('0),
-      .o_tenant_busy     (tenant_busy)
+      .o_tenant_busy         (tenant_busy)
   );
 
   initial begin
