@@ -934,6 +934,13 @@ flags are computed with the caps of the cycle before. A tenant whose
 CAP_READ_TAGS or CAP_BUF_BYTES has just changed has no room for that cycle,
 so a grant never passes a cap that was lowered.
 
+Each pick (one per tenant over its queues, and one over the 17 level-one
+clients) lists every class in rank order, lowest rank first, and finds the
+first client of the first nonempty rank with one lowest-set-bit search per
+class. The search is a prefix OR in log2 stages. The picks were checked
+against the earlier form, which scanned the seven ranks in series, by a SAT
+proof of the two netlists at 5, 8, 17 and 64 clients.
+
 vb_sched takes from the register block only the fields it uses, as packed
 arrays:
 

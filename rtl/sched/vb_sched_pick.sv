@@ -10,59 +10,76 @@ module vb_sched_pick #(
     output logic               o_valid
 );
 
-  localparam int unsigned LEVELS = 7;
+  localparam int unsigned RANKS = 3;
+  localparam int unsigned ORDER_W = RANKS * CLIENTS;
+  localparam int unsigned STAGES = $clog2(ORDER_W);
 
-  logic [CLIENTS-1:0] level       [LEVELS];
-  logic [ LEVELS-1:0] level_any;
-  logic [ LEVELS-1:0] level_first;
-  logic [CLIENTS-1:0] chosen;
-  logic [CLIENTS-1:0] below;
+  typedef logic [ORDER_W-1:0] order_t;
 
-  // priority levels
+  order_t               express_order;
+  order_t               credit_order;
+  order_t               fresh_order;
+  order_t               express_first;
+  order_t               credit_first;
+  order_t               fresh_first;
+  logic   [CLIENTS-1:0] express_pick;
+  logic   [CLIENTS-1:0] credit_pick;
+  logic   [CLIENTS-1:0] fresh_pick;
+  logic                 express_any;
+  logic                 credit_any;
+  logic                 fresh_any;
+
+  // lowest set bit, with a prefix OR in log2 stages rather than a chain
+  function automatic order_t first_of(order_t set);
+    order_t below;
+    below = set << 1;
+    for (int s = 0; s < STAGES; s++) begin
+      below = below | (below << (1 << s));
+    end
+    return set & ~below;
+  endfunction
+
+  // rank order inside each class
   // An express client goes ahead of the holder, which keeps its turn.
   // Clients with credit left from a turn they started while the holder was
-  // blocked come next. New turns start after the last granted client.
-  assign level[0] = i_express & i_after;
-  assign level[1] = i_express;
-  assign level[2] = i_credit & i_last;
-  assign level[3] = i_credit & i_after;
-  assign level[4] = i_credit;
-  assign level[5] = i_fresh & i_after;
-  assign level[6] = i_fresh;
+  // blocked come next. New turns start after the last granted client. Each
+  // class lists its ranks lowest first, so that one search per class finds
+  // the first client of its first nonempty rank.
+  assign express_order = order_t'({i_express, i_express & i_after});
+  assign credit_order  = {i_credit, i_credit & i_after, i_credit & i_last};
+  assign fresh_order   = order_t'({i_fresh, i_fresh & i_after});
 
-  for (genvar l = 0; l < LEVELS; l++) begin : g_level_any
-    assign level_any[l] = |level[l];
-  end
+  assign express_first = first_of(express_order);
+  assign credit_first  = first_of(credit_order);
+  assign fresh_first   = first_of(fresh_order);
 
-  // first nonempty level
   always_comb begin
-    level_first = '0;
-    for (int l = 0; l < LEVELS; l++) begin
-      if (level_any[l] && level_first == '0) begin
-        level_first[l] = 1'b1;
-      end
+    express_pick = '0;
+    credit_pick  = '0;
+    fresh_pick   = '0;
+    for (int r = 0; r < RANKS; r++) begin
+      express_pick |= express_first[r*CLIENTS+:CLIENTS];
+      credit_pick |= credit_first[r*CLIENTS+:CLIENTS];
+      fresh_pick |= fresh_first[r*CLIENTS+:CLIENTS];
     end
   end
 
+  assign express_any = |i_express;
+  assign credit_any  = |i_credit;
+  assign fresh_any   = |i_fresh;
+
+  // class order
   always_comb begin
-    chosen = '0;
-    for (int l = 0; l < LEVELS; l++) begin
-      chosen |= level[l] & {CLIENTS{level_first[l]}};
+    if (express_any) begin
+      o_pick = express_pick;
+    end else if (credit_any) begin
+      o_pick = credit_pick;
+    end else begin
+      o_pick = fresh_pick;
     end
   end
 
-  // lowest set bit
-  always_comb begin
-    logic seen;
-    seen = 1'b0;
-    for (int i = 0; i < CLIENTS; i++) begin
-      below[i] = seen;
-      seen |= chosen[i];
-    end
-  end
-
-  assign o_pick  = chosen & ~below;
-  assign o_valid = |level_any;
+  assign o_valid = express_any || credit_any || fresh_any;
 
 `ifndef SYNTHESIS
   always_comb begin
