@@ -240,7 +240,10 @@ offer or unfetched descriptors on its ring). vb_sched drives ``o_grant``
 (grant_t: queue, pipe, whether a read tag is taken, tag, landing slot, cache
 entry) for one cycle per grant. After a grant to queue ``q`` in cycle ``t``,
 ``o_offer[q].valid`` is low in cycles ``t+1`` and ``t+2`` at least, and the
-scheduler never grants ``q`` from an offer it sampled before ``t+3``.
+scheduler never grants ``q`` from an offer it sampled before ``t+3``. The
+scheduler selects from offers it registered in the cycle before, so an offer
+first valid in cycle ``v`` is granted in ``v+2`` at the earliest, and a queue
+is granted at most once in five cycles.
 
 In cycle ``t+1`` vb_desc broadcasts the chunk (``o_chunk_valid``, ``o_chunk``
 as chunk_t, and ``o_chunk_params`` as job_params_t, valid when
@@ -857,7 +860,10 @@ zero). A turn starts with one quantum on top of the deficit carried from the
 last turn, at most two quanta in all, and lasts while the deficit is positive,
 so it ends at most one chunk below zero. A round ends when no eligible client
 may start or continue a turn. A holder between two offers keeps its turn for up
-to 8 blocked cycles.
+to 8 blocked cycles, counted from its grant. The first three of them are the
+offer hazard after the grant, and an offer is selected a cycle after it is
+sampled, so the holder keeps its turn when its next offer is back by the
+eighth cycle after the grant.
 
 Clients are picked in this order at each level:
 
@@ -928,11 +934,45 @@ the 512-byte budget), which is the floor the credit registers are sized and
 asserted for.
 
 vb_sched_count keeps the read tags, buffer slots and chunks each tenant holds.
-The cap room flags the picks read are registered from the next counts, so the
-count adders and the compares with the caps stay out of the pick path. The
-flags are computed with the caps of the cycle before. A tenant whose
-CAP_READ_TAGS or CAP_BUF_BYTES has just changed has no room for that cycle,
-so a grant never passes a cap that was lowered.
+The cap room flags are registered from the next counts, so the count adders
+and the compares with the caps stay out of the pick path. The flags are
+computed with the caps of the cycle before. A tenant whose CAP_READ_TAGS or
+CAP_BUF_BYTES has just changed has no room for that cycle, so a grant never
+passes a cap that was lowered.
+
+The scheduler has a readiness stage ahead of its select and commit stages.
+At the end of every cycle it registers, for every queue, whether the queue is
+enabled and not discarded, offers a chunk and has room under its tenant's
+caps, together with the offer's first chunk and zero length flags, the pipe
+the queue would take and the queue's tenant. The inline client's offer and
+room are registered in the same way. The select in the next cycle masks this
+snapshot with the offer hazard and the pin retry and with the landing slot
+and read tag of each queue's pipe in its own cycle, and runs the picks on it.
+It takes the picked chunk's length, key slot, pipe and weights from the
+inputs of its own cycle. The commit checks the offer, enable, discard, caps
+and room again in its cycle, so a change after the snapshot costs a
+candidate and never passes a cap.
+
+The landing slots and read tags are left out of the snapshot because the
+unit fairness runs, in which slots are scarce, moved the share of a queue
+inside its tenant to 5.47% off in a window (against 5%) when the select read
+the room of the cycle before, and to 3.39% when it read the room of its own
+cycle (3.76% before the readiness stage).
+
+The backlog input is not part of the snapshot, because an offer implies a
+backlog (asserted). It is read in its own cycle by the credit units, the
+round holds and ends and the express rule's record of running out of work.
+
+The snapshot adds one cycle to the offer hazard. A grant in cycle ``g`` keeps
+its queue out of the selects of ``g`` to ``g+3``, because the snapshot taken
+in ``g+2`` may show the granted chunk again. The inline client has the same
+window.
+
+Caps seen in the snapshot are one cycle older than those of the commit. The
+commit therefore also needs the tenant's caps unchanged in the cycle before
+(``o_cap_settled`` of vb_sched_count), so a tenant gets no grant in the
+cycle its CAP_READ_TAGS or CAP_BUF_BYTES changes value and in the two cycles
+after it.
 
 Each pick (one per tenant over its queues, and one over the 17 level-one
 clients) lists every class in rank order, lowest rank first, and finds the

@@ -9,7 +9,8 @@ space, the write engine's pipelined take and slot matching and the
 scheduler's registered room flags, made after their RTL was written, which
 found no fault in the inline port. A review of the rule that cuts no chunk
 of a queue whose destination request is parked found no fault. Rows W1 and W2 come from a review of the
-write flight budget of the take, made before its RTL. Each finding below was worked as a concrete case
+write flight budget of the take, made before its RTL. Rows S1 and S2 come from a review of the scheduler's
+registered readiness stage, made before its RTL. Each finding below was worked as a concrete case
 and the plan was changed. The last column names the test or run that covers
 the case, or says that none does yet.
 
@@ -370,3 +371,30 @@ Findings
      - Assertions a_flight_counted and a_flight_no_underflow of
        vb_dma_wr_take in every top-level test. No test measures fairness
        beside slow SGL tables.
+   * - S1
+     - A tenant's CAP_BUF_BYTES is lowered while its only queue offers a
+       chunk with room under both caps. The snapshot taken in the cycle
+       before the new value shows room, the select of the first cycle with
+       the new value picks the queue, and the commit of the next cycle passes
+       with the room flags of the new cap. The interface allows no grant in
+       that cycle.
+     - minor
+     - The commit also needs the tenant's caps unchanged in the cycle before
+       (``o_cap_settled`` of vb_sched_count), so no grant falls in the cycle
+       of the change or in the two after it. The interface names the three
+       cycles.
+     - Assertion a_cap_change_quiet of vb_sched in the unit testbench (caps
+       scenarios, caps changed in 2% of the cycles) and in every top-level
+       test.
+   * - S2
+     - With the round hold of two cycles in the scheduler harnesses, a holder
+       granted in cycle ``g`` sits out ``g+1`` to ``g+3`` behind the longer
+       offer hazard, its hold runs out in ``g+3`` and every turn ends after
+       one grant, so the share proof no longer reaches turns of several
+       grants.
+     - minor
+     - The four scheduler harnesses run with a round hold of three cycles,
+       which keeps today's margin over the hazard. The shipped hold of eight
+       cycles now covers a next offer back by ``g+8``, as the architecture
+       states.
+     - sched_share and sched at ``ROUND_HOLD_CYCLES=3``.

@@ -208,8 +208,8 @@ grant and has no granted chunk outstanding gets its next job ahead of the
 round, up to 512 bytes of such grants per tenant and tenant round, and the
 chunks are charged as usual. The inline port is one more client at the tenant
 level (Inline port, Scheduling and caps) and is never served ahead of the
-round. A tenant gets no grant in the cycle after its CAP_READ_TAGS or
-CAP_BUF_BYTES changes value.
+round. A tenant gets no grant in the cycle its CAP_READ_TAGS or
+CAP_BUF_BYTES changes value and in the two cycles after it.
 
 A queue is ready while the engine offers a chunk of it, the queue's pipe has a
 landing slot and a read tag, and its tenant is under its caps. It also counts

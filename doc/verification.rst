@@ -1231,9 +1231,10 @@ answer, so only the record keeps the slot's owner from changing under them.
 
 The scheduler harness puts queues 0 and 1 in tenant 0 and queue 2 in tenant
 1, so requests collide at both levels of the round robin. Every weight is
-one, the pin retry period and the round hold are two cycles each, and the
-round-key cache may refuse the pins of queues 1 and 2 in any cycle. The
-results in the table are for the scheduler with the express rule.
+one, the pin retry period is two cycles and the round hold three, as long
+as the offer hazard after a grant, and the round-key cache may refuse the
+pins of queues 1 and 2 in any cycle. The results in the table are for the
+scheduler with the express rule.
 
 The invariants of ``sched_safety`` keep every deficit above -768 bytes and
 the express bytes of a tenant in a round at 512 or less. A queue with an

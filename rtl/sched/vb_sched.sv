@@ -78,6 +78,11 @@ module vb_sched
   queue_vec_t                  offer_zero;
   tenant_vec_t                 queue_tenant           [ NUM_QUEUES];
   queue_vec_t                  member                 [NUM_TENANTS];
+  queue_vec_t                  queue_ready;
+  queue_vec_t                  ready_r;
+  queue_vec_t                  first_r;
+  tenant_vec_t                 queue_tenant_r         [ NUM_QUEUES];
+  queue_vec_t                  member_r               [NUM_TENANTS];
   tenant_vec_t                 tenant_backlog_held;
   client_vec_t                 client_backlog_held;
   client_vec_t                 client_ready;
@@ -87,12 +92,15 @@ module vb_sched
   tenant_vec_t                 inline_tenant_oh;
   tenant_vec_t                 inline_offer_tenant_oh;
   logic                        inline_hazard;
+  logic                        inline_ready;
+  logic                        inline_ready_r;
   logic                        inline_eligible;
   logic                        select_inline;
   logic                        cand_inline_r;
   client_vec_t                 cand_client_oh_r;
   logic                        inline_granted1_r;
   logic                        inline_granted2_r;
+  logic                        inline_granted3_r;
   logic                        inline_pin_wait_r;
   queue_vec_t                  queue_clear;
   queue_vec_t                  cand_group;
@@ -101,6 +109,7 @@ module vb_sched
   tenant_vec_t                 tag_room;
   tenant_vec_t                 tag_room_zero;
   tenant_vec_t                 buf_room;
+  tenant_vec_t                 cap_settled;
 
   // round state
   client_vec_t                 tenant_had;
@@ -123,6 +132,12 @@ module vb_sched
   // select stage
   queue_vec_t                  hazard;
   pipe_t                       queue_pipe             [ NUM_QUEUES];
+  pipe_t                       pipe_r                 [ NUM_QUEUES];
+  queue_vec_t                  queue_spread;
+  queue_vec_t                  spread_r;
+  queue_vec_t                  zero_r;
+  logic        [NUM_PIPES-1:0] free_zero;
+  logic        [NUM_PIPES-1:0] free_tag;
   queue_vec_t                  queue_room;
   queue_vec_t                  queue_cap;
   queue_vec_t                  eligible;
@@ -189,6 +204,7 @@ module vb_sched
   land_t                       grant_land;
   queue_vec_t                  granted1_r;
   queue_vec_t                  granted2_r;
+  queue_vec_t                  granted3_r;
 
   // pin retry
   queue_vec_t                  pin_wait_r;
@@ -233,9 +249,10 @@ module vb_sched
     end
   end
 
-  assign inline_hazard = (cand_valid_r && cand_inline_r) || inline_granted1_r || inline_granted2_r;
-  assign inline_eligible = i_inline_offer_valid && !inline_hazard && !inline_pin_wait_r &&
-      i_land_avail[0] && |(inline_offer_tenant_oh & buf_room & tag_room_zero);
+  assign inline_hazard = (cand_valid_r && cand_inline_r) || inline_granted1_r ||
+      inline_granted2_r || inline_granted3_r;
+  assign inline_ready = i_inline_offer_valid && |(inline_offer_tenant_oh & buf_room & tag_room_zero);
+  assign inline_eligible = inline_ready_r && i_land_avail[0] && !inline_hazard && !inline_pin_wait_r;
   assign client_backlog_held = {
     i_inline_offer_valid || inline_granted1_r || inline_granted2_r, tenant_backlog_held
   };
@@ -243,8 +260,10 @@ module vb_sched
 
   // offer hazard window
   // An offer sampled up to two cycles after a grant to its queue may be
-  // stale, so the queue sits out the commit cycle and the two after it.
-  assign hazard = (cand_queue_oh_r & {NUM_QUEUES{cand_valid_r}}) | granted1_r | granted2_r;
+  // stale. The select reads offers sampled a cycle earlier, so the queue sits
+  // out the commit cycle and the three after it.
+  assign hazard = (cand_queue_oh_r & {NUM_QUEUES{cand_valid_r}}) | granted1_r | granted2_r |
+      granted3_r;
 
   // pipe and room per queue
   if (NUM_PIPES > 1) begin : g_bind
@@ -265,12 +284,12 @@ module vb_sched
         .i_retire_valid(i_retire_valid),
         .i_retire_queue(i_retire_queue),
         .o_queue_pipe  (queue_pipe),
-        .o_queue_room  (queue_room)
+        .o_queue_spread(queue_spread)
     );
   end else begin : g_one_pipe
     for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
-      assign queue_pipe[q] = '0;
-      assign queue_room[q] = i_land_avail[0] && (i_tag_avail[0] || offer_zero[q]);
+      assign queue_pipe[q]   = '0;
+      assign queue_spread[q] = 1'b0;
     end
   end
 
@@ -280,7 +299,64 @@ module vb_sched
     end
   end
 
-  assign eligible = queue_backlog & offer_valid & ~hazard & ~pin_wait_r & queue_room & queue_cap;
+  // registered readiness
+  // The select works from the offers, room and caps of the cycle before, so
+  // the inputs and the cap compare stay out of the picks. The commit checks
+  // them again in its own cycle. An offer implies a backlog, which therefore
+  // has no part in the eligibility.
+  assign queue_ready = queue_live & offer_valid & queue_cap;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_r  <= '0;
+      first_r  <= '0;
+      zero_r   <= '0;
+      spread_r <= '0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        pipe_r[q] <= '0;
+      end
+      inline_ready_r <= 1'b0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        queue_tenant_r[q] <= '0;
+      end
+    end else begin
+      ready_r <= queue_ready;
+      first_r <= offer_first;
+      zero_r <= offer_zero;
+      spread_r <= queue_spread;
+      pipe_r <= queue_pipe;
+      inline_ready_r <= inline_ready;
+      queue_tenant_r <= queue_tenant;
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        member_r[t][q] = queue_tenant_r[q][t];
+      end
+    end
+  end
+
+  // pipe room of the select cycle
+  // Landing slots and read tags are read in the select cycle itself, because
+  // with the room of the cycle before the queue shares inside a tenant moved
+  // past 5% in the fairness runs, where slots are scarce. Only the pipe bits
+  // are live, and the zero flag and the choice of pipe come from the snapshot.
+  assign free_zero = i_land_avail;
+  assign free_tag  = i_land_avail & i_tag_avail;
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (spread_r[q]) begin
+        queue_room[q] = |(zero_r[q] ? free_zero : free_tag);
+      end else begin
+        queue_room[q] = zero_r[q] ? free_zero[pipe_r[q]] : free_tag[pipe_r[q]];
+      end
+    end
+  end
+
+  assign eligible = ready_r & queue_room & ~hazard & ~pin_wait_r;
 
   // level two classes
   // An express job starts on a queue with nothing in flight that offers the
@@ -288,7 +364,7 @@ module vb_sched
   // express while the tenant's express budget for the round lasts.
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      queue_express_room[q] = |(queue_tenant[q] & express_room);
+      queue_express_room[q] = |(queue_tenant_r[q] & express_room);
     end
   end
 
@@ -306,8 +382,8 @@ module vb_sched
     end
   end
 
-  assign queue_express_start = eligible & offer_first & queue_idle & queue_dry_r & queue_solvent;
-  assign queue_express_more = eligible & ~offer_first & express_job_r;
+  assign queue_express_start = eligible & first_r & queue_idle & queue_dry_r & queue_solvent;
+  assign queue_express_more = eligible & ~first_r & express_job_r;
   assign queue_express = (queue_express_start | queue_express_more) & queue_express_room;
   assign queue_credit = eligible & queue_had & queue_positive;
   assign queue_fresh = eligible & ~queue_had;
@@ -319,9 +395,9 @@ module vb_sched
     vb_sched_pick #(
         .CLIENTS(NUM_QUEUES)
     ) u_pick (
-        .i_credit (queue_credit & member[t]),
-        .i_express(queue_express & member[t]),
-        .i_fresh  (queue_fresh & member[t]),
+        .i_credit (queue_credit & member_r[t]),
+        .i_express(queue_express & member_r[t]),
+        .i_fresh  (queue_fresh & member_r[t]),
         .i_after  (queue_after),
         .i_last   (queue_last),
         .o_pick   (queue_pick[t]),
@@ -338,14 +414,14 @@ module vb_sched
   // stall the holder's siblings.
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      tenant_eligible[t] = |(eligible & member[t]);
-      tenant_holding_queue[t] = |(queue_holding & member[t]);
+      tenant_eligible[t] = |(eligible & member_r[t]);
+      tenant_holding_queue[t] = |(queue_holding & member_r[t]);
       tenant_stuck[t] = tenant_eligible[t] && !tenant_ready[t];
       tenant_queue_round_end[t] = tenant_stuck[t] &&
           (!tenant_holding_queue[t] || queue_hold_r[t] == HOLD_W'(ROUND_HOLD_CYCLES));
     end
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      queue_round_clear[q] = |(queue_tenant[q] & tenant_queue_round_end);
+      queue_round_clear[q] = |(queue_tenant_r[q] & tenant_queue_round_end);
     end
   end
 
@@ -386,8 +462,8 @@ module vb_sched
     for (int t = 0; t < NUM_TENANTS; t++) begin
       express_room[t] = express_bytes_r[t] <= EXPRESS_W'(CHUNK_MAX_BYTES) &&
           !(committing_tenant[t] && cand_queue_express_r);
-      tenant_express[t] = |(queue_express & member[t]) && !committing_tenant[t] &&
-          (tenant_solvent[t] || |(queue_express_more & member[t]));
+      tenant_express[t] = |(queue_express & member_r[t]) && !committing_tenant[t] &&
+          (tenant_solvent[t] || |(queue_express_more & member_r[t]));
     end
     tenant_express[INLINE_CLIENT] = 1'b0;
   end
@@ -532,9 +608,12 @@ module vb_sched
     assign cand_pipe_oh[p] = cand_pipe_r == pipe_t'(p);
   end
 
-  assign commit_live = |(cand_queue_oh_r & queue_backlog & offer_valid) ||
+  // The caps must also be unchanged since the select, so a tenant gets no
+  // grant in the cycle its caps change or in the two after it.
+  assign commit_live = |(cand_queue_oh_r & queue_live & offer_valid) ||
       (cand_inline_r && i_inline_offer_valid);
-  assign commit_cap = |(cand_tenant_oh_r & buf_room & (cand_has_tag_r ? tag_room : tag_room_zero));
+  assign commit_cap = |(cand_tenant_oh_r & cap_settled & buf_room &
+      (cand_has_tag_r ? tag_room : tag_room_zero));
   assign commit_room = |(cand_pipe_oh & i_land_avail & (i_tag_avail |{NUM_PIPES{!cand_has_tag_r}}));
 
   // The candidate's credit needs no check here. Its queue cannot have been
@@ -555,13 +634,17 @@ module vb_sched
     if (!i_rst_n) begin
       granted1_r <= '0;
       granted2_r <= '0;
+      granted3_r <= '0;
       inline_granted1_r <= 1'b0;
       inline_granted2_r <= 1'b0;
+      inline_granted3_r <= 1'b0;
     end else begin
       granted1_r <= cand_queue_oh_r & {NUM_QUEUES{grant}};
       granted2_r <= granted1_r;
+      granted3_r <= granted2_r;
       inline_granted1_r <= cand_inline_r && grant;
       inline_granted2_r <= inline_granted1_r;
+      inline_granted3_r <= inline_granted2_r;
     end
   end
 
@@ -687,6 +770,7 @@ module vb_sched
       .o_tag_room            (tag_room),
       .o_tag_room_zero       (tag_room_zero),
       .o_buf_room            (buf_room),
+      .o_cap_settled         (cap_settled),
       .o_tenant_busy         (o_tenant_busy),
       .o_queue_idle          (queue_idle)
   );
@@ -742,6 +826,12 @@ module vb_sched
       o_inline_grant, 1
   ) && !$past(
       o_inline_grant, 2
+  ) && !$past(
+      o_inline_grant, 3
+  ) && !$past(
+      o_inline_grant, 4
+  ) && $past(
+      inline_ready_r
   ));
   a_cand_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cand_valid_r && !cand_inline_r |-> $onehot(
@@ -767,6 +857,25 @@ module vb_sched
       i_retire_valid |-> 32'(i_retire_queue) < NUM_QUEUES &&
       i_queue_tenant[retire_queue_index] == i_retire_tenant);
 
+  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_tenant_check
+    // A grant of the tenant never falls in the cycle its caps change or in
+    // the two after it.
+    logic [CAP_TAGS_W+BUF_BYTES_W-1:0] caps;
+    logic [CAP_TAGS_W+BUF_BYTES_W-1:0] caps_r;
+    logic [                       1:0] caps_changed_r;
+
+    assign caps = {i_tenant_cap_read_tags[t], i_tenant_cap_buf_bytes[t]};
+
+    always_ff @(posedge i_clk) begin
+      caps_r <= caps;
+      caps_changed_r <= {caps_changed_r[0], caps != caps_r};
+    end
+
+    a_cap_change_quiet :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        grant && cand_tenant_oh_r[t] |-> caps == caps_r && caps_changed_r == '0);
+  end
+
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_check
     a_offer_hazard :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_queue_oh[q] |-> !$past(
@@ -775,7 +884,15 @@ module vb_sched
         grant_queue_oh[q], 2
     ) && !$past(
         grant_queue_oh[q], 3
+    ) && !$past(
+        grant_queue_oh[q], 4
     ));
+    a_grant_ready :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_queue_oh[q] |-> $past(
+        ready_r[q]
+    ));
+    a_offer_backlog :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_offer[q].valid |-> i_backlog[q]);
     a_offer_length :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_offer[q].valid |-> (i_offer[q].zero ? i_offer[q].len == '0 :

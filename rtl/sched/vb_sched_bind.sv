@@ -18,9 +18,9 @@ module vb_sched_bind
     input  pipe_t                   i_grant_pipe,
     input  logic                    i_retire_valid,
     input  queue_t                  i_retire_queue,
-    // pipe and room per queue
+    // pipe per queue, and whether it may take either pipe
     output pipe_t                   o_queue_pipe  [NUM_QUEUES],
-    output logic   [NUM_QUEUES-1:0] o_queue_room
+    output logic   [NUM_QUEUES-1:0] o_queue_spread
 );
 
   // Chunks in flight are bounded by the landing and output slots of both
@@ -85,12 +85,11 @@ module vb_sched_bind
     logic [NUM_PIPES-1:0] free;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       free = i_offer_zero[q] ? free_zero : free_tag;
-      if (i_queue_idle[q] && i_offer_first[q]) begin
+      o_queue_spread[q] = i_queue_idle[q] && i_offer_first[q];
+      if (o_queue_spread[q]) begin
         o_queue_pipe[q] = free[prefer] ? prefer : ~prefer;
-        o_queue_room[q] = |free;
       end else begin
         o_queue_pipe[q] = bind_r[q];
-        o_queue_room[q] = free[bind_r[q]];
       end
     end
   end

@@ -28,6 +28,8 @@ module vb_sched_count
     output logic        [NUM_TENANTS-1:0] o_tag_room,
     output logic        [NUM_TENANTS-1:0] o_tag_room_zero,
     output logic        [NUM_TENANTS-1:0] o_buf_room,
+    // caps unchanged in the cycle before
+    output logic        [NUM_TENANTS-1:0] o_cap_settled,
     output logic        [NUM_TENANTS-1:0] o_tenant_busy,
     // queues with no chunk between grant and retirement
     output logic        [ NUM_QUEUES-1:0] o_queue_idle
@@ -51,6 +53,7 @@ module vb_sched_count
   chunk_count_t                   tenant_chunks_r  [NUM_TENANTS];
   chunk_count_t                   tenant_chunks_nxt[NUM_TENANTS];
 
+  logic         [NUM_TENANTS-1:0] grant_tenant;
   logic         [NUM_TENANTS-1:0] tag_inc;
   logic         [NUM_TENANTS-1:0] tag_dec;
   logic         [NUM_TENANTS-1:0] chunk_inc;
@@ -66,15 +69,27 @@ module vb_sched_count
   logic         [ CAP_TAGS_W-1:0] cap_tags_seen_r  [NUM_TENANTS];
   logic         [BUF_BYTES_W-1:0] cap_bytes_seen_r [NUM_TENANTS];
   logic         [NUM_TENANTS-1:0] cap_same;
+  logic         [NUM_TENANTS-1:0] cap_same_r;
   logic         [ NUM_QUEUES-1:0] queue_inc;
   logic         [ NUM_QUEUES-1:0] queue_dec;
+  tag_count_t                     tags_kept        [NUM_TENANTS];
+  tag_count_t                     tags_taken       [NUM_TENANTS];
+  slot_count_t                    slots_kept       [NUM_TENANTS];
+  slot_count_t                    slots_taken      [NUM_TENANTS];
+  logic         [NUM_TENANTS-1:0] tag_room_kept;
+  logic         [NUM_TENANTS-1:0] tag_room_taken;
+  logic         [NUM_TENANTS-1:0] tag_room_zero_kept;
+  logic         [NUM_TENANTS-1:0] tag_room_zero_taken;
+  logic         [NUM_TENANTS-1:0] buf_room_kept;
+  logic         [NUM_TENANTS-1:0] buf_room_taken;
 
   // tenant events
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      tag_inc[t] = i_grant && i_grant_has_tag && i_grant_tenant == tenant_t'(t);
+      grant_tenant[t] = i_grant_tenant == tenant_t'(t);
+      tag_inc[t] = i_grant && i_grant_has_tag && grant_tenant[t];
       tag_dec[t] = i_tag_free_valid && i_tag_free_tenant == tenant_t'(t);
-      chunk_inc[t] = i_grant && i_grant_tenant == tenant_t'(t);
+      chunk_inc[t] = i_grant && grant_tenant[t];
       chunk_dec[t] = 2'(i_retire_valid && i_retire_tenant == tenant_t'(t)) +
           2'(i_inline_retire_valid && i_inline_retire_tenant == tenant_t'(t));
       slot_dec[t] = SLOT_DEC_W'(chunk_dec[t]);
@@ -84,11 +99,17 @@ module vb_sched_count
     end
   end
 
+  // next counts without and with the grant of this cycle
+  // The grant arrives late in the cycle, so both counts and their room flags
+  // are formed ahead of it and the grant only selects.
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      tags_nxt[t] = tags_r[t] + tag_count_t'(tag_inc[t]) - tag_count_t'(tag_dec[t]);
-      slots_nxt[t] = slots_r[t] + (chunk_inc[t] ? slot_count_t'(SLOTS_PER_GRANT) : '0) -
-          slot_count_t'(slot_dec[t]);
+      tags_kept[t] = tags_r[t] - tag_count_t'(tag_dec[t]);
+      tags_taken[t] = tags_kept[t] + tag_count_t'(i_grant_has_tag && grant_tenant[t]);
+      slots_kept[t] = slots_r[t] - slot_count_t'(slot_dec[t]);
+      slots_taken[t] = slots_kept[t] + (grant_tenant[t] ? slot_count_t'(SLOTS_PER_GRANT) : '0);
+      tags_nxt[t] = chunk_inc[t] ? tags_taken[t] : tags_kept[t];
+      slots_nxt[t] = chunk_inc[t] ? slots_taken[t] : slots_kept[t];
       tenant_chunks_nxt[t] = tenant_chunks_r[t] + chunk_count_t'(chunk_inc[t]) -
           chunk_count_t'(chunk_dec[t]);
     end
@@ -137,15 +158,26 @@ module vb_sched_count
   // the cycle before, so a tenant whose cap has just been written has no room
   // for one cycle. The copies of the caps reset to zero, so after reset only
   // a tenant without caps has room in the first cycle.
+  function automatic logic tag_room_of(tag_count_t tags, logic [CAP_TAGS_W-1:0] cap, logic zero);
+    return cap == '0 || (zero ? tags <= cap : tags < cap);
+  endfunction
+
+  function automatic logic buf_room_of(slot_count_t slots, logic [BUF_BYTES_W-1:0] cap);
+    return cap == '0 || (SLOT_COUNT_W + 1)'(slots) + (SLOT_COUNT_W + 1)'(SLOTS_PER_GRANT) <=
+        (SLOT_COUNT_W + 1)'(cap[BUF_BYTES_W-1:SLOT_SHIFT]);
+  endfunction
+
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      tag_room_zero_nxt[t] = i_cap_read_tags[t] == '0 ||
-          tags_nxt[t] <= i_cap_read_tags[t];
-      tag_room_nxt[t] = i_cap_read_tags[t] == '0 ||
-          tags_nxt[t] < i_cap_read_tags[t];
-      buf_room_nxt[t] = i_cap_buf_bytes[t] == '0 ||
-          (SLOT_COUNT_W + 1)'(slots_nxt[t]) + (SLOT_COUNT_W + 1)'(SLOTS_PER_GRANT) <=
-          (SLOT_COUNT_W + 1)'(i_cap_buf_bytes[t][BUF_BYTES_W-1:SLOT_SHIFT]);
+      tag_room_zero_kept[t] = tag_room_of(tags_kept[t], i_cap_read_tags[t], 1'b1);
+      tag_room_zero_taken[t] = tag_room_of(tags_taken[t], i_cap_read_tags[t], 1'b1);
+      tag_room_kept[t] = tag_room_of(tags_kept[t], i_cap_read_tags[t], 1'b0);
+      tag_room_taken[t] = tag_room_of(tags_taken[t], i_cap_read_tags[t], 1'b0);
+      buf_room_kept[t] = buf_room_of(slots_kept[t], i_cap_buf_bytes[t]);
+      buf_room_taken[t] = buf_room_of(slots_taken[t], i_cap_buf_bytes[t]);
+      tag_room_zero_nxt[t] = chunk_inc[t] ? tag_room_zero_taken[t] : tag_room_zero_kept[t];
+      tag_room_nxt[t] = chunk_inc[t] ? tag_room_taken[t] : tag_room_kept[t];
+      buf_room_nxt[t] = chunk_inc[t] ? buf_room_taken[t] : buf_room_kept[t];
       cap_same[t] = cap_tags_seen_r[t] == i_cap_read_tags[t] &&
           cap_bytes_seen_r[t] == i_cap_buf_bytes[t];
     end
@@ -156,6 +188,7 @@ module vb_sched_count
       tag_room_r <= '1;
       tag_room_zero_r <= '1;
       buf_room_r <= '1;
+      cap_same_r <= '0;
       for (int t = 0; t < NUM_TENANTS; t++) begin
         cap_tags_seen_r[t]  <= '0;
         cap_bytes_seen_r[t] <= '0;
@@ -164,6 +197,7 @@ module vb_sched_count
       tag_room_r <= tag_room_nxt;
       tag_room_zero_r <= tag_room_zero_nxt;
       buf_room_r <= buf_room_nxt;
+      cap_same_r <= cap_same;
       for (int t = 0; t < NUM_TENANTS; t++) begin
         cap_tags_seen_r[t]  <= i_cap_read_tags[t];
         cap_bytes_seen_r[t] <= i_cap_buf_bytes[t];
@@ -174,6 +208,7 @@ module vb_sched_count
   assign o_tag_room = tag_room_r & cap_same;
   assign o_tag_room_zero = tag_room_zero_r & cap_same;
   assign o_buf_room = buf_room_r & cap_same;
+  assign o_cap_settled = cap_same_r;
 
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin

@@ -340,7 +340,9 @@ module vb_sched_fv
     if (rst_n) begin
       a_tenant_hold : assert (u_dut.tenant_hold_r <= ROUND_HOLD_CYCLES);
       a_retry : assert (u_dut.retry_r < PIN_RETRY_CYCLES);
-      a_granted : assert (u_dut.granted1_r == granted1_r && u_dut.granted2_r == granted2_r);
+      a_granted :
+      assert (u_dut.granted1_r == granted1_r && u_dut.granted2_r == granted2_r &&
+          u_dut.granted3_r == granted3_r);
       if (u_dut.cand_valid_r) begin
         a_cand_queue :
         assert (u_dut.cand_queue_r < NUM_QUEUES &&

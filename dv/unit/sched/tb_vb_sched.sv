@@ -694,7 +694,8 @@ module tb_vb_sched
         offer[q].len = chunk_len_t'(chunk_len[q]);
         offer[q].key_slot = key_slot_t'(chunk_key[q]);
       end
-      backlog[q] = chunk_ready[q];
+      // an offer, stale or not, is part of the backlog, as in the descriptor engine
+      backlog[q] = chunk_ready[q] || offer[q].valid;
       if (backlog_gap[q] && now < ready_at[q]) backlog[q] = offer[q].valid;
     end
 
