@@ -974,6 +974,27 @@ commit therefore also needs the tenant's caps unchanged in the cycle before
 cycle its CAP_READ_TAGS or CAP_BUF_BYTES changes value and in the two cycles
 after it.
 
+With its hierarchy kept, vb_sched misses 1,875 ps by 65.7 ps at 8 queues and
+one pipe (336.5 ps before the readiness stage) and by 434.8 ps at 64 queues
+and two pipes (714.0 ps before), with every input 375 ps into the cycle
+(``make synth UNIT=vb_sched HIERARCHY=1``, with
+``PARAMS="NUM_QUEUES=8 NUM_PIPES=1"`` for the smaller build). Both worst
+paths start at ``i_land_avail``, the room read in the select cycle. At 8
+queues the path runs through both picks and the tenant round end into the
+queue credit. At 64 queues it runs through both picks and the mux of the
+picked chunk into ``cand_slot_r``, and the room bit takes about 540 ps from
+the input to the eligibility of the 64 queues, most of it in a chain of
+buffers. With the room in the snapshot as well, and before vb_sched_count
+formed its counts ahead of the grant, the 8-queue build met the clock by
+36.2 ps, at the cost of the fairness result above.
+
+The backlog now reaches only the credit, hold and round end logic. The paths
+from ``i_backlog`` meet the clock by 596.2 ps at 8 queues and 474.1 ps at 64
+queues with the same input delay (37.5 ps and -280.8 ps before), so the
+backlog may arrive that much later in a whole build. These figures are from
+OpenSTA on the netlists of the two runs above with the paths taken from
+``i_backlog``.
+
 Each pick (one per tenant over its queues, and one over the 17 level-one
 clients) lists every class in rank order, lowest rank first, and finds the
 first client of the first nonempty rank with one lowest-set-bit search per

@@ -140,7 +140,8 @@ Figures at 533 MHz. Each row names the target that measured it.
 | SM4 pipe, slow corner | +447 ps slack, 46,916 cells | met | `make synth UNIT=vb_sm4_pipe` |
 | Round-key cache, 16 entries, two pipes | +129 ps slack, 98,381 cells | met, cells over the 60,000 planned | `make synth UNIT=vb_keycache FILELIST="rtl/common/common.f rtl/sm4/sm4.f rtl/keycache/keycache.f"` |
 | GHASH unit | +677 ps slack, 39,395 cells | met | `make synth UNIT=vb_ghash` |
-| Scheduler alone, 8 queues, one pipe, room flags registered | +27.8 ps slack, 19,320 cells, worst path from a cap input through the cap change check and both picks | met | `make synth UNIT=vb_sched PARAMS="NUM_QUEUES=8 NUM_PIPES=1"` |
+| Scheduler alone, hierarchy kept, 8 queues, one pipe, readiness stage | -65.7 ps worst slack (-336.5 ps before the stage), 22,692 cells, worst path from the landing slot input through both picks and the tenant round end into the queue credit, missed | 1,875 ps | `make synth UNIT=vb_sched HIERARCHY=1 PARAMS="NUM_QUEUES=8 NUM_PIPES=1"` |
+| Scheduler alone, hierarchy kept, 64 queues, two pipes, readiness stage | -434.8 ps worst slack (-714.0 ps before the stage), 87,379 cells (62,786 before), worst path from the landing slot input through both picks and the chunk mux into `cand_slot_r`, missed | 1,875 ps | `make synth UNIT=vb_sched HIERARCHY=1` |
 | Write engine take, with the per-tenant record limit, two pipes | +416.3 ps slack flat (59,648 cells), +362.8 ps with the hierarchy kept (61,020 cells) | met | `make synth UNIT=vb_dma_wr_take`, and with `HIERARCHY=1` |
 | Write engine take, one pipe as in the small whole build, hierarchy kept | +252.5 ps slack, 41,517 cells | met | `make synth UNIT=vb_dma_wr_take HIERARCHY=1 PARAMS="NUM_PIPES=1"` |
 | Write engine record table, 160 entries | +525.2 ps slack, 53,784 cells | met | `make synth UNIT=vb_dma_records` |
@@ -345,7 +346,9 @@ The default build was started beside it with the same memory limit. After
 with 3.7 GB resident, and it was stopped there, so the default build has still
 not finished.
 
-vb_sched alone at 8 queues and one pipe with its hierarchy kept, as in a whole
+The figures in this paragraph are of the tree before the readiness stage of
+vb_sched, whose results are in the table of measured results. vb_sched alone
+at 8 queues and one pipe with its hierarchy kept, as in a whole
 build, has 19,036 cells and fails by 409.6 ps, where the flat synthesis meets
 the clock by 27.8 ps (`make synth UNIT=vb_sched HIERARCHY=1
 PARAMS="NUM_QUEUES=8 NUM_PIPES=1"`). 790 of its 2,035 endpoints fail, 160 of
