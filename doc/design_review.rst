@@ -384,7 +384,7 @@ Findings
        of the change or in the two after it. The interface names the three
        cycles.
      - Assertion a_cap_change_quiet of vb_sched in the unit testbench (caps
-       scenarios, caps changed in 2% of the cycles) and in every top-level
+       scenarios, caps changed in 0.2% of the cycles) and in every top-level
        test.
    * - S2
      - With the round hold of two cycles in the scheduler harnesses, a holder
