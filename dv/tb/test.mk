@@ -47,6 +47,14 @@ $(foreach s,$(3),$(eval $(call tb_written_rules,$(1),$(s),dv/tb/programs.py,\
   $(PYTHON) dv/tb/programs.py $(1) --seed $(s) -o $$@.tmp)))
 endef
 
+# case whose sequences a script beside its file writes through the generator: case, configuration,
+# seeds, plusargs
+define tb_case_script
+$(call tb_program,tb_$(1),$(2),$(TB_PROGRAMS)/$(1)_s@SEED@.prog,$(3),$(4))
+$(foreach s,$(3),$(eval $(call tb_written_rules,$(1),$(s),$(TB_CASES)/$(1).toml $(TB_CASES)/$(1).py $(TB_MODEL_SOURCES),\
+  PYTHONPATH=dv/model $(PYTHON) $(TB_CASES)/$(1).py $(TB_CASES)/$(1).toml --seed $(s) -o $$@.tmp)))
+endef
+
 # hand-written programs, expected values from the interface specification
 $(eval $(call tb_program,tb_smoke_regs,default,$(TB_CASES)/smoke_regs.prog,1 2))
 $(eval $(call tb_program,tb_smoke_regs_min,min,$(TB_CASES)/smoke_regs_min.prog,1))
@@ -116,6 +124,9 @@ $(eval $(call tb_generated,key_free_min,min,1 2))
 $(eval $(call tb_generated,tweak_window,default,1 2))
 $(eval $(call tb_generated,treset_writes,default,1))
 $(eval $(call tb_generated,treset_writes_500ns,default,1))
+
+# tweak key slot freed and loaded again while dropped XTS jobs of its old owner may still read it
+$(eval $(call tb_case_script,key_stale_tweak,small,1 2 3))
 
 # random traffic of every mode with mid-run events
 $(eval $(call tb_generated,stress_mix,default,1))
