@@ -335,32 +335,36 @@ Tweak key reads of dropped jobs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``tb_key_stale_tweak`` (case ``key_stale_tweak``, small build, so every job and
-tweak read is on pipe 0) frees and reloads a slot while a dropped job of its old
-owner may still have tweak key reads outstanding. It forces no internal net.
-Whether a read is in flight at the drop depends on timing, so the test checks
-the outcome that the interface requires in either case. The memory answers
-after 20 to 50 cycles for the whole test, without stalls. Slot 5 is loaded
-for tenant 1 and slot 6 for tenant 2, and queues 0, 1 and 2 belong to tenants
-1, 2 and 3.
+tweak read is on pipe 0, seeds 1 to 3) frees and reloads a slot while a
+dropped job of its old owner may still have tweak key reads outstanding. It
+forces no internal net. Whether a read is in flight at the drop depends on
+timing, so the test checks the outcome that the interface requires in either
+case. The memory answers after 20 to 50 cycles for the whole test, without
+stalls. Slot 5 is loaded for tenant 1 and slot 6 for tenant 2, and queues 0,
+1 and 2 belong to tenants 1, 2 and 3. The case file holds this setup, and the
+script ``key_stale_tweak.py`` beside it writes the sequences with the
+generator's steps, so every expected value comes from the model.
 
 Sequence A, tenant reset:
 
-#. Ring queue 0 with four XTS encryptions of 4 KiB on slot 5, data unit 512
-   bytes. Wait for the first payload read of queue 0 (an AR with ID 0 to 63),
-   then 30 cycles.
-#. Write RESET of tenant 1, then FREE slot 5 at once. Wait for TRESET_DONE[1],
-   then poll KEY_STATUS until it is not busy. The result must be OK.
+#. Ring queue 0 with four XTS jobs of 4 KiB on slot 5, data unit 512 bytes,
+   each an encryption or a decryption at random. Wait 80 to 160 cycles after
+   the doorbell, drawn per seed.
+#. Write RESET of tenant 1, then FREE slot 5 at once. Poll TRESET_DONE[1],
+   then poll KEY_STATUS until it is not busy. The result must be OK and the
+   slot empty.
 #. LOAD slot 5 for tenant 2 with new keys. SLOT_STATE of slot 5 must read
-   valid with owner 2.
-#. Set queue 0 to tenant 2 and enable it. Ring one XTS job on slot 5 on queue
-   0 and one on queue 1.
+   valid with owner 2. Clear TRESET_DONE[1] and TENANT_RESET_DONE.
+#. Set queue 0 to tenant 2 and enable it on new rings. Ring one XTS job on
+   slot 5 on queue 0 and one on queue 1.
 
 Sequence B, read error, after A:
 
 #. LOAD slot 7 for tenant 1. Disable queue 0, wait until it is idle, write
-   TENANT = 1 and enable it.
-#. Ring queue 0 with one XTS job of 4 KiB on slot 7 whose first source read
-   is answered with SLVERR, and write FREE of slot 7 right after the doorbell.
+   TENANT = 1 and enable it on new rings.
+#. Ring queue 0 with one XTS job of 4 KiB on slot 7 whose first source beat
+   is answered with SLVERR. Poll SQ_HEAD until the descriptor has been read
+   and write FREE of slot 7 at once.
 #. Wait for the completion, then poll KEY_STATUS until it is not busy (result
    OK) and LOAD slot 7 for tenant 3 with new keys.
 #. Ring queue 2 with one XTS job on slot 7.
@@ -368,31 +372,69 @@ Sequence B, read error, after A:
 Sequence C, same-tenant reload, after B:
 
 #. FREE slot 5 (owner 2), result OK. LOAD slot 5 for tenant 1.
-#. Run step 1 and 2 of sequence A again with queue 0, then LOAD slot 5 for
+#. Run steps 1 and 2 of sequence A again with queue 0, then LOAD slot 5 for
    tenant 1 with new keys.
-#. Enable queue 0 and ring one XTS job on slot 5.
+#. Enable queue 0 on new rings and ring one XTS job on slot 5.
+
+Sequence D, inline tenant, after C:
+
+#. With the port idle, set INLINE_CFG to tenant 1. Queue one 4 KiB sector on
+   slot 5.
+#. After 60 cycles hold the input for 5,000 cycles, so the sector is cut in
+   the middle of its input. INLINE_STATUS must read busy. Set INLINE_CFG to
+   tenant 2.
+#. Drain the port. INLINE_STATUS must read idle.
 
 Expected:
 
 * LOG_STATUS counts no entry at the end, so no ``KEY_REFUSED`` is logged.
-* Tenant 1's jobs of A and C write no completion, and TRESET_DONE[1] is set
-  after each reset.
-* Queue 0 in B gets exactly one completion, with READ_SLVERR.
+* Tenant 1's jobs of A and C write no completion (their ring entries still
+  hold zeros), TRESET_DONE[1] is set after each reset, and queue 0 then reads
+  disabled and idle with its four pointers at zero.
+* Queue 0 in B gets exactly one completion, with READ_SLVERR or KEY_ERROR.
 * Every other job completes with OK, and its destination equals the model's
   XTS result under the keys loaded last for its slot.
+* No whole 16-byte block of the destination of B's job equals its source
+  under the new data key with the old tweak key, the old data key with the
+  new tweak key, or both new keys.
+* The sector of D leaves with status OK and the model's data under the keys
+  of tenant 1's slot 5.
 * No assertion fires.
 
-The tree holds no case file ``key_stale_tweak`` and ``dv/tb/test.mk`` runs no
-such test, so the sequences above are not run as written. ``tb_tweak_window``
-runs the drops of sequences A and B (a tenant reset and a payload read error,
-and an abort as well) with the reload for another tenant on the default build.
-Sequence C, the same-tenant reload, and the small build are not run.
+The old completion ring of each queue that was moved answers SLVERR and the
+destinations of the dropped jobs are overwritten once the drop is seen done,
+so a late completion of a dropped job is logged and fails the log count, and
+a late payload write fails the byte compare.
+
+Three points differ from the sequences as first planned. The testbench has no
+command that waits for an AR, so the reset of A and C follows the doorbell
+after the drawn wait, which lies around the first payload read (the four
+descriptors of A were read 78 cycles after the doorbell at seed 1). A 4 KiB
+job needs its descriptor read, 128 read beats and its writes, more than 230
+cycles, before it can complete, so no job of tenant 1 has a completion by
+then, and the checks above stay valid for every wait. Polling SQ_HEAD for the
+four descriptors instead took up to 263 cycles, because a ring of 4 KiB jobs
+fetches only one or two jobs ahead, which leaves too little margin. The plan
+had the FREE of B
+written right after the doorbell and expected READ_SLVERR. The descriptor read
+then takes 20 to 50 cycles, so the job is admitted after the FREE and the
+interface requires KEY_ERROR, with no source read at all. The FREE is
+therefore written once the descriptor has been read, where the job has
+usually been admitted and runs into its read error. Since the interface
+leaves free which of the two outcomes a job fetched while the FREE is written
+meets, the test accepts either status. The rings of queue 0 move after every
+drop, which the plan did not ask for, so that a late completion is seen.
+
+``tb_key_stale_tweak_s1`` to ``tb_key_stale_tweak_s3`` pass, each in about
+8,400 cycles, of which 5,000 are the held inline input. A copy of each program
+that accepts only READ_SLVERR for B also passes, so at these seeds the job of B
+was admitted before the FREE and ended by its read error. The test cannot see
+whether a tweak key read was outstanding at a drop. A copy that expects a
+nonzero entry for one dropped job and one that expects KEY_ERROR for B fail,
+so those checks do compare.
 
 The refused read itself cannot be made at the ports, so it is tested in the
-unit testbenches of the key store and the mode unit and by the proofs. The
-inline port adds one case: INLINE_CFG names another tenant while a sector on
-a slot of the first tenant is in the engine. The sector must complete with
-status OK and the model's data, and no ``KEY_REFUSED`` entry is logged.
+unit testbenches of the key store and the mode unit and by the proofs.
 
 Output
 ~~~~~~

@@ -14,10 +14,10 @@ SLOT_ERROR = 7
 OLD_TENANT = 1
 DROPPED_JOBS = 4
 SECTOR_BYTES = 4096
-# The testbench cannot wait for the first payload read, so the reset follows the fetch of the
-# descriptors after a short wait. A 4 KiB job needs more than 128 read beats before it can
-# complete, so none of the four has a completion by then.
-DROP_WAIT = (0, 60)
+# The testbench cannot wait for the first payload read, so the reset follows the doorbell after
+# a wait around that read. A 4 KiB job needs its descriptor read, 128 read beats and its writes
+# before it can complete, more than 230 cycles, so none of the four has a completion by then.
+DROP_WAIT = (80, 160)
 RESET_CYCLES = 3000
 FETCH_CYCLES = 20000
 JOB_CYCLES = 60000
@@ -118,12 +118,11 @@ class StaleTweak(Generator):
     # steps
 
     def drop_by_reset(self, new_owner):
-        """Four XTS jobs of tenant 1 on queue 0, reset once their descriptors are fetched, with the FREE of
-        their slot written at once and the slot loaded for new_owner once both are done."""
+        """Four XTS jobs of tenant 1 on queue 0, reset while they run, with the FREE of their slot written
+        at once and the slot loaded for new_owner once both are done."""
         p = self.program
         jobs = self.xts_jobs(0, SLOT_RESET, DROPPED_JOBS, [SECTOR_BYTES], [1])
         self.ring_doorbells({0: jobs})
-        p.csr_poll(queue_register(0, regs.Q_SQ_HEAD), 0xFFFF, FETCH_CYCLES)
         p.emit("wait", self.rng.randint(*DROP_WAIT))
         p.comment(f"reset of tenant {OLD_TENANT}, FREE of slot {SLOT_RESET}")
         p.csr_w(tenant_register(OLD_TENANT, regs.T_RESET), 1)
