@@ -246,8 +246,8 @@ Findings
      - corruption
      - The pin request and the tweak read of an inline part carry the tenant
        latched at sector admission, never the live INLINE_CFG value.
-     - the inline case of tb_key_stale_tweak, specified with the test and not
-       yet in the suite.
+     - the inline sequence of tb_key_stale_tweak (seeds 1 to 3, small
+       build).
    * - K3
      - A refused tweak read or cache entry reaches the stream's request
        terms but not the skip of the issue stage. The chunk issues its blocks
@@ -270,8 +270,8 @@ Findings
      - key store unit test of the settle step, mode unit test that the tenant
        of every tweak key read is busy, the keystore proof (no slot written
        while a tweak request names it) and the ownership proof (no tweak read
-       of an ended chunk is refused). tb_key_stale_tweak is specified and not
-       yet in the suite.
+       of an ended chunk is refused), and tb_key_stale_tweak (seeds 1 to 3,
+       small build).
    * - K5
      - A read granted in the last cycle before a FREE's zero step is checked
        against the zero step and refused, while the plan said the old owner
@@ -288,8 +288,7 @@ Findings
      - minor
      - The sequences return the queue to its tenant and free the slot
        before loading it again.
-     - tb_key_stale_tweak as specified in the verification plan, not yet in
-       the suite.
+     - tb_key_stale_tweak (seeds 1 to 3, small build).
    * - K7
      - The error flag of a key read is not qualified by the data valid or by
        reset, so it stays high after a refused read.
