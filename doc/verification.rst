@@ -842,6 +842,22 @@ payload write, so two jobs granted at the same time can complete up to about
 therefore start 1,000 cycles after queue 63's last completion.
 ``tb_queues64_one_pipe_s1`` passes this check in a coverage build.
 
+``tb_queue_disable`` (case ``queue_disable`` with its script, small build,
+seeds 1 and 2) rings six jobs of 256 to 2,048 bytes on each of queues 0 and 1
+of one tenant and writes CTRL of queue 0 to 0 once its SQ_HEAD shows all six
+descriptors read. By the queue registers section of the interface
+specification the six jobs must still run to their end and write their
+completions. Both queues are then polled for six completions, queue 0 must
+read idle and disabled, and it is enabled again with its pointers at zero.
+The case runs three such rounds, and every destination and completion entry
+is compared with the model at the end.
+
+Both seeds fail, and so does seed 1 of the same program on the default build.
+CQ_TAIL of queue 0 stays 0 for 60,000 cycles after the disable while queue 1
+completes its six jobs, queue 0 reads disabled and not idle, and an enable
+written 2,000 cycles after the disable is dropped because the queue is not
+idle. The test is listed in ``dv/known_issues.txt``.
+
 Random stress
 ~~~~~~~~~~~~~
 

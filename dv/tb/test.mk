@@ -128,6 +128,9 @@ $(eval $(call tb_generated,treset_writes_500ns,default,1))
 # tweak key slot freed and loaded again while dropped XTS jobs of its old owner may still read it
 $(eval $(call tb_case_script,key_stale_tweak,small,1 2 3))
 
+# queue disabled while its fetched jobs run
+$(eval $(call tb_case_script,queue_disable,small,1 2))
+
 # random traffic of every mode with mid-run events
 $(eval $(call tb_generated,stress_mix,default,1))
 $(eval $(call tb_generated,stress_events,default,1 2))
