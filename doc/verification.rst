@@ -858,6 +858,17 @@ completes its six jobs, queue 0 reads disabled and not idle, and an enable
 written 2,000 cycles after the disable is dropped because the queue is not
 idle. The test is listed in ``dv/known_issues.txt``.
 
+``tb_queue_error_disable`` (case ``queue_error_disable`` with its script,
+small build, seeds 1 and 2) stops queue 0 by an SLVERR on its second
+completion write while more of its six jobs of 2 to 4 KiB are fetched, and
+then recovers it as the interface specification says: CTRL is written 0, the
+queue must read idle once its fetched jobs have ended, and it is enabled
+again on new rings for three more jobs. Both seeds fail. The queue reads
+error, disabled and not idle for 60,000 cycles, while a copy of the program
+that leaves the queue enabled reads idle at the same point. The test is
+listed in ``dv/known_issues.txt`` with the same likely cause as
+``tb_queue_disable``.
+
 Random stress
 ~~~~~~~~~~~~~
 

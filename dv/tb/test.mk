@@ -128,8 +128,9 @@ $(eval $(call tb_generated,treset_writes_500ns,default,1))
 # tweak key slot freed and loaded again while dropped XTS jobs of its old owner may still read it
 $(eval $(call tb_case_script,key_stale_tweak,small,1 2 3))
 
-# queue disabled while its fetched jobs run
+# queue disabled while its fetched jobs run, alone and to recover from an error
 $(eval $(call tb_case_script,queue_disable,small,1 2))
+$(eval $(call tb_case_script,queue_error_disable,small,1 2))
 
 # random traffic of every mode with mid-run events
 $(eval $(call tb_generated,stress_mix,default,1))
