@@ -431,7 +431,9 @@ that accepts only READ_SLVERR for B also passes, so at these seeds the job of B
 was admitted before the FREE and ended by its read error. The test cannot see
 whether a tweak key read was outstanding at a drop. A copy that expects a
 nonzero entry for one dropped job and one that expects KEY_ERROR for B fail,
-so those checks do compare.
+so those checks do compare. Outside the suite, seeds 4 to 10 pass on the
+small build, and a copy of the case on the default build passes at seeds 1
+and 2.
 
 The refused read itself cannot be made at the ports, so it is tested in the
 unit testbenches of the key store and the mode unit and by the proofs.
