@@ -948,7 +948,38 @@ Cases                                                 Seeds
 ``stress_mix``, ``stress_bursts``                     2 and 3
 ====================================================  ==================
 
-``stress_mix`` and ``stress_bursts`` at seeds 4 and 5 were not run.
+On the tree that added ``tb_key_stale_tweak`` the seeds below were run the
+same way, on a machine at a load of 15 to 25 on 8 cores, with a wall-time
+limit of 2,400 s instead of the 900 s of ``make test``. Every run passed.
+
+==========================  =================  ===========
+Test                        Simulated cycles   Wall time
+==========================  =================  ===========
+``tb_stress_mix_s4``        479,911            about 1,100 s
+``tb_stress_mix_s5``        441,985            622 s
+``tb_stress_mix_s6``        487,920            1,342 s
+``tb_stress_mix_s7``        451,995            717 s
+``tb_stress_bursts_s4``     340,062            559 s
+``tb_stress_bursts_s5``     257,861            561 s
+``tb_stress_bursts_s6``     343,723            825 s
+``tb_stress_bursts_s7``     343,683            770 s
+``tb_stress_events_s6``     213,123            349 s
+``tb_stress_events_s7``     94,444             246 s
+==========================  =================  ===========
+
+The first run of ``tb_stress_mix_s4`` was stopped by a limit of 900 s before
+its end. Its rerun with ``+trace``, which does not change the simulation,
+passed. ``tb_stress_mix_s4`` and ``tb_stress_mix_s6`` therefore need more than
+the 900 s that ``make test`` allows on a machine this loaded.
+
+The directed error and reset cases ran at a second seed on the same tree, and
+every run passed: ``abort_stress`` at seed 6, ``treset_stress`` at seed 3, and
+``errors_basic``, ``queue_errors``, ``reset_idle``, ``reset_key_first``,
+``treset_key_first``, ``treset_cbc``, ``treset_keys``,
+``treset_writes_500ns``, ``key_busy``, ``key_rewrite``, ``corners``,
+``inline_error_order``, ``inline_treset_errors``, ``inline_treset`` and
+``inline_free`` at seed 2. No new seed failed, so none was added to the
+suite. The builds with one pipe (``min`` and ``small``) were not swept.
 
 Inline port
 ~~~~~~~~~~~
