@@ -952,9 +952,9 @@ On the tree that added ``tb_key_stale_tweak`` the seeds below were run the
 same way, on a machine at a load of 15 to 25 on 8 cores, with a wall-time
 limit of 2,400 s instead of the 900 s of ``make test``. Every run passed.
 
-==========================  =================  ===========
+==========================  =================  =============
 Test                        Simulated cycles   Wall time
-==========================  =================  ===========
+==========================  =================  =============
 ``tb_stress_mix_s4``        479,911            about 1,100 s
 ``tb_stress_mix_s5``        441,985            622 s
 ``tb_stress_mix_s6``        487,920            1,342 s
@@ -965,7 +965,7 @@ Test                        Simulated cycles   Wall time
 ``tb_stress_bursts_s7``     343,683            770 s
 ``tb_stress_events_s6``     213,123            349 s
 ``tb_stress_events_s7``     94,444             246 s
-==========================  =================  ===========
+==========================  =================  =============
 
 The first run of ``tb_stress_mix_s4`` was stopped by a limit of 900 s before
 its end. Its rerun with ``+trace``, which does not change the simulation,
