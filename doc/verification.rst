@@ -406,27 +406,26 @@ destinations of the dropped jobs are overwritten once the drop is seen done,
 so a late completion of a dropped job is logged and fails the log count, and
 a late payload write fails the byte compare.
 
-Three points differ from the sequences as first planned. The testbench has no
-command that waits for an AR, so the reset of A and C follows the doorbell
-after the drawn wait, which lies around the first payload read (the four
-descriptors of A were read 78 cycles after the doorbell at seed 1). A 4 KiB
-job needs its descriptor read, 128 read beats and its writes, more than 230
-cycles, before it can complete, so no job of tenant 1 has a completion by
-then, and the checks above stay valid for every wait. Polling SQ_HEAD for the
-four descriptors instead took up to 263 cycles, because a ring of 4 KiB jobs
-fetches only one or two jobs ahead, which leaves too little margin. The plan
-had the FREE of B
-written right after the doorbell and expected READ_SLVERR. The descriptor read
-then takes 20 to 50 cycles, so the job is admitted after the FREE and the
-interface requires KEY_ERROR, with no source read at all. The FREE is
-therefore written once the descriptor has been read, where the job has
-usually been admitted and runs into its read error. Since the interface
-leaves free which of the two outcomes a job fetched while the FREE is written
-meets, the test accepts either status. The rings of queue 0 move after every
-drop, which the plan did not ask for, so that a late completion is seen.
+Three points differ from the first version of these sequences. The testbench
+has no command that waits for an AR, so the reset of A and C follows the
+doorbell after the drawn wait, which lies around the first payload read (the
+four descriptors of A were read 78 cycles after the doorbell at seed 1). A 4
+KiB job needs its descriptor read, 128 read beats and its writes, more than 230
+cycles, before it can complete, so no job of tenant 1 has a completion by then,
+and the checks above stay valid for every wait. Polling SQ_HEAD for the four
+descriptors instead took up to 263 cycles, because a ring of 4 KiB jobs fetches
+only one or two jobs ahead, which leaves too little margin. The first version
+wrote the FREE of B right after the doorbell and expected READ_SLVERR. The
+descriptor read then takes 20 to 50 cycles, so the job is admitted after the
+FREE and the interface requires KEY_ERROR, with no source read at all. The FREE
+is therefore written once the descriptor has been read, where the job has
+usually been admitted and runs into its read error. Since the interface leaves
+free which of the two outcomes a job fetched while the FREE is written meets,
+the test accepts either status. The rings of queue 0 move after every drop,
+which the first version did not ask for, so that a late completion is seen.
 
-``tb_key_stale_tweak_s1`` to ``tb_key_stale_tweak_s3`` pass, each in about
-8,400 cycles, of which 5,000 are the held inline input. A copy of each program
+``tb_key_stale_tweak_s1`` to ``tb_key_stale_tweak_s3`` pass (``make test``),
+in 8,224, 8,609 and 8,525 cycles, of which 5,000 are the held inline input. A copy of each program
 that accepts only READ_SLVERR for B also passes, so at these seeds the job of B
 was admitted before the FREE and ended by its read error. The test cannot see
 whether a tweak key read was outstanding at a drop. A copy that expects a
