@@ -9,7 +9,6 @@ module vb_sched
     input  logic                                         i_clk,
     input  logic                                         i_rst_n,
     // configuration
-    input  logic      [ NUM_QUEUES-1:0]                  i_queue_enable,
     input  tenant_t   [ NUM_QUEUES-1:0]                  i_queue_tenant,
     input  logic      [ NUM_QUEUES-1:0][   WEIGHT_W-1:0] i_queue_weight,
     input  logic      [NUM_TENANTS-1:0][   WEIGHT_W-1:0] i_tenant_weight,
@@ -215,7 +214,7 @@ module vb_sched
   // queue decode
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      queue_live[q] = i_queue_enable[q] && !i_queue_discard[q];
+      queue_live[q] = !i_queue_discard[q];
       queue_backlog[q] = queue_live[q] && i_backlog[q];
       offer_valid[q] = i_offer[q].valid;
       offer_first[q] = i_offer[q].first;
@@ -804,8 +803,7 @@ module vb_sched
       o_grant.valid |-> 32'(o_grant.queue) < NUM_QUEUES && i_offer[grant_queue_index].valid);
   a_grant_not_discarded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_grant.valid |-> !i_queue_discard[grant_queue_index] &&
-      i_queue_enable[grant_queue_index]);
+      o_grant.valid |-> !i_queue_discard[grant_queue_index]);
   a_alloc_land_avail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_alloc & ~i_land_avail) == '0);
   a_alloc_tag_avail :

@@ -7,324 +7,324 @@ module vb_top
     parameter int unsigned NUM_JOBS = 256,
     parameter int unsigned CACHE_ENTRIES = 16
 ) (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
     // host axi4-lite slave
-    input  logic                         i_host_awvalid,
-    output logic                         o_host_awready,
-    input  logic     [  LITE_ADDR_W-1:0] i_host_awaddr,
-    input  logic     [              2:0] i_host_awprot,
-    input  logic                         i_host_wvalid,
-    output logic                         o_host_wready,
-    input  logic     [  LITE_DATA_W-1:0] i_host_wdata,
-    input  logic     [LITE_DATA_W/8-1:0] i_host_wstrb,
-    output logic                         o_host_bvalid,
-    input  logic                         i_host_bready,
-    output logic     [              1:0] o_host_bresp,
-    input  logic                         i_host_arvalid,
-    output logic                         o_host_arready,
-    input  logic     [  LITE_ADDR_W-1:0] i_host_araddr,
-    input  logic     [              2:0] i_host_arprot,
-    output logic                         o_host_rvalid,
-    input  logic                         i_host_rready,
-    output logic     [  LITE_DATA_W-1:0] o_host_rdata,
-    output logic     [              1:0] o_host_rresp,
+    input  logic                        i_host_awvalid,
+    output logic                        o_host_awready,
+    input  logic    [  LITE_ADDR_W-1:0] i_host_awaddr,
+    input  logic    [              2:0] i_host_awprot,
+    input  logic                        i_host_wvalid,
+    output logic                        o_host_wready,
+    input  logic    [  LITE_DATA_W-1:0] i_host_wdata,
+    input  logic    [LITE_DATA_W/8-1:0] i_host_wstrb,
+    output logic                        o_host_bvalid,
+    input  logic                        i_host_bready,
+    output logic    [              1:0] o_host_bresp,
+    input  logic                        i_host_arvalid,
+    output logic                        o_host_arready,
+    input  logic    [  LITE_ADDR_W-1:0] i_host_araddr,
+    input  logic    [              2:0] i_host_arprot,
+    output logic                        o_host_rvalid,
+    input  logic                        i_host_rready,
+    output logic    [  LITE_DATA_W-1:0] o_host_rdata,
+    output logic    [              1:0] o_host_rresp,
     // key-port axi4-lite slave
-    input  logic                         i_key_awvalid,
-    output logic                         o_key_awready,
-    input  logic     [   KEY_ADDR_W-1:0] i_key_awaddr,
-    input  logic     [              2:0] i_key_awprot,
-    input  logic                         i_key_wvalid,
-    output logic                         o_key_wready,
-    input  logic     [  LITE_DATA_W-1:0] i_key_wdata,
-    input  logic     [LITE_DATA_W/8-1:0] i_key_wstrb,
-    output logic                         o_key_bvalid,
-    input  logic                         i_key_bready,
-    output logic     [              1:0] o_key_bresp,
-    input  logic                         i_key_arvalid,
-    output logic                         o_key_arready,
-    input  logic     [   KEY_ADDR_W-1:0] i_key_araddr,
-    input  logic     [              2:0] i_key_arprot,
-    output logic                         o_key_rvalid,
-    input  logic                         i_key_rready,
-    output logic     [  LITE_DATA_W-1:0] o_key_rdata,
-    output logic     [              1:0] o_key_rresp,
+    input  logic                        i_key_awvalid,
+    output logic                        o_key_awready,
+    input  logic    [   KEY_ADDR_W-1:0] i_key_awaddr,
+    input  logic    [              2:0] i_key_awprot,
+    input  logic                        i_key_wvalid,
+    output logic                        o_key_wready,
+    input  logic    [  LITE_DATA_W-1:0] i_key_wdata,
+    input  logic    [LITE_DATA_W/8-1:0] i_key_wstrb,
+    output logic                        o_key_bvalid,
+    input  logic                        i_key_bready,
+    output logic    [              1:0] o_key_bresp,
+    input  logic                        i_key_arvalid,
+    output logic                        o_key_arready,
+    input  logic    [   KEY_ADDR_W-1:0] i_key_araddr,
+    input  logic    [              2:0] i_key_arprot,
+    output logic                        o_key_rvalid,
+    input  logic                        i_key_rready,
+    output logic    [  LITE_DATA_W-1:0] o_key_rdata,
+    output logic    [              1:0] o_key_rresp,
     // axi4 master
-    output logic                         o_m_awvalid,
-    input  logic                         i_m_awready,
-    output logic     [     AXI_ID_W-1:0] o_m_awid,
-    output addr_t                        o_m_awaddr,
-    output logic     [    AXI_LEN_W-1:0] o_m_awlen,
-    output logic     [              2:0] o_m_awsize,
-    output logic     [              1:0] o_m_awburst,
-    output logic     [              3:0] o_m_awcache,
-    output logic     [              2:0] o_m_awprot,
-    output logic                         o_m_wvalid,
-    input  logic                         i_m_wready,
-    output beat_t                        o_m_wdata,
-    output strb_t                        o_m_wstrb,
-    output logic                         o_m_wlast,
-    input  logic                         i_m_bvalid,
-    output logic                         o_m_bready,
-    input  logic     [     AXI_ID_W-1:0] i_m_bid,
-    input  logic     [              1:0] i_m_bresp,
-    output logic                         o_m_arvalid,
-    input  logic                         i_m_arready,
-    output logic     [     AXI_ID_W-1:0] o_m_arid,
-    output addr_t                        o_m_araddr,
-    output logic     [    AXI_LEN_W-1:0] o_m_arlen,
-    output logic     [              2:0] o_m_arsize,
-    output logic     [              1:0] o_m_arburst,
-    output logic     [              3:0] o_m_arcache,
-    output logic     [              2:0] o_m_arprot,
-    input  logic                         i_m_rvalid,
-    output logic                         o_m_rready,
-    input  logic     [     AXI_ID_W-1:0] i_m_rid,
-    input  beat_t                        i_m_rdata,
-    input  logic     [              1:0] i_m_rresp,
-    input  logic                         i_m_rlast,
+    output logic                        o_m_awvalid,
+    input  logic                        i_m_awready,
+    output logic    [     AXI_ID_W-1:0] o_m_awid,
+    output addr_t                       o_m_awaddr,
+    output logic    [    AXI_LEN_W-1:0] o_m_awlen,
+    output logic    [              2:0] o_m_awsize,
+    output logic    [              1:0] o_m_awburst,
+    output logic    [              3:0] o_m_awcache,
+    output logic    [              2:0] o_m_awprot,
+    output logic                        o_m_wvalid,
+    input  logic                        i_m_wready,
+    output beat_t                       o_m_wdata,
+    output strb_t                       o_m_wstrb,
+    output logic                        o_m_wlast,
+    input  logic                        i_m_bvalid,
+    output logic                        o_m_bready,
+    input  logic    [     AXI_ID_W-1:0] i_m_bid,
+    input  logic    [              1:0] i_m_bresp,
+    output logic                        o_m_arvalid,
+    input  logic                        i_m_arready,
+    output logic    [     AXI_ID_W-1:0] o_m_arid,
+    output addr_t                       o_m_araddr,
+    output logic    [    AXI_LEN_W-1:0] o_m_arlen,
+    output logic    [              2:0] o_m_arsize,
+    output logic    [              1:0] o_m_arburst,
+    output logic    [              3:0] o_m_arcache,
+    output logic    [              2:0] o_m_arprot,
+    input  logic                        i_m_rvalid,
+    output logic                        o_m_rready,
+    input  logic    [     AXI_ID_W-1:0] i_m_rid,
+    input  beat_t                       i_m_rdata,
+    input  logic    [              1:0] i_m_rresp,
+    input  logic                        i_m_rlast,
     // inline sectors in
-    input  logic                         i_in_tvalid,
-    output logic                         o_in_tready,
-    input  beat_t                        i_in_tdata,
-    input  logic                         i_in_tlast,
-    input  logic     [INLINE_USER_W-1:0] i_in_tuser,
+    input  logic                        i_in_tvalid,
+    output logic                        o_in_tready,
+    input  beat_t                       i_in_tdata,
+    input  logic                        i_in_tlast,
+    input  logic    [INLINE_USER_W-1:0] i_in_tuser,
     // inline sectors out
-    output logic                         o_out_tvalid,
-    input  logic                         i_out_tready,
-    output beat_t                        o_out_tdata,
-    output logic                         o_out_tlast,
-    output status_e                      o_out_tuser,
+    output logic                        o_out_tvalid,
+    input  logic                        i_out_tready,
+    output beat_t                       o_out_tdata,
+    output logic                        o_out_tlast,
+    output status_e                     o_out_tuser,
     // interrupts
-    output logic     [   NUM_QUEUES-1:0] o_irq,
-    output logic                         o_err_irq
+    output logic    [   NUM_QUEUES-1:0] o_irq,
+    output logic                        o_err_irq
 );
 
   // register block signals
-  queue_cfg_t                   queue_cfg          [NUM_QUEUES];
-  tenant_t                      queue_tenant       [NUM_QUEUES];
-  tenant_cfg_t                  tenant_cfg         [NUM_TENANTS];
-  logic                         engine_enable;
-  logic        [NUM_QUEUES-1:0] abort_req;
-  logic        [NUM_TENANTS-1:0] treset_start;
-  logic        [   WEIGHT_W-1:0] inline_weight;
-  tenant_t                      inline_tenant;
-  logic                         inline_idle;
+  queue_cfg_t                                       queue_cfg             [ NUM_QUEUES];
+  tenant_t                                          queue_tenant          [ NUM_QUEUES];
+  tenant_cfg_t                                      tenant_cfg            [NUM_TENANTS];
+  logic                                             engine_enable;
+  logic        [   NUM_QUEUES-1:0]                  abort_req;
+  logic        [  NUM_TENANTS-1:0]                  treset_start;
+  logic        [     WEIGHT_W-1:0]                  inline_weight;
+  tenant_t                                          inline_tenant;
+  logic                                             inline_idle;
 
   // configuration fields
-  logic       [ NUM_QUEUES-1:0]                  queue_enable;
-  ring_base_t [ NUM_QUEUES-1:0]                  queue_sq_base;
-  ring_base_t [ NUM_QUEUES-1:0]                  queue_cq_base;
-  ring_log2_t [ NUM_QUEUES-1:0]                  queue_sq_log2;
-  ring_log2_t [ NUM_QUEUES-1:0]                  queue_cq_log2;
-  ring_idx_t  [ NUM_QUEUES-1:0]                  queue_sq_tail;
-  ring_idx_t  [ NUM_QUEUES-1:0]                  queue_cq_head;
-  tenant_t    [ NUM_QUEUES-1:0]                  desc_queue_tenant;
-  logic       [NUM_TENANTS-1:0][   WEIGHT_W-1:0] tenant_weight;
-  logic       [NUM_TENANTS-1:0][ CAP_PIPE_W-1:0] tenant_cap_pipe_slots;
-  logic       [NUM_TENANTS-1:0][ CAP_JOBS_W-1:0] tenant_cap_jobs;
-  logic       [NUM_TENANTS-1:0][CAP_CACHE_W-1:0] tenant_cap_cache;
+  logic        [   NUM_QUEUES-1:0]                  queue_enable;
+  ring_base_t  [   NUM_QUEUES-1:0]                  queue_sq_base;
+  ring_base_t  [   NUM_QUEUES-1:0]                  queue_cq_base;
+  ring_log2_t  [   NUM_QUEUES-1:0]                  queue_sq_log2;
+  ring_log2_t  [   NUM_QUEUES-1:0]                  queue_cq_log2;
+  ring_idx_t   [   NUM_QUEUES-1:0]                  queue_sq_tail;
+  ring_idx_t   [   NUM_QUEUES-1:0]                  queue_cq_head;
+  tenant_t     [   NUM_QUEUES-1:0]                  desc_queue_tenant;
+  logic        [  NUM_TENANTS-1:0][   WEIGHT_W-1:0] tenant_weight;
+  logic        [  NUM_TENANTS-1:0][ CAP_PIPE_W-1:0] tenant_cap_pipe_slots;
+  logic        [  NUM_TENANTS-1:0][ CAP_JOBS_W-1:0] tenant_cap_jobs;
+  logic        [  NUM_TENANTS-1:0][CAP_CACHE_W-1:0] tenant_cap_cache;
 
   // error and reset controller signals
-  logic        [NUM_QUEUES-1:0] queue_discard;
-  logic        [NUM_TENANTS-1:0] treset_active;
-  logic        [NUM_TENANTS-1:0] treset_done;
-  logic        [NUM_QUEUES-1:0] queue_clear;
-  logic        [NUM_TENANTS-1:0] tenant_clear;
-  logic                         log_valid;
-  log_event_t                   log_event;
+  logic        [   NUM_QUEUES-1:0]                  queue_discard;
+  logic        [  NUM_TENANTS-1:0]                  treset_active;
+  logic        [  NUM_TENANTS-1:0]                  treset_done;
+  logic        [   NUM_QUEUES-1:0]                  queue_clear;
+  logic        [  NUM_TENANTS-1:0]                  tenant_clear;
+  logic                                             log_valid;
+  log_event_t                                       log_event;
 
   // busy vectors
-  logic        [NUM_TENANTS-1:0] busy_desc;
-  logic        [NUM_TENANTS-1:0] busy_sched;
-  logic        [NUM_TENANTS-1:0] busy_keycache;
-  logic        [NUM_TENANTS-1:0] busy_dma;
-  logic        [NUM_TENANTS-1:0] busy_mode          [NUM_PIPES];
-  logic        [NUM_TENANTS-1:0] busy_inline;
+  logic        [  NUM_TENANTS-1:0]                  busy_desc;
+  logic        [  NUM_TENANTS-1:0]                  busy_sched;
+  logic        [  NUM_TENANTS-1:0]                  busy_keycache;
+  logic        [  NUM_TENANTS-1:0]                  busy_dma;
+  logic        [  NUM_TENANTS-1:0]                  busy_mode             [  NUM_PIPES];
+  logic        [  NUM_TENANTS-1:0]                  busy_inline;
 
   // descriptor engine signals
-  ring_idx_t                    sq_head            [NUM_QUEUES];
-  ring_idx_t                    cq_tail            [NUM_QUEUES];
-  logic        [NUM_QUEUES-1:0] queue_idle;
-  logic        [NUM_QUEUES-1:0] queue_error;
-  logic        [NUM_QUEUES-1:0] abort_done;
-  logic                         cq_post_valid;
-  queue_t                       cq_post_queue;
-  logic        [           4:0] cq_post_count;
-  offer_t                       offer              [NUM_QUEUES];
-  logic        [NUM_QUEUES-1:0] backlog;
-  logic                         chunk_valid;
-  chunk_t                       chunk;
-  job_params_t                  chunk_params;
-  logic                         desc_log_valid;
-  log_event_t                   desc_log;
+  ring_idx_t                                        sq_head               [ NUM_QUEUES];
+  ring_idx_t                                        cq_tail               [ NUM_QUEUES];
+  logic        [   NUM_QUEUES-1:0]                  queue_idle;
+  logic        [   NUM_QUEUES-1:0]                  queue_error;
+  logic        [   NUM_QUEUES-1:0]                  abort_done;
+  logic                                             cq_post_valid;
+  queue_t                                           cq_post_queue;
+  logic        [              4:0]                  cq_post_count;
+  offer_t                                           offer                 [ NUM_QUEUES];
+  logic        [   NUM_QUEUES-1:0]                  backlog;
+  logic                                             chunk_valid;
+  chunk_t                                           chunk;
+  job_params_t                                      chunk_params;
+  logic                                             desc_log_valid;
+  log_event_t                                       desc_log;
 
   // admission and free interlock
-  logic                         adm_valid;
-  key_slot_t                    adm_slot;
-  tenant_t                      adm_tenant;
-  logic                         adm_rsp_valid;
-  logic                         adm_rsp_ok;
-  logic                         free_query_valid;
-  key_slot_t                    free_query_slot;
-  logic                         free_busy_desc;
-  logic                         free_busy_cache;
-  logic                         free_busy_inline;
-  logic                         inval_valid;
-  key_slot_t                    inval_slot;
-  logic                         inval_done;
-  logic                         key_log_valid;
-  log_event_t                   key_log;
+  logic                                             adm_valid;
+  key_slot_t                                        adm_slot;
+  tenant_t                                          adm_tenant;
+  logic                                             adm_rsp_valid;
+  logic                                             adm_rsp_ok;
+  logic                                             free_query_valid;
+  key_slot_t                                        free_query_slot;
+  logic                                             free_busy_desc;
+  logic                                             free_busy_cache;
+  logic                                             free_busy_inline;
+  logic                                             inval_valid;
+  key_slot_t                                        inval_slot;
+  logic                                             inval_done;
+  logic                                             key_log_valid;
+  log_event_t                                       key_log;
 
   // scheduler signals
-  grant_t                       grant;
-  logic        [ NUM_PIPES-1:0] alloc;
-  logic        [ NUM_PIPES-1:0] alloc_has_tag;
-  logic                         pin_req_valid;
-  key_slot_t                    pin_req_slot;
-  tenant_t                      pin_req_tenant;
-  logic                         pin_ack;
-  entry_t                       pin_entry;
-  logic                         pin_commit;
+  grant_t                                           grant;
+  logic        [    NUM_PIPES-1:0]                  alloc;
+  logic        [    NUM_PIPES-1:0]                  alloc_has_tag;
+  logic                                             pin_req_valid;
+  key_slot_t                                        pin_req_slot;
+  tenant_t                                          pin_req_tenant;
+  logic                                             pin_ack;
+  entry_t                                           pin_entry;
+  logic                                             pin_commit;
 
   // round-key cache signals
-  logic        [ NUM_PIPES-1:0] unpin_valid;
-  entry_t                       unpin_entry        [NUM_PIPES];
-  logic     [CACHE_ENTRIES-1:0] entry_ready;
-  logic     [CACHE_ENTRIES-1:0] entry_refused;
-  entry_t                       rk_entry           [NUM_PIPES][ROUNDS];
-  logic                         rk_decrypt         [NUM_PIPES][ROUNDS];
-  word_t                        rk                 [NUM_PIPES][ROUNDS];
-  entry_t                       h_rd_entry         [NUM_PIPES];
-  block_t                       h_subkey           [NUM_PIPES];
-  logic                         key_rd_valid;
-  logic                         key_rd_ready;
-  key_slot_t                    key_rd_slot;
-  tenant_t                      key_rd_tenant;
-  logic                         key_rd_data_valid;
-  logic        [     KEY_W-1:0] key_rd_data;
-  logic                         key_rd_error;
+  logic        [    NUM_PIPES-1:0]                  unpin_valid;
+  entry_t                                           unpin_entry           [  NUM_PIPES];
+  logic        [CACHE_ENTRIES-1:0]                  entry_ready;
+  logic        [CACHE_ENTRIES-1:0]                  entry_refused;
+  entry_t                                           rk_entry              [  NUM_PIPES] [ROUNDS];
+  logic                                             rk_decrypt            [  NUM_PIPES] [ROUNDS];
+  word_t                                            rk                    [  NUM_PIPES] [ROUNDS];
+  entry_t                                           h_rd_entry            [  NUM_PIPES];
+  block_t                                           h_subkey              [  NUM_PIPES];
+  logic                                             key_rd_valid;
+  logic                                             key_rd_ready;
+  key_slot_t                                        key_rd_slot;
+  tenant_t                                          key_rd_tenant;
+  logic                                             key_rd_data_valid;
+  logic        [        KEY_W-1:0]                  key_rd_data;
+  logic                                             key_rd_error;
 
   // tweak key reads
-  logic        [ NUM_PIPES-1:0] tk_rd_valid;
-  logic        [ NUM_PIPES-1:0] tk_rd_ready;
-  key_slot_t                    tk_rd_slot         [NUM_PIPES];
-  tenant_t                      tk_rd_tenant       [NUM_PIPES];
-  logic        [ NUM_PIPES-1:0] tk_rd_data_valid;
-  block_t                       tk_rd_data         [NUM_PIPES];
-  logic        [ NUM_PIPES-1:0] tk_rd_error;
-  tk_count_t tk_pending     [NUM_PIPES];
-  logic        [ NUM_PIPES-1:0] tk_answer;
+  logic        [    NUM_PIPES-1:0]                  tk_rd_valid;
+  logic        [    NUM_PIPES-1:0]                  tk_rd_ready;
+  key_slot_t                                        tk_rd_slot            [  NUM_PIPES];
+  tenant_t                                          tk_rd_tenant          [  NUM_PIPES];
+  logic        [    NUM_PIPES-1:0]                  tk_rd_data_valid;
+  block_t                                           tk_rd_data            [  NUM_PIPES];
+  logic        [    NUM_PIPES-1:0]                  tk_rd_error;
+  tk_count_t                                        tk_pending            [  NUM_PIPES];
+  logic        [    NUM_PIPES-1:0]                  tk_answer;
 
   // data mover signals
-  logic        [ NUM_PIPES-1:0] tag_avail;
-  read_tag_t                    tag_id             [NUM_PIPES];
-  logic        [ NUM_PIPES-1:0] land_avail;
-  land_t                        land_id            [NUM_PIPES];
-  logic        [ NUM_PIPES-1:0] land_valid;
-  land_t                        land_slot          [NUM_PIPES];
-  status_e                      land_status        [NUM_PIPES];
-  logic                         tag_free_valid;
-  tenant_t                      tag_free_tenant;
-  logic        [ NUM_PIPES-1:0] land_rd_valid;
-  land_t                        land_rd_slot       [NUM_PIPES];
-  logic        [           7:0] land_rd_offset     [NUM_PIPES];
-  block_t                       land_rd_data       [NUM_PIPES];
-  logic        [ NUM_PIPES-1:0] land_free_valid;
-  land_t                        land_free_slot     [NUM_PIPES];
-  tenant_t                      land_free_tenant   [NUM_PIPES];
-  logic        [ NUM_PIPES-1:0] out_avail;
-  out_t                         out_slot           [NUM_PIPES];
-  logic        [ NUM_PIPES-1:0] out_claim;
-  logic        [ NUM_PIPES-1:0] out_wr_valid;
-  out_t                         out_wr_slot        [NUM_PIPES];
-  logic     [OUT_BLOCK_W-1:0]   out_wr_block       [NUM_PIPES];
-  block_t                       out_wr_data        [NUM_PIPES];
-  logic        [ NUM_PIPES-1:0] out_done_valid;
-  out_done_t                    out_done           [NUM_PIPES];
-  logic                         dst_req_valid;
-  logic                         dst_req_ready;
-  dst_req_t                     dst_req;
-  logic        [NUM_QUEUES-1:0] dst_queue_ready;
-  logic                         dst_seg_valid;
-  logic                         dst_seg_ready;
-  dst_seg_t                     dst_seg;
-  logic                         retire_valid;
-  retire_t                      retire;
-  logic                         dma_log_valid;
-  log_event_t                   dma_log;
+  logic        [    NUM_PIPES-1:0]                  tag_avail;
+  read_tag_t                                        tag_id                [  NUM_PIPES];
+  logic        [    NUM_PIPES-1:0]                  land_avail;
+  land_t                                            land_id               [  NUM_PIPES];
+  logic        [    NUM_PIPES-1:0]                  land_valid;
+  land_t                                            land_slot             [  NUM_PIPES];
+  status_e                                          land_status           [  NUM_PIPES];
+  logic                                             tag_free_valid;
+  tenant_t                                          tag_free_tenant;
+  logic        [    NUM_PIPES-1:0]                  land_rd_valid;
+  land_t                                            land_rd_slot          [  NUM_PIPES];
+  logic        [              7:0]                  land_rd_offset        [  NUM_PIPES];
+  block_t                                           land_rd_data          [  NUM_PIPES];
+  logic        [    NUM_PIPES-1:0]                  land_free_valid;
+  land_t                                            land_free_slot        [  NUM_PIPES];
+  tenant_t                                          land_free_tenant      [  NUM_PIPES];
+  logic        [    NUM_PIPES-1:0]                  out_avail;
+  out_t                                             out_slot              [  NUM_PIPES];
+  logic        [    NUM_PIPES-1:0]                  out_claim;
+  logic        [    NUM_PIPES-1:0]                  out_wr_valid;
+  out_t                                             out_wr_slot           [  NUM_PIPES];
+  logic        [  OUT_BLOCK_W-1:0]                  out_wr_block          [  NUM_PIPES];
+  block_t                                           out_wr_data           [  NUM_PIPES];
+  logic        [    NUM_PIPES-1:0]                  out_done_valid;
+  out_done_t                                        out_done              [  NUM_PIPES];
+  logic                                             dst_req_valid;
+  logic                                             dst_req_ready;
+  dst_req_t                                         dst_req;
+  logic        [   NUM_QUEUES-1:0]                  dst_queue_ready;
+  logic                                             dst_seg_valid;
+  logic                                             dst_seg_ready;
+  dst_seg_t                                         dst_seg;
+  logic                                             retire_valid;
+  retire_t                                          retire;
+  logic                                             dma_log_valid;
+  log_event_t                                       dma_log;
 
   // control transfers
-  logic                         cr_req_valid;
-  logic                         cr_req_ready;
-  ctrl_tag_t                    cr_req_tag;
-  addr_t                        cr_req_addr;
-  logic        [           3:0] cr_req_beats;
-  logic                         cr_rsp_valid;
-  ctrl_tag_t                    cr_rsp_tag;
-  beat_t                        cr_rsp_data;
-  logic                         cr_rsp_last;
-  axi_resp_e                    cr_rsp_resp;
-  logic                         cw_req_valid;
-  logic                         cw_req_ready;
-  ctrl_tag_t                    cw_req_tag;
-  addr_t                        cw_req_addr;
-  logic        [           3:0] cw_req_beats;
-  logic                         cw_data_valid;
-  logic                         cw_data_ready;
-  beat_t                        cw_data;
-  strb_t                        cw_strb;
-  logic                         cw_data_last;
-  logic                         cw_rsp_valid;
-  ctrl_tag_t                    cw_rsp_tag;
-  axi_resp_e                    cw_rsp_resp;
+  logic                                             cr_req_valid;
+  logic                                             cr_req_ready;
+  ctrl_tag_t                                        cr_req_tag;
+  addr_t                                            cr_req_addr;
+  logic        [              3:0]                  cr_req_beats;
+  logic                                             cr_rsp_valid;
+  ctrl_tag_t                                        cr_rsp_tag;
+  beat_t                                            cr_rsp_data;
+  logic                                             cr_rsp_last;
+  axi_resp_e                                        cr_rsp_resp;
+  logic                                             cw_req_valid;
+  logic                                             cw_req_ready;
+  ctrl_tag_t                                        cw_req_tag;
+  addr_t                                            cw_req_addr;
+  logic        [              3:0]                  cw_req_beats;
+  logic                                             cw_data_valid;
+  logic                                             cw_data_ready;
+  beat_t                                            cw_data;
+  strb_t                                            cw_strb;
+  logic                                             cw_data_last;
+  logic                                             cw_rsp_valid;
+  ctrl_tag_t                                        cw_rsp_tag;
+  axi_resp_e                                        cw_rsp_resp;
 
   // inline port signals
-  logic                         inline_adm_valid;
-  key_slot_t                    inline_adm_slot;
-  tenant_t                      inline_adm_tenant;
-  logic                         inline_adm_rsp_valid;
-  logic                         inline_adm_rsp_ok;
-  logic                         inline_offer_valid;
-  key_slot_t                    inline_offer_slot;
-  tenant_t                      inline_offer_tenant;
-  logic                         inline_grant;
-  logic                         inline_retire_valid;
-  tenant_t                      inline_retire_tenant;
-  logic                         inline_chunk_valid;
-  chunk_t                       inline_chunk;
-  job_params_t                  inline_chunk_params;
-  out_t                         inline_chunk_out;
-  logic                         inline_discard;
-  logic                         inline_land_valid;
-  land_t                        inline_land_slot;
-  logic                         inline_rd_mine;
-  logic                         inline_rd_data_mine;
-  block_t                       inline_rd_data;
+  logic                                             inline_adm_valid;
+  key_slot_t                                        inline_adm_slot;
+  tenant_t                                          inline_adm_tenant;
+  logic                                             inline_adm_rsp_valid;
+  logic                                             inline_adm_rsp_ok;
+  logic                                             inline_offer_valid;
+  key_slot_t                                        inline_offer_slot;
+  tenant_t                                          inline_offer_tenant;
+  logic                                             inline_grant;
+  logic                                             inline_retire_valid;
+  tenant_t                                          inline_retire_tenant;
+  logic                                             inline_chunk_valid;
+  chunk_t                                           inline_chunk;
+  job_params_t                                      inline_chunk_params;
+  out_t                                             inline_chunk_out;
+  logic                                             inline_discard;
+  logic                                             inline_land_valid;
+  land_t                                            inline_land_slot;
+  logic                                             inline_rd_mine;
+  logic                                             inline_rd_data_mine;
+  block_t                                           inline_rd_data;
 
   // pipe-side views, pipe 0 shared with the inline port
-  logic        [ NUM_PIPES-1:0] mode_chunk_valid;
-  chunk_t                       mode_chunk         [NUM_PIPES];
-  job_params_t                  mode_chunk_params  [NUM_PIPES];
-  logic        [ NUM_PIPES-1:0] mode_chunk_inline;
-  out_t                         mode_chunk_out     [NUM_PIPES];
-  logic        [ NUM_PIPES-1:0] mode_land_valid;
-  land_t                        mode_land_slot     [NUM_PIPES];
-  status_e                      mode_land_status   [NUM_PIPES];
-  block_t                       mode_land_rd_data  [NUM_PIPES];
-  logic        [ NUM_PIPES-1:0] dma_land_rd_valid;
-  logic        [ NUM_PIPES-1:0] out_wr_inline;
-  logic        [ NUM_PIPES-1:0] out_done_inline;
-  logic        [ NUM_PIPES-1:0] dma_out_wr_valid;
-  logic        [ NUM_PIPES-1:0] dma_out_done_valid;
+  logic        [    NUM_PIPES-1:0]                  mode_chunk_valid;
+  chunk_t                                           mode_chunk            [  NUM_PIPES];
+  job_params_t                                      mode_chunk_params     [  NUM_PIPES];
+  logic        [    NUM_PIPES-1:0]                  mode_chunk_inline;
+  out_t                                             mode_chunk_out        [  NUM_PIPES];
+  logic        [    NUM_PIPES-1:0]                  mode_land_valid;
+  land_t                                            mode_land_slot        [  NUM_PIPES];
+  status_e                                          mode_land_status      [  NUM_PIPES];
+  block_t                                           mode_land_rd_data     [  NUM_PIPES];
+  logic        [    NUM_PIPES-1:0]                  dma_land_rd_valid;
+  logic        [    NUM_PIPES-1:0]                  out_wr_inline;
+  logic        [    NUM_PIPES-1:0]                  out_done_inline;
+  logic        [    NUM_PIPES-1:0]                  dma_out_wr_valid;
+  logic        [    NUM_PIPES-1:0]                  dma_out_done_valid;
 
   // pipeline signals
-  slot_t                        pipe_in_slot       [NUM_PIPES];
-  block_t                       pipe_in_block      [NUM_PIPES];
-  block_t                       pipe_in_side       [NUM_PIPES];
-  slot_t                        pipe_out_slot      [NUM_PIPES];
-  block_t                       pipe_out_block     [NUM_PIPES];
-  block_t                       pipe_out_side      [NUM_PIPES];
+  slot_t                                            pipe_in_slot          [  NUM_PIPES];
+  block_t                                           pipe_in_block         [  NUM_PIPES];
+  block_t                                           pipe_in_side          [  NUM_PIPES];
+  slot_t                                            pipe_out_slot         [  NUM_PIPES];
+  block_t                                           pipe_out_block        [  NUM_PIPES];
+  block_t                                           pipe_out_side         [  NUM_PIPES];
 
   vb_csr #(
       .NUM_QUEUES   (NUM_QUEUES),
@@ -513,7 +513,6 @@ module vb_top
   );
 
   // scheduler configuration fields
-  logic    [ NUM_QUEUES-1:0]                  sched_queue_enable;
   tenant_t [ NUM_QUEUES-1:0]                  sched_queue_tenant;
   logic    [ NUM_QUEUES-1:0][   WEIGHT_W-1:0] sched_queue_weight;
   logic    [NUM_TENANTS-1:0][   WEIGHT_W-1:0] sched_tenant_weight;
@@ -521,7 +520,6 @@ module vb_top
   logic    [NUM_TENANTS-1:0][BUF_BYTES_W-1:0] sched_cap_buf_bytes;
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_sched_queue
-    assign sched_queue_enable[q] = queue_cfg[q].enable;
     assign sched_queue_tenant[q] = queue_cfg[q].tenant;
     assign sched_queue_weight[q] = queue_cfg[q].weight;
   end
@@ -538,7 +536,6 @@ module vb_top
   ) u_sched (
       .i_clk                 (i_clk),
       .i_rst_n               (i_rst_n),
-      .i_queue_enable        (sched_queue_enable),
       .i_queue_tenant        (sched_queue_tenant),
       .i_queue_weight        (sched_queue_weight),
       .i_tenant_weight       (sched_tenant_weight),
@@ -583,63 +580,63 @@ module vb_top
       .NUM_KEY_SLOTS(NUM_KEY_SLOTS),
       .NUM_PIPES    (NUM_PIPES)
   ) u_keystore (
-      .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
-      .i_key_awvalid      (i_key_awvalid),
-      .o_key_awready      (o_key_awready),
-      .i_key_awaddr       (i_key_awaddr),
-      .i_key_awprot       (i_key_awprot),
-      .i_key_wvalid       (i_key_wvalid),
-      .o_key_wready       (o_key_wready),
-      .i_key_wdata        (i_key_wdata),
-      .i_key_wstrb        (i_key_wstrb),
-      .o_key_bvalid       (o_key_bvalid),
-      .i_key_bready       (i_key_bready),
-      .o_key_bresp        (o_key_bresp),
-      .i_key_arvalid      (i_key_arvalid),
-      .o_key_arready      (o_key_arready),
-      .i_key_araddr       (i_key_araddr),
-      .i_key_arprot       (i_key_arprot),
-      .o_key_rvalid       (o_key_rvalid),
-      .i_key_rready       (i_key_rready),
-      .o_key_rdata        (o_key_rdata),
-      .o_key_rresp        (o_key_rresp),
-      .i_adm_valid        (adm_valid),
-      .i_adm_slot         (adm_slot),
-      .i_adm_tenant       (adm_tenant),
-      .o_adm_rsp_valid    (adm_rsp_valid),
-      .o_adm_rsp_ok       (adm_rsp_ok),
+      .i_clk                 (i_clk),
+      .i_rst_n               (i_rst_n),
+      .i_key_awvalid         (i_key_awvalid),
+      .o_key_awready         (o_key_awready),
+      .i_key_awaddr          (i_key_awaddr),
+      .i_key_awprot          (i_key_awprot),
+      .i_key_wvalid          (i_key_wvalid),
+      .o_key_wready          (o_key_wready),
+      .i_key_wdata           (i_key_wdata),
+      .i_key_wstrb           (i_key_wstrb),
+      .o_key_bvalid          (o_key_bvalid),
+      .i_key_bready          (i_key_bready),
+      .o_key_bresp           (o_key_bresp),
+      .i_key_arvalid         (i_key_arvalid),
+      .o_key_arready         (o_key_arready),
+      .i_key_araddr          (i_key_araddr),
+      .i_key_arprot          (i_key_arprot),
+      .o_key_rvalid          (o_key_rvalid),
+      .i_key_rready          (i_key_rready),
+      .o_key_rdata           (o_key_rdata),
+      .o_key_rresp           (o_key_rresp),
+      .i_adm_valid           (adm_valid),
+      .i_adm_slot            (adm_slot),
+      .i_adm_tenant          (adm_tenant),
+      .o_adm_rsp_valid       (adm_rsp_valid),
+      .o_adm_rsp_ok          (adm_rsp_ok),
       .i_inline_adm_valid    (inline_adm_valid),
       .i_inline_adm_slot     (inline_adm_slot),
       .i_inline_adm_tenant   (inline_adm_tenant),
       .o_inline_adm_rsp_valid(inline_adm_rsp_valid),
       .o_inline_adm_rsp_ok   (inline_adm_rsp_ok),
-      .i_key_rd_valid     (key_rd_valid),
-      .o_key_rd_ready     (key_rd_ready),
-      .i_key_rd_slot      (key_rd_slot),
-      .i_key_rd_tenant    (key_rd_tenant),
-      .o_key_rd_data_valid(key_rd_data_valid),
-      .o_key_rd_data      (key_rd_data),
-      .o_key_rd_error     (key_rd_error),
-      .i_tk_rd_valid      (tk_rd_valid),
-      .o_tk_rd_ready      (tk_rd_ready),
-      .i_tk_rd_slot       (tk_rd_slot),
-      .i_tk_rd_tenant     (tk_rd_tenant),
-      .o_tk_rd_data_valid (tk_rd_data_valid),
-      .o_tk_rd_data       (tk_rd_data),
-      .o_tk_rd_error      (tk_rd_error),
-      .i_tk_pending       (tk_pending),
-      .i_tk_answer        (tk_answer),
-      .o_free_query_valid (free_query_valid),
-      .o_free_query_slot  (free_query_slot),
-      .i_free_busy_desc   (free_busy_desc),
-      .i_free_busy_cache  (free_busy_cache),
-      .i_free_busy_inline (free_busy_inline),
-      .o_inval_valid      (inval_valid),
-      .o_inval_slot       (inval_slot),
-      .i_inval_done       (inval_done),
-      .o_log_valid        (key_log_valid),
-      .o_log              (key_log)
+      .i_key_rd_valid        (key_rd_valid),
+      .o_key_rd_ready        (key_rd_ready),
+      .i_key_rd_slot         (key_rd_slot),
+      .i_key_rd_tenant       (key_rd_tenant),
+      .o_key_rd_data_valid   (key_rd_data_valid),
+      .o_key_rd_data         (key_rd_data),
+      .o_key_rd_error        (key_rd_error),
+      .i_tk_rd_valid         (tk_rd_valid),
+      .o_tk_rd_ready         (tk_rd_ready),
+      .i_tk_rd_slot          (tk_rd_slot),
+      .i_tk_rd_tenant        (tk_rd_tenant),
+      .o_tk_rd_data_valid    (tk_rd_data_valid),
+      .o_tk_rd_data          (tk_rd_data),
+      .o_tk_rd_error         (tk_rd_error),
+      .i_tk_pending          (tk_pending),
+      .i_tk_answer           (tk_answer),
+      .o_free_query_valid    (free_query_valid),
+      .o_free_query_slot     (free_query_slot),
+      .i_free_busy_desc      (free_busy_desc),
+      .i_free_busy_cache     (free_busy_cache),
+      .i_free_busy_inline    (free_busy_inline),
+      .o_inval_valid         (inval_valid),
+      .o_inval_slot          (inval_slot),
+      .i_inval_done          (inval_done),
+      .o_log_valid           (key_log_valid),
+      .o_log                 (key_log)
   );
 
   vb_keycache #(
@@ -711,7 +708,7 @@ module vb_top
       assign out_done_inline[p] = 1'b0;
     end
 
-    assign dma_out_wr_valid[p] = out_wr_valid[p] && !out_wr_inline[p];
+    assign dma_out_wr_valid[p]   = out_wr_valid[p] && !out_wr_inline[p];
     assign dma_out_done_valid[p] = out_done_valid[p] && !out_done_inline[p];
 
     vb_mode #(

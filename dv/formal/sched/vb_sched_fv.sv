@@ -25,49 +25,47 @@ module vb_sched_fv
   localparam int unsigned SHARE_W = 16;
   localparam int SAME_TENANT_BOUND = 256 + 1280;
 
-  logic        [            1:0] reset_count_r = '0;
-  logic                          rst_n;
-  queue_cfg_t                    queue_cfg          [ NUM_QUEUES];
-  tenant_cfg_t                   tenant_cfg         [NUM_TENANTS];
-  tenant_t                       land_free_tenant   [  NUM_PIPES];
-  grant_t                        grant;
-  logic        [  NUM_PIPES-1:0] alloc;
-  logic        [  NUM_PIPES-1:0] alloc_has_tag;
-  logic                          pin_req_valid;
-  key_slot_t                     pin_req_slot;
-  tenant_t                       pin_req_tenant;
-  logic                          pin_commit;
-  logic        [NUM_TENANTS-1:0] tenant_busy;
-  logic        [ NUM_QUEUES-1:0] granted;
-  logic        [ NUM_QUEUES-1:0] offer_valid;
-  logic        [ NUM_QUEUES-1:0] granted1_r;
-  logic        [ NUM_QUEUES-1:0] granted2_r;
-  logic        [ NUM_QUEUES-1:0] granted3_r;
-  offer_t                        offer_r            [ NUM_QUEUES];
-  logic        [  NUM_PIPES-1:0] tag_avail_r;
-  logic        [  NUM_PIPES-1:0] land_avail_r;
-  logic        [  NUM_PIPES-1:0] alloc_r;
-  logic        [  NUM_PIPES-1:0] alloc_has_tag_r;
-  logic                          watch_ready;
-  logic        [     WAIT_W-1:0] wait_r;
-  logic        [ NUM_QUEUES-1:0] queue_ready;
-  logic                          share_pinned;
-  logic                          share_window;
-  logic                          share_on_r;
-  logic                          share_done_r;
-  logic signed [    SHARE_W-1:0] share_diff_r;
-  logic signed [    SHARE_W-1:0] share_step;
+  logic        [            1:0]                  reset_count_r = '0;
+  logic                                           rst_n;
+  queue_cfg_t                                     queue_cfg           [ NUM_QUEUES];
+  tenant_cfg_t                                    tenant_cfg          [NUM_TENANTS];
+  tenant_t                                        land_free_tenant    [  NUM_PIPES];
+  grant_t                                         grant;
+  logic        [  NUM_PIPES-1:0]                  alloc;
+  logic        [  NUM_PIPES-1:0]                  alloc_has_tag;
+  logic                                           pin_req_valid;
+  key_slot_t                                      pin_req_slot;
+  tenant_t                                        pin_req_tenant;
+  logic                                           pin_commit;
+  logic        [NUM_TENANTS-1:0]                  tenant_busy;
+  logic        [ NUM_QUEUES-1:0]                  granted;
+  logic        [ NUM_QUEUES-1:0]                  offer_valid;
+  logic        [ NUM_QUEUES-1:0]                  granted1_r;
+  logic        [ NUM_QUEUES-1:0]                  granted2_r;
+  logic        [ NUM_QUEUES-1:0]                  granted3_r;
+  offer_t                                         offer_r             [ NUM_QUEUES];
+  logic        [  NUM_PIPES-1:0]                  tag_avail_r;
+  logic        [  NUM_PIPES-1:0]                  land_avail_r;
+  logic        [  NUM_PIPES-1:0]                  alloc_r;
+  logic        [  NUM_PIPES-1:0]                  alloc_has_tag_r;
+  logic                                           watch_ready;
+  logic        [     WAIT_W-1:0]                  wait_r;
+  logic        [ NUM_QUEUES-1:0]                  queue_ready;
+  logic                                           share_pinned;
+  logic                                           share_window;
+  logic                                           share_on_r;
+  logic                                           share_done_r;
+  logic signed [    SHARE_W-1:0]                  share_diff_r;
+  logic signed [    SHARE_W-1:0]                  share_step;
 
   // scheduler configuration fields
-  logic    [ NUM_QUEUES-1:0]                  sched_queue_enable;
-  tenant_t [ NUM_QUEUES-1:0]                  sched_queue_tenant;
-  logic    [ NUM_QUEUES-1:0][   WEIGHT_W-1:0] sched_queue_weight;
-  logic    [NUM_TENANTS-1:0][   WEIGHT_W-1:0] sched_tenant_weight;
-  logic    [NUM_TENANTS-1:0][ CAP_TAGS_W-1:0] sched_cap_read_tags;
-  logic    [NUM_TENANTS-1:0][BUF_BYTES_W-1:0] sched_cap_buf_bytes;
+  tenant_t     [ NUM_QUEUES-1:0]                  sched_queue_tenant;
+  logic        [ NUM_QUEUES-1:0][   WEIGHT_W-1:0] sched_queue_weight;
+  logic        [NUM_TENANTS-1:0][   WEIGHT_W-1:0] sched_tenant_weight;
+  logic        [NUM_TENANTS-1:0][ CAP_TAGS_W-1:0] sched_cap_read_tags;
+  logic        [NUM_TENANTS-1:0][BUF_BYTES_W-1:0] sched_cap_buf_bytes;
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_sched_queue
-    assign sched_queue_enable[q] = queue_cfg[q].enable;
     assign sched_queue_tenant[q] = queue_cfg[q].tenant;
     assign sched_queue_weight[q] = queue_cfg[q].weight;
   end
@@ -110,7 +108,6 @@ module vb_sched_fv
   ) u_dut (
       .i_clk                 (i_clk),
       .i_rst_n               (rst_n),
-      .i_queue_enable        (sched_queue_enable),
       .i_queue_tenant        (sched_queue_tenant),
       .i_queue_weight        (sched_queue_weight),
       .i_tenant_weight       (sched_tenant_weight),

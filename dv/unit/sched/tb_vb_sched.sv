@@ -145,46 +145,44 @@ module tb_vb_sched
   endclass
 
   // dut ports
-  logic                          clk;
-  logic                          rst_n;
-  queue_cfg_t                    queue_cfg       [ NUM_QUEUES];
-  tenant_cfg_t                   tenant_cfg      [NUM_TENANTS];
-  logic        [ NUM_QUEUES-1:0] queue_discard;
-  logic        [NUM_TENANTS-1:0] tenant_clear;
-  offer_t                        offer           [ NUM_QUEUES];
-  logic        [ NUM_QUEUES-1:0] backlog;
-  grant_t                        grant;
-  logic        [  NUM_PIPES-1:0] tag_avail;
-  read_tag_t                     tag_id          [  NUM_PIPES];
-  logic        [  NUM_PIPES-1:0] land_avail;
-  land_t                         land_id         [  NUM_PIPES];
-  logic        [  NUM_PIPES-1:0] alloc;
-  logic        [  NUM_PIPES-1:0] alloc_has_tag;
-  logic                          pin_req_valid;
-  key_slot_t                     pin_req_slot;
-  tenant_t                       pin_req_tenant;
-  logic                          pin_ack;
-  entry_t                        pin_entry;
-  logic                          pin_commit;
-  logic                          tag_free_valid;
-  tenant_t                       tag_free_tenant;
-  logic        [  NUM_PIPES-1:0] land_free_valid;
-  tenant_t                       land_free_tenant[  NUM_PIPES];
-  logic                          retire_valid;
-  retire_t                       retire;
-  logic        [NUM_TENANTS-1:0] tenant_busy;
-  logic                          inline_grant;
+  logic                                           clk;
+  logic                                           rst_n;
+  queue_cfg_t                                     queue_cfg           [ NUM_QUEUES];
+  tenant_cfg_t                                    tenant_cfg          [NUM_TENANTS];
+  logic        [ NUM_QUEUES-1:0]                  queue_discard;
+  logic        [NUM_TENANTS-1:0]                  tenant_clear;
+  offer_t                                         offer               [ NUM_QUEUES];
+  logic        [ NUM_QUEUES-1:0]                  backlog;
+  grant_t                                         grant;
+  logic        [  NUM_PIPES-1:0]                  tag_avail;
+  read_tag_t                                      tag_id              [  NUM_PIPES];
+  logic        [  NUM_PIPES-1:0]                  land_avail;
+  land_t                                          land_id             [  NUM_PIPES];
+  logic        [  NUM_PIPES-1:0]                  alloc;
+  logic        [  NUM_PIPES-1:0]                  alloc_has_tag;
+  logic                                           pin_req_valid;
+  key_slot_t                                      pin_req_slot;
+  tenant_t                                        pin_req_tenant;
+  logic                                           pin_ack;
+  entry_t                                         pin_entry;
+  logic                                           pin_commit;
+  logic                                           tag_free_valid;
+  tenant_t                                        tag_free_tenant;
+  logic        [  NUM_PIPES-1:0]                  land_free_valid;
+  tenant_t                                        land_free_tenant    [  NUM_PIPES];
+  logic                                           retire_valid;
+  retire_t                                        retire;
+  logic        [NUM_TENANTS-1:0]                  tenant_busy;
+  logic                                           inline_grant;
 
   // scheduler configuration fields
-  logic    [ NUM_QUEUES-1:0]                  sched_queue_enable;
-  tenant_t [ NUM_QUEUES-1:0]                  sched_queue_tenant;
-  logic    [ NUM_QUEUES-1:0][   WEIGHT_W-1:0] sched_queue_weight;
-  logic    [NUM_TENANTS-1:0][   WEIGHT_W-1:0] sched_tenant_weight;
-  logic    [NUM_TENANTS-1:0][ CAP_TAGS_W-1:0] sched_cap_read_tags;
-  logic    [NUM_TENANTS-1:0][BUF_BYTES_W-1:0] sched_cap_buf_bytes;
+  tenant_t     [ NUM_QUEUES-1:0]                  sched_queue_tenant;
+  logic        [ NUM_QUEUES-1:0][   WEIGHT_W-1:0] sched_queue_weight;
+  logic        [NUM_TENANTS-1:0][   WEIGHT_W-1:0] sched_tenant_weight;
+  logic        [NUM_TENANTS-1:0][ CAP_TAGS_W-1:0] sched_cap_read_tags;
+  logic        [NUM_TENANTS-1:0][BUF_BYTES_W-1:0] sched_cap_buf_bytes;
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_sched_queue
-    assign sched_queue_enable[q] = queue_cfg[q].enable;
     assign sched_queue_tenant[q] = queue_cfg[q].tenant;
     assign sched_queue_weight[q] = queue_cfg[q].weight;
   end
@@ -202,7 +200,6 @@ module tb_vb_sched
   ) u_dut (
       .i_clk                 (clk),
       .i_rst_n               (rst_n),
-      .i_queue_enable        (sched_queue_enable),
       .i_queue_tenant        (sched_queue_tenant),
       .i_queue_weight        (sched_queue_weight),
       .i_tenant_weight       (sched_tenant_weight),
