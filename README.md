@@ -145,7 +145,7 @@ Figures at 533 MHz. Each row names the target that measured it.
 | Write engine take, with the per-tenant record limit, two pipes | +416.3 ps slack flat (59,648 cells), +362.8 ps with the hierarchy kept (61,020 cells) | met | `make synth UNIT=vb_dma_wr_take`, and with `HIERARCHY=1` |
 | Write engine take, one pipe as in the small whole build, hierarchy kept | +252.5 ps slack, 41,517 cells | met | `make synth UNIT=vb_dma_wr_take HIERARCHY=1 PARAMS="NUM_PIPES=1"` |
 | Write engine record table, 160 entries | +525.2 ps slack, 53,784 cells | met | `make synth UNIT=vb_dma_records` |
-| Default whole build, hierarchy kept, tree before the inline port and the write engine change | 1,396,065 cells, -641.0 ps worst slack in vb_sched, missed | met | `make synth UNIT=vb_top HIERARCHY=1` |
+| Default whole build, hierarchy kept, tree before the take, dispatcher and scheduler changes | 1,646,490 cells, -608.6 ps worst slack in the mode dispatchers, vb_desc, vb_sched and the take, missed | 1,875 ps | `make synth UNIT=vb_top HIERARCHY=1` |
 | Small whole build, hierarchy kept | 686,431 cells, -307.9 ps in the write engine take and -168.0 ps in vb_sched, missed | met | `make synth UNIT=vb_top HIERARCHY=1 SYNTH_NAME=vb_top_small PARAMS="..."` (see Layout) |
 | Register block, 64 queues, synthesis step of the flow | 122,439 cells | none | `make pnr UNIT=vb_csr PNR_STAGE=synth VERILOG_TOP_PARAMS="NUM_QUEUES 64"` |
 | Small whole build as gates in Icarus, from X through reset, previous netlist | 3 of 26 control outputs (the valids of the memory port) unknown from the ninth cycle after reset, missed | every control output known | `make gls` |
@@ -298,19 +298,37 @@ netlist is not buffered between units, so the counts are above those of
 `make synth` on each unit and a net that fans out to many units can look
 slower than it will be after placement.
 
-The default build (64 queues, 1,024 key slots, two pipes) has not finished.
-Under a memory limit of 12 GB it reached the generic technology mapping of
-Yosys after 100 minutes and its mapping to ASAP7 cells after 125 minutes,
-with 3.1 GB resident, and was still running when these figures were taken.
-On the tree before the three fixes below, the small build (8 queues, 64 key
-slots, one pipe, 64 jobs, 4 cache entries, as laid out by `make pnr`)
-completed in 60 minutes with a peak of 1.3 GB
-(`make synth UNIT=vb_top HIERARCHY=1 SYNTH_NAME=vb_top_small
-PARAMS="NUM_QUEUES=8 NUM_KEY_SLOTS=64 NUM_PIPES=1 NUM_JOBS=64 CACHE_ENTRIES=4"`,
-which `make gls` runs). It has 643,892 cells and a worst setup slack of
--12,172.7 ps. The 20 worst endpoints are all registers of the write engine's
-take (vb_dma_wr_take), on a path that starts at a register of vb_err and runs
-through the take's pick, as listed under known issues.
+The default build (64 queues, 1,024 key slots, two pipes) was synthesized
+whole for the first time on the tree before the changes to the take, the
+dispatcher's cap check and the scheduler's readiness stage described here
+(`make synth UNIT=vb_top HIERARCHY=1`, 1 hour 43 minutes with a peak of
+5.0 GB on a machine shared with other jobs). It has 1,646,490 cells and a
+worst setup slack of -608.6 ps, and 13,135 of its 190,148 endpoints fail. The
+pipes, the GHASH units, the key store, the key cache, the register block,
+vb_err, vb_inline and the other parts of vb_mode, vb_desc and vb_dma meet the
+clock. The failing units are those whose picks span 64 queues or streams.
+
+| Unit in the default build | Worst setup slack, ps | Failing endpoints |
+|---|---|---|
+| vb_mode dispatcher, pipe 1 and pipe 0 | -608.6, -502.7 | 2,245 of 9,357 and 3,847 of 9,529 |
+| vb_mode chunks, pipe 1 and pipe 0 | -460.4, -315.6 | 1 of 4,999 and 1 of 5,025 |
+| vb_desc control reads | -597.5 | 3,248 of 5,150 |
+| vb_desc fetch | -586.6 | 1,632 of 4,715 |
+| vb_desc destination mapper | -569.6 | 30 of 4,617 |
+| vb_desc cutter | -382.0 | 9 of 2,746 |
+| vb_sched (queue credit -262.4, tenant credit -223.1, count -200.6) | -493.0 | 1,964 of 4,252 |
+| vb_dma take | -349.5 | 154 of 8,294 |
+| vb_dma read engine | -6.6 | 4 of 2,022 |
+
+The paths of the dispatcher start at its own registers, run through the
+compare of a tenant's slot count with its cap, the 64-way issue arbiter and
+the picked stream's plan into the slot counts and the wheel, and on into
+vb_mode_chunks and vb_desc through the pop of the picked head. Those of the
+descriptor fetch start at the job counts of vb_desc_jobs and run through the
+compare with the job cap and the 64-way fetch arbiter into the ring pointers
+and the control read counts. The dispatcher's cap check has since been
+registered (+108.6 ps on its own at 9 streams); the pick itself still spans
+every stream in one cycle.
 
 `make synth` also writes, for every instance of a netlist, the worst setup
 slack among the endpoints inside it, the number of those endpoints and of the
