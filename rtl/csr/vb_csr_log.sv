@@ -17,7 +17,8 @@ module vb_csr_log
 
   localparam int unsigned POINTER_W = $clog2(LOG_DEPTH);
 
-  log_event_t                   entries_r       [LOG_DEPTH];
+  log_event_t                   entries         [LOG_DEPTH];
+  log_event_t                   lane_event      [        2];
   logic       [  POINTER_W-1:0] write_pointer_r;
   logic       [  POINTER_W-1:0] read_pointer_r;
   logic       [LOG_COUNT_W-1:0] count_r;
@@ -52,15 +53,35 @@ module vb_csr_log
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    for (int p = 0; p < 2; p++) begin
-      if (take[p]) begin
-        entries_r[slot[p]] <= i_push[p];
-      end
-    end
+  // The two pushes land in consecutive entries, so every even entry loads one
+  // lane and every odd entry the other, and each entry has its own clock gate.
+  for (genvar l = 0; l < 2; l++) begin : g_lane
+    assign lane_event[l] = (take[0] && slot[0][0] == 1'(l)) ? i_push[0] : i_push[1];
   end
 
-  assign o_head  = (count_r == '0) ? '0 : entries_r[read_pointer_r];
+  for (genvar e = 0; e < LOG_DEPTH; e++) begin : g_entry
+    logic       entry_enable;
+    logic       entry_clk;
+    log_event_t entry_r;
+
+    assign entry_enable = (take[0] && slot[0] == POINTER_W'(e)) ||
+        (take[1] && slot[1] == POINTER_W'(e));
+
+    vb_clkgate u_gate (
+        .i_clk    (i_clk),
+        .i_en     (entry_enable),
+        .i_test_en(1'b0),
+        .o_clk    (entry_clk)
+    );
+
+    always_ff @(posedge entry_clk) begin
+      entry_r <= lane_event[e%2];
+    end
+
+    assign entries[e] = entry_r;
+  end
+
+  assign o_head  = (count_r == '0) ? '0 : entries[read_pointer_r];
   assign o_count = count_r;
 
 `ifndef SYNTHESIS

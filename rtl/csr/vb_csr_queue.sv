@@ -5,12 +5,15 @@ module vb_csr_queue
 (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
-    // register write, already decoded to this queue
+    // register write, decoded by register in the top and zero data in reset
     input  logic                         i_wr_valid,
-    input  queue_reg_e                   i_wr_reg,
+    input  logic       [QUEUE_WORDS-1:0] i_wr_words,
     input  word_t                        i_wr_data,
     input  logic       [LITE_STRB_W-1:0] i_wr_strb,
     output logic                         o_wr_ignored,
+    // register read, one-hot word of the read, selected by queue in the top
+    input  logic       [QUEUE_WORDS-1:0] i_rd_words,
+    output word_t                        o_rd_data,
     // state from the descriptor engine and the reset controller
     input  logic                         i_idle,
     input  logic                         i_error,
@@ -19,107 +22,215 @@ module vb_csr_queue
     input  logic                         i_abort_done,
     input  logic                         i_queue_clear,
     input  logic       [NUM_TENANTS-1:0] i_treset_active,
-    input  logic                         i_post_valid,
+    // completions written for this queue, zero when none
     input  logic       [            4:0] i_post_count,
     // outputs
     output queue_cfg_t                   o_cfg,
     output logic                         o_abort_req,
-    output logic                         o_irq,
-    output word_t                        o_words        [QUEUE_WORDS]
+    output logic                         o_irq
 );
 
   localparam int unsigned BASE_LOW_BITS = 8;
   localparam int unsigned BASE_W = ADDR_W - BASE_LOW_BITS;
+  localparam int unsigned BASE_LOW_W = LITE_DATA_W - BASE_LOW_BITS;
   localparam int unsigned COAL_COUNT_W = 9;
   localparam int unsigned TIMER_W = 16;
 
+  // clock gates of the configuration, one per written byte
+  localparam int unsigned BASE_BYTES = BASE_W / 8;
+  localparam int unsigned BASE_LOW_BYTES = BASE_LOW_W / 8;
+  localparam int unsigned GATE_SQ_BASE = 0;
+  localparam int unsigned GATE_CQ_BASE = 7;
+  localparam int unsigned GATE_SQ_SIZE = 14;
+  localparam int unsigned GATE_CQ_SIZE = 15;
+  localparam int unsigned GATE_TENANT = 16;
+  localparam int unsigned GATE_WEIGHT = 17;
+  localparam int unsigned GATE_THRESHOLD = 18;
+  localparam int unsigned GATE_TIMEOUT = 19;
+  localparam int unsigned GATES = 21;
+
+  // registers written only while the queue is disabled and idle
+  localparam logic [QUEUE_WORDS-1:0] CFG_WORDS = QUEUE_WORDS'(
+      (1 << QREG_SQ_BASE_LO) | (1 << QREG_SQ_BASE_HI) | (1 << QREG_CQ_BASE_LO) |
+      (1 << QREG_CQ_BASE_HI) | (1 << QREG_RING_SIZE) | (1 << QREG_TENANT));
+
   // configuration
-  logic      [      BASE_W-1:0] sq_base_r;
-  logic      [      BASE_W-1:0] sq_base_nxt;
-  logic      [      BASE_W-1:0] cq_base_r;
-  logic      [      BASE_W-1:0] cq_base_nxt;
-  logic      [             3:0] sq_log2_r;
-  logic      [             3:0] sq_log2_nxt;
-  logic      [             3:0] cq_log2_r;
-  logic      [             3:0] cq_log2_nxt;
-  tenant_t                      tenant_r;
-  tenant_t                      tenant_nxt;
-  logic      [    WEIGHT_W-1:0] weight_r;
-  logic      [    WEIGHT_W-1:0] weight_nxt;
-  logic                         enable_r;
-  logic                         enable_nxt;
-  logic                         irq_enable_r;
-  logic                         irq_enable_nxt;
-  logic                         abort_r;
-  logic                         abort_nxt;
-  ring_idx_t                    sq_tail_r;
-  ring_idx_t                    sq_tail_nxt;
-  ring_idx_t                    cq_head_r;
-  ring_idx_t                    cq_head_nxt;
-  logic      [             7:0] coal_threshold_r;
-  logic      [             7:0] coal_threshold_nxt;
-  logic      [     TIMER_W-1:0] coal_timeout_r;
-  logic      [     TIMER_W-1:0] coal_timeout_nxt;
+  logic      [           GATES-1:0] gate_enable;
+  logic      [           GATES-1:0] gate_clk;
+  logic      [          BASE_W-1:0] sq_base_r;
+  logic      [          BASE_W-1:0] cq_base_r;
+  logic      [                 3:0] sq_log2_r;
+  logic      [                 3:0] cq_log2_r;
+  tenant_t                          tenant_r;
+  logic      [        WEIGHT_W-1:0] weight_r;
+  logic      [                 7:0] coal_threshold_r;
+  logic      [         TIMER_W-1:0] coal_timeout_r;
+
+  // control and doorbells
+  logic                             enable_r;
+  logic                             enable_nxt;
+  logic                             irq_enable_r;
+  logic                             irq_enable_nxt;
+  logic                             abort_r;
+  logic                             abort_nxt;
+  ring_idx_t                        sq_tail_r;
+  ring_idx_t                        sq_tail_nxt;
+  ring_idx_t                        cq_head_r;
+  ring_idx_t                        cq_head_nxt;
 
   // interrupt state
-  logic                         pending_r;
-  logic                         pending_nxt;
-  logic      [COAL_COUNT_W-1:0] coal_count_r;
-  logic      [COAL_COUNT_W-1:0] coal_count_nxt;
-  logic                         timer_run_r;
-  logic                         timer_run_nxt;
-  logic      [     TIMER_W-1:0] timer_r;
-  logic      [     TIMER_W-1:0] timer_nxt;
+  logic                             pending_r;
+  logic                             pending_nxt;
+  logic      [    COAL_COUNT_W-1:0] coal_count_r;
+  logic      [    COAL_COUNT_W-1:0] coal_count_nxt;
+  logic                             timer_run_r;
+  logic                             timer_run_nxt;
+  logic      [         TIMER_W-1:0] timer_r;
+  logic      [         TIMER_W-1:0] timer_nxt;
 
   // write decode
-  word_t                        merged             [QUEUE_WORDS];
-  logic                         cfg_writable;
-  logic                         enable_rising;
-  logic                         ctrl_refused;
-  logic                         post;
-  logic      [COAL_COUNT_W-1:0] coal_sum;
-  logic      [COAL_COUNT_W-1:0] coal_target;
-  logic                         count_fire;
-  logic                         timer_fire;
-  ring_idx_t                    sq_mask;
-  ring_idx_t                    cq_mask;
+  logic      [     QUEUE_WORDS-1:0] word_write;
+  word_t                            words              [QUEUE_WORDS];
+  logic                             enable_written;
+  logic                             irq_enable_written;
+  ring_idx_t                        sq_tail_written;
+  ring_idx_t                        cq_head_written;
+  logic                             cfg_writable;
+  logic                             enable_rising;
+  logic                             ctrl_refused;
+  logic      [                 3:0] sq_log2_written;
+  logic      [                 3:0] cq_log2_written;
+  logic      [                 3:0] sq_log2_next;
+  logic      [                 3:0] cq_log2_next;
+  logic                             post;
+  logic      [    COAL_COUNT_W-1:0] coal_sum;
+  logic      [    COAL_COUNT_W-1:0] coal_target;
+  logic                             count_fire;
+  logic                             timer_fire;
+  ring_idx_t                        sq_mask;
+  ring_idx_t                        cq_mask;
 
-  assign cfg_writable = !enable_r && i_idle;
   function automatic ring_idx_t ring_mask(input logic [3:0] log2);
     return ring_idx_t'((17'd1 << log2) - 17'd1);
   endfunction
 
+  assign word_write = i_wr_valid ? i_wr_words : '0;
+  assign cfg_writable = !enable_r && i_idle;
   assign sq_mask = ring_mask(sq_log2_r);
   assign cq_mask = ring_mask(cq_log2_r);
-  for (genvar w = 0; w < QUEUE_WORDS; w++) begin : g_merge
-    assign merged[w] = apply_strobe(o_words[w], i_wr_data, i_wr_strb);
-  end
 
   // A rising enable is refused unless the queue is idle and no abort is
   // pending, because the descriptor engine zeroes its pointers on that edge.
-  assign enable_rising = merged[QREG_CTRL][0] && !enable_r;
-  assign ctrl_refused  = enable_rising && !(i_idle && !abort_r);
+  assign enable_written = i_wr_strb[0] ? i_wr_data[0] : enable_r;
+  assign irq_enable_written = i_wr_strb[0] ? i_wr_data[1] : irq_enable_r;
+  assign sq_tail_written = ring_idx_t'(apply_strobe(words[QREG_SQ_TAIL], i_wr_data, i_wr_strb));
+  assign cq_head_written = ring_idx_t'(apply_strobe(words[QREG_CQ_HEAD], i_wr_data, i_wr_strb));
+  assign enable_rising = enable_written && !enable_r;
+  assign ctrl_refused = enable_rising && !(i_idle && !abort_r);
 
   always_comb begin
     o_wr_ignored = 1'b0;
-    if (i_wr_valid) begin
-      unique case (i_wr_reg)
-        QREG_SQ_BASE_LO, QREG_SQ_BASE_HI, QREG_CQ_BASE_LO, QREG_CQ_BASE_HI, QREG_RING_SIZE,
-            QREG_TENANT: begin
-          o_wr_ignored = !cfg_writable;
-        end
-        QREG_CTRL: begin
-          o_wr_ignored = ctrl_refused;
-        end
-        default: begin
-          o_wr_ignored = 1'b0;
-        end
-      endcase
+    if ((word_write & CFG_WORDS) != '0) begin
+      o_wr_ignored = !cfg_writable;
+    end
+    if (word_write[QREG_CTRL]) begin
+      o_wr_ignored = ctrl_refused;
     end
   end
 
+  // clock gate enables
+  always_comb begin
+    gate_enable = '0;
+    for (int b = 0; b < BASE_LOW_BYTES; b++) begin
+      gate_enable[GATE_SQ_BASE+b] = word_write[QREG_SQ_BASE_LO] && i_wr_strb[b+1] && cfg_writable;
+      gate_enable[GATE_CQ_BASE+b] = word_write[QREG_CQ_BASE_LO] && i_wr_strb[b+1] && cfg_writable;
+    end
+    for (int b = 0; b < LITE_STRB_W; b++) begin
+      gate_enable[GATE_SQ_BASE+BASE_LOW_BYTES+b] = word_write[QREG_SQ_BASE_HI] && i_wr_strb[b] &&
+          cfg_writable;
+      gate_enable[GATE_CQ_BASE+BASE_LOW_BYTES+b] = word_write[QREG_CQ_BASE_HI] && i_wr_strb[b] &&
+          cfg_writable;
+    end
+    gate_enable[GATE_SQ_SIZE] = word_write[QREG_RING_SIZE] && i_wr_strb[0] && cfg_writable;
+    gate_enable[GATE_CQ_SIZE] = word_write[QREG_RING_SIZE] && i_wr_strb[1] && cfg_writable;
+    gate_enable[GATE_TENANT] = word_write[QREG_TENANT] && i_wr_strb[0] && cfg_writable;
+    gate_enable[GATE_WEIGHT] = word_write[QREG_WEIGHT] && i_wr_strb[0];
+    gate_enable[GATE_THRESHOLD] = word_write[QREG_IRQ_COAL] && i_wr_strb[0];
+    gate_enable[GATE_TIMEOUT] = word_write[QREG_IRQ_COAL] && i_wr_strb[2];
+    gate_enable[GATE_TIMEOUT+1] = word_write[QREG_IRQ_COAL] && i_wr_strb[3];
+    gate_enable = gate_enable | {GATES{!i_rst_n}};
+  end
+
+  for (genvar g = 0; g < GATES; g++) begin : g_gate
+    vb_clkgate u_gate (
+        .i_clk    (i_clk),
+        .i_en     (gate_enable[g]),
+        .i_test_en(1'b0),
+        .o_clk    (gate_clk[g])
+    );
+  end
+
+  // Gated registers load the write data with no reset term, because the top
+  // holds the data at zero in reset and every gate opens then. A size written
+  // as zero is kept as one, which is also the reset value of the sizes.
+  assign sq_log2_written = (i_wr_data[3:0] == '0) ? 4'd1 : i_wr_data[3:0];
+  assign cq_log2_written = (i_wr_data[11:8] == '0) ? 4'd1 : i_wr_data[11:8];
+
+  // base byte b is bits [8*b+15:8*b+8] of the ring address
+  for (genvar b = 0; b < BASE_BYTES; b++) begin : g_base
+    localparam int unsigned LANE = (b < BASE_LOW_BYTES) ? b + 1 : b - BASE_LOW_BYTES;
+    logic [7:0] sq_byte_r;
+    logic [7:0] cq_byte_r;
+
+    always_ff @(posedge gate_clk[GATE_SQ_BASE+b]) begin
+      sq_byte_r <= i_wr_data[8*LANE+:8];
+    end
+
+    always_ff @(posedge gate_clk[GATE_CQ_BASE+b]) begin
+      cq_byte_r <= i_wr_data[8*LANE+:8];
+    end
+
+    assign sq_base_r[8*b+:8] = sq_byte_r;
+    assign cq_base_r[8*b+:8] = cq_byte_r;
+  end
+
+  always_ff @(posedge gate_clk[GATE_SQ_SIZE]) begin
+    sq_log2_r <= sq_log2_written;
+  end
+
+  always_ff @(posedge gate_clk[GATE_CQ_SIZE]) begin
+    cq_log2_r <= cq_log2_written;
+  end
+
+  always_ff @(posedge gate_clk[GATE_TENANT]) begin
+    tenant_r <= i_wr_data[TENANT_W-1:0];
+  end
+
+  // weight resets to one
+  always_ff @(posedge gate_clk[GATE_WEIGHT]) begin
+    weight_r <= {i_wr_data[WEIGHT_W-1:1], i_wr_data[0] || !i_rst_n};
+  end
+
+  always_ff @(posedge gate_clk[GATE_THRESHOLD]) begin
+    coal_threshold_r <= i_wr_data[7:0];
+  end
+
+  for (genvar b = 0; b < TIMER_W / 8; b++) begin : g_timeout
+    logic [7:0] timeout_byte_r;
+
+    always_ff @(posedge gate_clk[GATE_TIMEOUT+b]) begin
+      timeout_byte_r <= i_wr_data[16+8*b+:8];
+    end
+
+    assign coal_timeout_r[8*b+:8] = timeout_byte_r;
+  end
+
+  // sizes after this write, for cutting the stored doorbells
+  assign sq_log2_next = gate_enable[GATE_SQ_SIZE] ? sq_log2_written : sq_log2_r;
+  assign cq_log2_next = gate_enable[GATE_CQ_SIZE] ? cq_log2_written : cq_log2_r;
+
   // coalescing
-  assign post = i_post_valid && enable_r && (i_post_count != '0);
+  assign post = enable_r && (i_post_count != '0);
   assign coal_sum = coal_count_r + COAL_COUNT_W'(i_post_count);
   assign coal_target = (coal_threshold_r == '0) ? COAL_COUNT_W'(1) : COAL_COUNT_W'(coal_threshold_r);
   assign count_fire = post && (coal_sum >= coal_target);
@@ -127,19 +238,11 @@ module vb_csr_queue
 
   // next state
   always_comb begin
-    sq_base_nxt = sq_base_r;
-    cq_base_nxt = cq_base_r;
-    sq_log2_nxt = sq_log2_r;
-    cq_log2_nxt = cq_log2_r;
-    tenant_nxt = tenant_r;
-    weight_nxt = weight_r;
     enable_nxt = enable_r;
     irq_enable_nxt = irq_enable_r;
     abort_nxt = abort_r;
     sq_tail_nxt = sq_tail_r;
     cq_head_nxt = cq_head_r;
-    coal_threshold_nxt = coal_threshold_r;
-    coal_timeout_nxt = coal_timeout_r;
     pending_nxt = pending_r;
     coal_count_nxt = coal_count_r;
     timer_run_nxt = timer_run_r;
@@ -169,52 +272,33 @@ module vb_csr_queue
     end
 
     // software write
-    if (i_wr_valid && !o_wr_ignored) begin
-      unique case (i_wr_reg)
-        QREG_SQ_BASE_LO:
-        sq_base_nxt[31-BASE_LOW_BITS:0] = merged[QREG_SQ_BASE_LO][31:BASE_LOW_BITS];
-        QREG_SQ_BASE_HI: sq_base_nxt[BASE_W-1-:32] = merged[QREG_SQ_BASE_HI];
-        QREG_CQ_BASE_LO:
-        cq_base_nxt[31-BASE_LOW_BITS:0] = merged[QREG_CQ_BASE_LO][31:BASE_LOW_BITS];
-        QREG_CQ_BASE_HI: cq_base_nxt[BASE_W-1-:32] = merged[QREG_CQ_BASE_HI];
-        QREG_RING_SIZE: begin
-          // Sizes run from 1 to 15, so a written zero is kept as one. The
-          // stored doorbells are cut to the new size.
-          sq_log2_nxt = (merged[QREG_RING_SIZE][3:0] == '0) ? 4'd1 : merged[QREG_RING_SIZE][3:0];
-          cq_log2_nxt = (merged[QREG_RING_SIZE][11:8] == '0) ? 4'd1 : merged[QREG_RING_SIZE][11:8];
-          sq_tail_nxt = sq_tail_r & ring_mask(sq_log2_nxt);
-          cq_head_nxt = cq_head_r & ring_mask(cq_log2_nxt);
-        end
-        QREG_TENANT: tenant_nxt = merged[QREG_TENANT][TENANT_W-1:0];
-        QREG_WEIGHT: weight_nxt = merged[QREG_WEIGHT][WEIGHT_W-1:0];
-        QREG_CTRL: begin
-          enable_nxt = merged[QREG_CTRL][0];
-          irq_enable_nxt = merged[QREG_CTRL][1];
-          if (i_wr_strb[0] && i_wr_data[2]) begin
-            abort_nxt = 1'b1;
-          end
-          if (enable_rising) begin
-            sq_tail_nxt = '0;
-            cq_head_nxt = '0;
-            coal_count_nxt = '0;
-            timer_run_nxt = 1'b0;
-            timer_nxt = '0;
-          end
-        end
-        QREG_SQ_TAIL: sq_tail_nxt = merged[QREG_SQ_TAIL][RING_IDX_W-1:0] & sq_mask;
-        QREG_CQ_HEAD: cq_head_nxt = merged[QREG_CQ_HEAD][RING_IDX_W-1:0] & cq_mask;
-        QREG_IRQ_COAL: begin
-          coal_threshold_nxt = merged[QREG_IRQ_COAL][7:0];
-          coal_timeout_nxt   = merged[QREG_IRQ_COAL][31:16];
-        end
-        QREG_IRQ_STATUS: begin
-          if (i_wr_strb[0] && i_wr_data[0] && !(count_fire || timer_fire)) begin
-            pending_nxt = 1'b0;
-          end
-        end
-        default: begin
-        end
-      endcase
+    if (word_write[QREG_RING_SIZE] && cfg_writable) begin
+      sq_tail_nxt = sq_tail_r & ring_mask(sq_log2_next);
+      cq_head_nxt = cq_head_r & ring_mask(cq_log2_next);
+    end
+    if (word_write[QREG_CTRL] && !ctrl_refused) begin
+      enable_nxt = enable_written;
+      irq_enable_nxt = irq_enable_written;
+      if (i_wr_strb[0] && i_wr_data[2]) begin
+        abort_nxt = 1'b1;
+      end
+      if (enable_rising) begin
+        sq_tail_nxt = '0;
+        cq_head_nxt = '0;
+        coal_count_nxt = '0;
+        timer_run_nxt = 1'b0;
+        timer_nxt = '0;
+      end
+    end
+    if (word_write[QREG_SQ_TAIL]) begin
+      sq_tail_nxt = sq_tail_written & sq_mask;
+    end
+    if (word_write[QREG_CQ_HEAD]) begin
+      cq_head_nxt = cq_head_written & cq_mask;
+    end
+    if (word_write[QREG_IRQ_STATUS] && i_wr_strb[0] && i_wr_data[0] &&
+        !(count_fire || timer_fire)) begin
+      pending_nxt = 1'b0;
     end
 
     // abort end and tenant reset end
@@ -235,37 +319,21 @@ module vb_csr_queue
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sq_base_r <= '0;
-      cq_base_r <= '0;
-      sq_log2_r <= 4'd1;
-      cq_log2_r <= 4'd1;
-      tenant_r <= '0;
-      weight_r <= WEIGHT_W'(1);
       enable_r <= 1'b0;
       irq_enable_r <= 1'b0;
       abort_r <= 1'b0;
       sq_tail_r <= '0;
       cq_head_r <= '0;
-      coal_threshold_r <= '0;
-      coal_timeout_r <= '0;
       pending_r <= 1'b0;
       coal_count_r <= '0;
       timer_run_r <= 1'b0;
       timer_r <= '0;
     end else begin
-      sq_base_r <= sq_base_nxt;
-      cq_base_r <= cq_base_nxt;
-      sq_log2_r <= sq_log2_nxt;
-      cq_log2_r <= cq_log2_nxt;
-      tenant_r <= tenant_nxt;
-      weight_r <= weight_nxt;
       enable_r <= enable_nxt;
       irq_enable_r <= irq_enable_nxt;
       abort_r <= abort_nxt;
       sq_tail_r <= sq_tail_nxt;
       cq_head_r <= cq_head_nxt;
-      coal_threshold_r <= coal_threshold_nxt;
-      coal_timeout_r <= coal_timeout_nxt;
       pending_r <= pending_nxt;
       coal_count_r <= coal_count_nxt;
       timer_run_r <= timer_run_nxt;
@@ -291,27 +359,35 @@ module vb_csr_queue
   assign o_abort_req = abort_r;
   assign o_irq = pending_r && irq_enable_r;
 
-  // read view
+  // register words
   always_comb begin
     for (int w = 0; w < QUEUE_WORDS; w++) begin
-      o_words[w] = '0;
+      words[w] = '0;
     end
-    o_words[QREG_SQ_BASE_LO] = {sq_base_r[31-BASE_LOW_BITS:0], BASE_LOW_BITS'(0)};
-    o_words[QREG_SQ_BASE_HI] = sq_base_r[BASE_W-1-:32];
-    o_words[QREG_CQ_BASE_LO] = {cq_base_r[31-BASE_LOW_BITS:0], BASE_LOW_BITS'(0)};
-    o_words[QREG_CQ_BASE_HI] = cq_base_r[BASE_W-1-:32];
-    o_words[QREG_RING_SIZE][3:0] = sq_log2_r;
-    o_words[QREG_RING_SIZE][11:8] = cq_log2_r;
-    o_words[QREG_TENANT][TENANT_W-1:0] = tenant_r;
-    o_words[QREG_WEIGHT][WEIGHT_W-1:0] = weight_r;
-    o_words[QREG_CTRL][2:0] = {abort_r, irq_enable_r, enable_r};
-    o_words[QREG_STATUS][4:0] = {i_treset_active[tenant_r], abort_r, i_error, i_idle, enable_r};
-    o_words[QREG_SQ_TAIL][RING_IDX_W-1:0] = sq_tail_r;
-    o_words[QREG_SQ_HEAD][RING_IDX_W-1:0] = i_sq_head;
-    o_words[QREG_CQ_HEAD][RING_IDX_W-1:0] = cq_head_r;
-    o_words[QREG_CQ_TAIL][RING_IDX_W-1:0] = i_cq_tail;
-    o_words[QREG_IRQ_COAL] = {coal_timeout_r, 8'd0, coal_threshold_r};
-    o_words[QREG_IRQ_STATUS][0] = pending_r;
+    words[QREG_SQ_BASE_LO] = {sq_base_r[BASE_LOW_W-1:0], BASE_LOW_BITS'(0)};
+    words[QREG_SQ_BASE_HI] = sq_base_r[BASE_W-1-:LITE_DATA_W];
+    words[QREG_CQ_BASE_LO] = {cq_base_r[BASE_LOW_W-1:0], BASE_LOW_BITS'(0)};
+    words[QREG_CQ_BASE_HI] = cq_base_r[BASE_W-1-:LITE_DATA_W];
+    words[QREG_RING_SIZE][3:0] = sq_log2_r;
+    words[QREG_RING_SIZE][11:8] = cq_log2_r;
+    words[QREG_TENANT][TENANT_W-1:0] = tenant_r;
+    words[QREG_WEIGHT][WEIGHT_W-1:0] = weight_r;
+    words[QREG_CTRL][2:0] = {abort_r, irq_enable_r, enable_r};
+    words[QREG_STATUS][4:0] = {i_treset_active[tenant_r], abort_r, i_error, i_idle, enable_r};
+    words[QREG_SQ_TAIL][RING_IDX_W-1:0] = sq_tail_r;
+    words[QREG_SQ_HEAD][RING_IDX_W-1:0] = i_sq_head;
+    words[QREG_CQ_HEAD][RING_IDX_W-1:0] = cq_head_r;
+    words[QREG_CQ_TAIL][RING_IDX_W-1:0] = i_cq_tail;
+    words[QREG_IRQ_COAL] = {coal_timeout_r, 8'd0, coal_threshold_r};
+    words[QREG_IRQ_STATUS][0] = pending_r;
+  end
+
+  // read select, an and-or over the one-hot word
+  always_comb begin
+    o_rd_data = '0;
+    for (int w = 0; w < QUEUE_WORDS; w++) begin
+      o_rd_data = o_rd_data | (words[w] & {LITE_DATA_W{i_rd_words[w]}});
+    end
   end
 
 `ifndef SYNTHESIS
@@ -342,9 +418,14 @@ module vb_csr_queue
   a_queue_clear_zeroes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_queue_clear |=> !enable_r && sq_tail_r == '0 && cq_head_r == '0);
+  a_words_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $onehot0(i_wr_words) && $onehot0(i_rd_words));
+  a_write_data_zero_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> i_wr_data == '0);
   a_inputs_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {i_wr_valid, i_abort_done, i_queue_clear, i_post_valid, i_idle}
+      {i_wr_valid, i_abort_done, i_queue_clear, i_idle}
   ));
 `endif
 

@@ -10,17 +10,19 @@ module vb_csr_tenant
 ) (
     input  logic                          i_clk,
     input  logic                          i_rst_n,
-    // register write, already decoded to this tenant
+    // register write, decoded by register in the top and zero data in reset
     input  logic                          i_wr_valid,
-    input  tenant_reg_e                   i_wr_reg,
+    input  logic       [TENANT_WORDS-1:0] i_wr_words,
     input  word_t                         i_wr_data,
-    input  logic        [LITE_STRB_W-1:0] i_wr_strb,
+    input  logic       [ LITE_STRB_W-1:0] i_wr_strb,
+    // register read, one-hot word of the read, selected by tenant in the top
+    input  logic       [TENANT_WORDS-1:0] i_rd_words,
+    output word_t                         o_rd_data,
     // reset handshake
     input  logic                          i_treset_active,
     output logic                          o_treset_start,
     // outputs
-    output tenant_cfg_t                   o_cfg,
-    output word_t                         o_words        [TENANT_WORDS]
+    output tenant_cfg_t                   o_cfg
 );
 
   // Caps reset to three quarters of their pools, so a tenant left at the
@@ -33,67 +35,105 @@ module vb_csr_tenant
   localparam logic [CAP_JOBS_W-1:0] CAP_JOBS_RESET = CAP_JOBS_W'(cap_reset(SHARED_JOBS));
   localparam logic [CAP_CACHE_W-1:0] CAP_CACHE_RESET = CAP_CACHE_W'(cap_reset(CACHE_ENTRIES));
 
-  logic  [   WEIGHT_W-1:0] weight_r;
-  logic  [   WEIGHT_W-1:0] weight_nxt;
-  logic  [ CAP_PIPE_W-1:0] cap_pipe_r;
-  logic  [ CAP_PIPE_W-1:0] cap_pipe_nxt;
-  logic  [ CAP_TAGS_W-1:0] cap_tags_r;
-  logic  [ CAP_TAGS_W-1:0] cap_tags_nxt;
-  logic  [BUF_BYTES_W-1:0] cap_bytes_r;
-  logic  [BUF_BYTES_W-1:0] cap_bytes_nxt;
-  logic  [ CAP_JOBS_W-1:0] cap_jobs_r;
-  logic  [ CAP_JOBS_W-1:0] cap_jobs_nxt;
-  logic  [CAP_CACHE_W-1:0] cap_cache_r;
-  logic  [CAP_CACHE_W-1:0] cap_cache_nxt;
-  logic                    start_r;
-  logic                    start_nxt;
-  // only the fields of the written register are used
-  /* verilator lint_off UNUSEDSIGNAL */
-  word_t                   merged;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // clock gates of the caps, one per written byte
+  localparam int unsigned GATE_WEIGHT = 0;
+  localparam int unsigned GATE_PIPE = 1;
+  localparam int unsigned GATE_TAGS = 2;
+  localparam int unsigned GATE_BYTES = 3;
+  localparam int unsigned GATE_JOBS = 6;
+  localparam int unsigned GATE_CACHE = 8;
+  localparam int unsigned GATES = 9;
 
-  assign merged = apply_strobe(o_words[i_wr_reg], i_wr_data, i_wr_strb);
+  logic        [       GATES-1:0] gate_enable;
+  logic        [       GATES-1:0] gate_clk;
+  logic        [    WEIGHT_W-1:0] weight_r;
+  logic        [  CAP_PIPE_W-1:0] cap_pipe_r;
+  logic        [  CAP_TAGS_W-1:0] cap_tags_r;
+  logic        [ BUF_BYTES_W-1:0] cap_bytes_r;
+  logic        [  CAP_JOBS_W-1:0] cap_jobs_r;
+  logic        [ CAP_CACHE_W-1:0] cap_cache_r;
+  logic                           start_r;
+  logic                           start_nxt;
+  logic        [TENANT_WORDS-1:0] word_write;
+  logic                           in_reset;
+  word_t                          words          [TENANT_WORDS];
 
+  assign word_write = i_wr_valid ? i_wr_words : '0;
+  assign in_reset = !i_rst_n;
+
+  // clock gate enables
   always_comb begin
-    weight_nxt = weight_r;
-    cap_pipe_nxt = cap_pipe_r;
-    cap_tags_nxt = cap_tags_r;
-    cap_bytes_nxt = cap_bytes_r;
-    cap_jobs_nxt = cap_jobs_r;
-    cap_cache_nxt = cap_cache_r;
-    start_nxt = 1'b0;
-    if (i_wr_valid) begin
-      unique case (i_wr_reg)
-        TREG_WEIGHT: weight_nxt = merged[WEIGHT_W-1:0];
-        TREG_CAP_PIPE_SLOTS: cap_pipe_nxt = merged[CAP_PIPE_W-1:0];
-        TREG_CAP_READ_TAGS: cap_tags_nxt = merged[CAP_TAGS_W-1:0];
-        TREG_CAP_BUF_BYTES: cap_bytes_nxt = merged[BUF_BYTES_W-1:0];
-        TREG_CAP_JOBS: cap_jobs_nxt = merged[CAP_JOBS_W-1:0];
-        TREG_CAP_CACHE: cap_cache_nxt = merged[CAP_CACHE_W-1:0];
-        // a start while one is running has no effect
-        TREG_RESET: start_nxt = i_wr_strb[0] && i_wr_data[0] && !i_treset_active && !start_r;
-        default: begin
-        end
-      endcase
+    gate_enable = '0;
+    gate_enable[GATE_WEIGHT] = word_write[TREG_WEIGHT] && i_wr_strb[0];
+    gate_enable[GATE_PIPE] = word_write[TREG_CAP_PIPE_SLOTS] && i_wr_strb[0];
+    gate_enable[GATE_TAGS] = word_write[TREG_CAP_READ_TAGS] && i_wr_strb[0];
+    for (int b = 0; b < 3; b++) begin
+      gate_enable[GATE_BYTES+b] = word_write[TREG_CAP_BUF_BYTES] && i_wr_strb[b];
     end
+    for (int b = 0; b < 2; b++) begin
+      gate_enable[GATE_JOBS+b] = word_write[TREG_CAP_JOBS] && i_wr_strb[b];
+    end
+    gate_enable[GATE_CACHE] = word_write[TREG_CAP_CACHE] && i_wr_strb[0];
+    gate_enable = gate_enable | {GATES{in_reset}};
   end
+
+  for (genvar g = 0; g < GATES; g++) begin : g_gate
+    vb_clkgate u_gate (
+        .i_clk    (i_clk),
+        .i_en     (gate_enable[g]),
+        .i_test_en(1'b0),
+        .o_clk    (gate_clk[g])
+    );
+  end
+
+  // Gated registers load the write data, which the top holds at zero in
+  // reset, with the ones of their reset value added while in reset.
+  always_ff @(posedge gate_clk[GATE_WEIGHT]) begin
+    weight_r <= i_wr_data[WEIGHT_W-1:0] | {{(WEIGHT_W - 1) {1'b0}}, in_reset};
+  end
+
+  always_ff @(posedge gate_clk[GATE_PIPE]) begin
+    cap_pipe_r <= i_wr_data[CAP_PIPE_W-1:0];
+  end
+
+  always_ff @(posedge gate_clk[GATE_TAGS]) begin
+    cap_tags_r <= i_wr_data[CAP_TAGS_W-1:0] | (CAP_TAGS_RESET & {CAP_TAGS_W{in_reset}});
+  end
+
+  for (genvar b = 0; b < 3; b++) begin : g_bytes
+    localparam int unsigned WIDTH = (b == 2) ? BUF_BYTES_W - 16 : 8;
+    logic [WIDTH-1:0] byte_r;
+
+    always_ff @(posedge gate_clk[GATE_BYTES+b]) begin
+      byte_r <= i_wr_data[8*b+:WIDTH] | (CAP_BYTES_RESET[8*b+:WIDTH] & {WIDTH{in_reset}});
+    end
+
+    assign cap_bytes_r[8*b+:WIDTH] = byte_r;
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_jobs
+    localparam int unsigned WIDTH = (b == 1) ? CAP_JOBS_W - 8 : 8;
+    logic [WIDTH-1:0] byte_r;
+
+    always_ff @(posedge gate_clk[GATE_JOBS+b]) begin
+      byte_r <= i_wr_data[8*b+:WIDTH] | (CAP_JOBS_RESET[8*b+:WIDTH] & {WIDTH{in_reset}});
+    end
+
+    assign cap_jobs_r[8*b+:WIDTH] = byte_r;
+  end
+
+  always_ff @(posedge gate_clk[GATE_CACHE]) begin
+    cap_cache_r <= i_wr_data[CAP_CACHE_W-1:0] | (CAP_CACHE_RESET & {CAP_CACHE_W{in_reset}});
+  end
+
+  // a start while one is running has no effect
+  assign start_nxt = word_write[TREG_RESET] && i_wr_strb[0] && i_wr_data[0] &&
+      !i_treset_active && !start_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      weight_r <= WEIGHT_W'(1);
-      cap_pipe_r <= '0;
-      cap_tags_r <= CAP_TAGS_RESET;
-      cap_bytes_r <= CAP_BYTES_RESET;
-      cap_jobs_r <= CAP_JOBS_RESET;
-      cap_cache_r <= CAP_CACHE_RESET;
       start_r <= 1'b0;
     end else begin
-      weight_r <= weight_nxt;
-      cap_pipe_r <= cap_pipe_nxt;
-      cap_tags_r <= cap_tags_nxt;
-      cap_bytes_r <= cap_bytes_nxt;
-      cap_jobs_r <= cap_jobs_nxt;
-      cap_cache_r <= cap_cache_nxt;
       start_r <= start_nxt;
     end
   end
@@ -110,18 +150,26 @@ module vb_csr_tenant
 
   assign o_treset_start = start_r && i_rst_n;
 
-  // read view, RESET also covers the cycle before the controller answers
+  // register words, RESET also covers the cycle before the controller answers
   always_comb begin
     for (int w = 0; w < TENANT_WORDS; w++) begin
-      o_words[w] = '0;
+      words[w] = '0;
     end
-    o_words[TREG_WEIGHT][WEIGHT_W-1:0] = weight_r;
-    o_words[TREG_CAP_PIPE_SLOTS][CAP_PIPE_W-1:0] = cap_pipe_r;
-    o_words[TREG_CAP_READ_TAGS][CAP_TAGS_W-1:0] = cap_tags_r;
-    o_words[TREG_CAP_BUF_BYTES][BUF_BYTES_W-1:0] = cap_bytes_r;
-    o_words[TREG_CAP_JOBS][CAP_JOBS_W-1:0] = cap_jobs_r;
-    o_words[TREG_CAP_CACHE][CAP_CACHE_W-1:0] = cap_cache_r;
-    o_words[TREG_RESET][0] = i_treset_active || start_r;
+    words[TREG_WEIGHT][WEIGHT_W-1:0] = weight_r;
+    words[TREG_CAP_PIPE_SLOTS][CAP_PIPE_W-1:0] = cap_pipe_r;
+    words[TREG_CAP_READ_TAGS][CAP_TAGS_W-1:0] = cap_tags_r;
+    words[TREG_CAP_BUF_BYTES][BUF_BYTES_W-1:0] = cap_bytes_r;
+    words[TREG_CAP_JOBS][CAP_JOBS_W-1:0] = cap_jobs_r;
+    words[TREG_CAP_CACHE][CAP_CACHE_W-1:0] = cap_cache_r;
+    words[TREG_RESET][0] = i_treset_active || start_r;
+  end
+
+  // read select, an and-or over the one-hot word
+  always_comb begin
+    o_rd_data = '0;
+    for (int w = 0; w < TENANT_WORDS; w++) begin
+      o_rd_data = o_rd_data | (words[w] & {LITE_DATA_W{i_rd_words[w]}});
+    end
   end
 
 `ifndef SYNTHESIS
@@ -142,6 +190,11 @@ module vb_csr_tenant
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_treset_start |=> !o_treset_start);
   a_start_not_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_treset_start |-> !i_treset_active);
+  a_words_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $onehot0(i_wr_words) && $onehot0(i_rd_words));
+  a_write_data_zero_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> i_wr_data == '0);
 `endif
 
 endmodule
