@@ -76,18 +76,16 @@ module vb_csr
   csr_decode_t                     rd_decode;
 
   // per-queue and per-tenant ports
-  word_t                           load_data;
-  logic        [  QUEUE_WORDS-1:0] queue_wr_words;
-  logic        [  QUEUE_WORDS-1:0] queue_rd_words;
-  logic        [ TENANT_WORDS-1:0] tenant_wr_words;
-  logic        [ TENANT_WORDS-1:0] tenant_rd_words;
   word_t                           queue_rd_data     [  NUM_QUEUES];
   word_t                           tenant_rd_data    [ NUM_TENANTS];
   word_t                           global_words      [GLOBAL_WORDS];
+  logic        [   NUM_QUEUES-1:0] queue_rd_select;
+  logic        [  NUM_TENANTS-1:0] tenant_rd_select;
   word_t                           queue_rd_merged;
   word_t                           tenant_rd_merged;
   logic        [   NUM_QUEUES-1:0] queue_ignored;
   logic        [              4:0] queue_post_count  [  NUM_QUEUES];
+  logic        [   NUM_QUEUES-1:0] queue_resetting;
 
   // global registers
   logic                            engine_enable_r;
@@ -164,55 +162,41 @@ module vb_csr
   assign wr_error = !(wr_decode.global_hit || wr_decode.queue_hit || wr_decode.tenant_hit);
   assign rd_error = !(rd_decode.global_hit || rd_decode.queue_hit || rd_decode.tenant_hit);
 
-  // Clock-gated registers of the queues and tenants load this data, so it is
-  // held at zero in reset to give them their reset values.
-  assign load_data = i_rst_n ? wr_data : '0;
-
-  // register decode, shared by every queue and tenant
-  always_comb begin
-    for (int w = 0; w < QUEUE_WORDS; w++) begin
-      queue_wr_words[w] = wr_decode.queue_reg == queue_reg_e'(w);
-      queue_rd_words[w] = rd_decode.queue_hit && rd_decode.queue_reg == queue_reg_e'(w);
-    end
-    for (int w = 0; w < TENANT_WORDS; w++) begin
-      tenant_wr_words[w] = wr_decode.tenant_reg == tenant_reg_e'(w);
-      tenant_rd_words[w] = rd_decode.tenant_hit && rd_decode.tenant_reg == tenant_reg_e'(w);
-    end
-  end
-
-  // completion counts, steered to their queue
+  // completion counts steered to their queue, and the reset state of each
+  // queue's tenant
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       queue_post_count[q] = '0;
       if (i_cq_post_valid && i_cq_post_queue == queue_t'(q)) begin
         queue_post_count[q] = i_cq_post_count;
       end
+      queue_resetting[q] = i_treset_active[o_queue_cfg[q].tenant];
     end
   end
 
   // queues
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
     vb_csr_queue u_queue (
-        .i_clk          (i_clk),
-        .i_rst_n        (i_rst_n),
-        .i_wr_valid     (wr_valid && wr_decode.queue_hit && wr_decode.queue == queue_t'(q)),
-        .i_wr_words     (queue_wr_words),
-        .i_wr_data      (load_data),
-        .i_wr_strb      (wr_strb),
-        .o_wr_ignored   (queue_ignored[q]),
-        .i_rd_words     (queue_rd_words),
-        .o_rd_data      (queue_rd_data[q]),
-        .i_idle         (i_queue_idle[q]),
-        .i_error        (i_queue_error[q]),
-        .i_sq_head      (i_sq_head[q]),
-        .i_cq_tail      (i_cq_tail[q]),
-        .i_abort_done   (i_abort_done[q]),
-        .i_queue_clear  (i_queue_clear[q]),
-        .i_treset_active(i_treset_active),
-        .i_post_count   (queue_post_count[q]),
-        .o_cfg          (o_queue_cfg[q]),
-        .o_abort_req    (o_abort_req[q]),
-        .o_irq          (o_irq[q])
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_wr_valid   (wr_valid && wr_decode.queue_hit && wr_decode.queue == queue_t'(q)),
+        .i_wr_reg     (wr_decode.queue_reg),
+        .i_wr_data    (wr_data),
+        .i_wr_strb    (wr_strb),
+        .o_wr_ignored (queue_ignored[q]),
+        .i_rd_reg     (rd_decode.queue_reg),
+        .o_rd_data    (queue_rd_data[q]),
+        .i_idle       (i_queue_idle[q]),
+        .i_error      (i_queue_error[q]),
+        .i_sq_head    (i_sq_head[q]),
+        .i_cq_tail    (i_cq_tail[q]),
+        .i_abort_done (i_abort_done[q]),
+        .i_queue_clear(i_queue_clear[q]),
+        .i_resetting  (queue_resetting[q]),
+        .i_post_count (queue_post_count[q]),
+        .o_cfg        (o_queue_cfg[q]),
+        .o_abort_req  (o_abort_req[q]),
+        .o_irq        (o_irq[q])
     );
   end
 
@@ -227,10 +211,10 @@ module vb_csr
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
         .i_wr_valid     (wr_valid && wr_decode.tenant_hit && wr_decode.tenant == tenant_t'(t)),
-        .i_wr_words     (tenant_wr_words),
-        .i_wr_data      (load_data),
+        .i_wr_reg       (wr_decode.tenant_reg),
+        .i_wr_data      (wr_data[BUF_BYTES_W-1:0]),
         .i_wr_strb      (wr_strb),
-        .i_rd_words     (tenant_rd_words),
+        .i_rd_reg       (rd_decode.tenant_reg),
         .o_rd_data      (tenant_rd_data[t]),
         .i_treset_active(i_treset_active[t]),
         .o_treset_start (o_treset_start[t]),
@@ -388,19 +372,18 @@ module vb_csr
     global_words[GREG_INLINE_STATUS][0] = i_inline_idle;
   end
 
-  // Read mux. Every queue and tenant selects the word by register, and reads
-  // zero when the address is not in its region. The blocks are then selected
-  // by number.
+  // read mux, the word in every queue and tenant and then the block
   always_comb begin
     queue_rd_merged = '0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      queue_rd_merged = queue_rd_merged |
-          (queue_rd_data[q] & {LITE_DATA_W{rd_decode.queue == queue_t'(q)}});
+      queue_rd_select[q] = rd_decode.queue_hit && rd_decode.queue == queue_t'(q);
+      queue_rd_merged = queue_rd_merged | (queue_rd_data[q] & {LITE_DATA_W{queue_rd_select[q]}});
     end
     tenant_rd_merged = '0;
     for (int t = 0; t < NUM_TENANTS; t++) begin
+      tenant_rd_select[t] = rd_decode.tenant_hit && rd_decode.tenant == tenant_t'(t);
       tenant_rd_merged = tenant_rd_merged |
-          (tenant_rd_data[t] & {LITE_DATA_W{rd_decode.tenant == tenant_t'(t)}});
+          (tenant_rd_data[t] & {LITE_DATA_W{tenant_rd_select[t]}});
     end
 
     rd_data = queue_rd_merged | tenant_rd_merged;

@@ -5,14 +5,14 @@ module vb_csr_queue
 (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
-    // register write, decoded by register in the top and zero data in reset
+    // register write, already decoded to this queue
     input  logic                         i_wr_valid,
-    input  logic       [QUEUE_WORDS-1:0] i_wr_words,
+    input  queue_reg_e                   i_wr_reg,
     input  word_t                        i_wr_data,
     input  logic       [LITE_STRB_W-1:0] i_wr_strb,
     output logic                         o_wr_ignored,
-    // register read, one-hot word of the read, selected by queue in the top
-    input  logic       [QUEUE_WORDS-1:0] i_rd_words,
+    // register read, selected by queue in the top
+    input  queue_reg_e                   i_rd_reg,
     output word_t                        o_rd_data,
     // state from the descriptor engine and the reset controller
     input  logic                         i_idle,
@@ -21,7 +21,7 @@ module vb_csr_queue
     input  ring_idx_t                    i_cq_tail,
     input  logic                         i_abort_done,
     input  logic                         i_queue_clear,
-    input  logic       [NUM_TENANTS-1:0] i_treset_active,
+    input  logic                         i_resetting,
     // completions written for this queue, zero when none
     input  logic       [            4:0] i_post_count,
     // outputs
@@ -55,66 +55,73 @@ module vb_csr_queue
       (1 << QREG_CQ_BASE_HI) | (1 << QREG_RING_SIZE) | (1 << QREG_TENANT));
 
   // configuration
-  logic      [           GATES-1:0] gate_enable;
-  logic      [           GATES-1:0] gate_clk;
-  logic      [          BASE_W-1:0] sq_base_r;
-  logic      [          BASE_W-1:0] cq_base_r;
-  logic      [                 3:0] sq_log2_r;
-  logic      [                 3:0] cq_log2_r;
-  tenant_t                          tenant_r;
-  logic      [        WEIGHT_W-1:0] weight_r;
-  logic      [                 7:0] coal_threshold_r;
-  logic      [         TIMER_W-1:0] coal_timeout_r;
+  logic      [       GATES-1:0] gate_enable;
+  logic      [       GATES-1:0] gate_clk;
+  logic      [      BASE_W-1:0] sq_base_r;
+  logic      [      BASE_W-1:0] cq_base_r;
+  logic      [             3:0] sq_log2_r;
+  logic      [             3:0] cq_log2_r;
+  tenant_t                      tenant_r;
+  logic      [    WEIGHT_W-1:0] weight_r;
+  logic      [             7:0] coal_threshold_r;
+  logic      [     TIMER_W-1:0] coal_timeout_r;
 
   // control and doorbells
-  logic                             enable_r;
-  logic                             enable_nxt;
-  logic                             irq_enable_r;
-  logic                             irq_enable_nxt;
-  logic                             abort_r;
-  logic                             abort_nxt;
-  ring_idx_t                        sq_tail_r;
-  ring_idx_t                        sq_tail_nxt;
-  ring_idx_t                        cq_head_r;
-  ring_idx_t                        cq_head_nxt;
+  logic                         enable_r;
+  logic                         enable_nxt;
+  logic                         irq_enable_r;
+  logic                         irq_enable_nxt;
+  logic                         abort_r;
+  logic                         abort_nxt;
+  ring_idx_t                    sq_tail_r;
+  ring_idx_t                    sq_tail_nxt;
+  ring_idx_t                    cq_head_r;
+  ring_idx_t                    cq_head_nxt;
 
   // interrupt state
-  logic                             pending_r;
-  logic                             pending_nxt;
-  logic      [    COAL_COUNT_W-1:0] coal_count_r;
-  logic      [    COAL_COUNT_W-1:0] coal_count_nxt;
-  logic                             timer_run_r;
-  logic                             timer_run_nxt;
-  logic      [         TIMER_W-1:0] timer_r;
-  logic      [         TIMER_W-1:0] timer_nxt;
+  logic                         pending_r;
+  logic                         pending_nxt;
+  logic      [COAL_COUNT_W-1:0] coal_count_r;
+  logic      [COAL_COUNT_W-1:0] coal_count_nxt;
+  logic                         timer_run_r;
+  logic                         timer_run_nxt;
+  logic      [     TIMER_W-1:0] timer_r;
+  logic      [     TIMER_W-1:0] timer_nxt;
 
   // write decode
-  logic      [     QUEUE_WORDS-1:0] word_write;
-  word_t                            words              [QUEUE_WORDS];
-  logic                             enable_written;
-  logic                             irq_enable_written;
-  ring_idx_t                        sq_tail_written;
-  ring_idx_t                        cq_head_written;
-  logic                             cfg_writable;
-  logic                             enable_rising;
-  logic                             ctrl_refused;
-  logic      [                 3:0] sq_log2_written;
-  logic      [                 3:0] cq_log2_written;
-  logic      [                 3:0] sq_log2_next;
-  logic      [                 3:0] cq_log2_next;
-  logic                             post;
-  logic      [    COAL_COUNT_W-1:0] coal_sum;
-  logic      [    COAL_COUNT_W-1:0] coal_target;
-  logic                             count_fire;
-  logic                             timer_fire;
-  ring_idx_t                        sq_mask;
-  ring_idx_t                        cq_mask;
+  logic      [ QUEUE_WORDS-1:0] word_write;
+  logic      [ QUEUE_WORDS-1:0] word_read;
+  word_t                        load_data;
+  word_t                        words              [QUEUE_WORDS];
+  logic                         enable_written;
+  logic                         irq_enable_written;
+  ring_idx_t                    sq_tail_written;
+  ring_idx_t                    cq_head_written;
+  logic                         cfg_writable;
+  logic                         enable_rising;
+  logic                         ctrl_refused;
+  logic      [             3:0] sq_log2_written;
+  logic      [             3:0] cq_log2_written;
+  logic      [             3:0] sq_log2_next;
+  logic      [             3:0] cq_log2_next;
+  logic                         post;
+  logic      [COAL_COUNT_W-1:0] coal_sum;
+  logic      [COAL_COUNT_W-1:0] coal_target;
+  logic                         count_fire;
+  logic                         timer_fire;
+  ring_idx_t                    sq_mask;
+  ring_idx_t                    cq_mask;
 
   function automatic ring_idx_t ring_mask(input logic [3:0] log2);
     return ring_idx_t'((17'd1 << log2) - 17'd1);
   endfunction
 
-  assign word_write = i_wr_valid ? i_wr_words : '0;
+  always_comb begin
+    for (int w = 0; w < QUEUE_WORDS; w++) begin
+      word_write[w] = i_wr_valid && i_wr_reg == queue_reg_e'(w);
+      word_read[w]  = i_rd_reg == queue_reg_e'(w);
+    end
+  end
   assign cfg_writable = !enable_r && i_idle;
   assign sq_mask = ring_mask(sq_log2_r);
   assign cq_mask = ring_mask(cq_log2_r);
@@ -170,11 +177,12 @@ module vb_csr_queue
     );
   end
 
-  // Gated registers load the write data with no reset term, because the top
-  // holds the data at zero in reset and every gate opens then. A size written
+  // Gated registers load this data, which is zero in reset while every gate
+  // is open, so most reset values need no term of their own. A size written
   // as zero is kept as one, which is also the reset value of the sizes.
-  assign sq_log2_written = (i_wr_data[3:0] == '0) ? 4'd1 : i_wr_data[3:0];
-  assign cq_log2_written = (i_wr_data[11:8] == '0) ? 4'd1 : i_wr_data[11:8];
+  assign load_data = i_rst_n ? i_wr_data : '0;
+  assign sq_log2_written = (load_data[3:0] == '0) ? 4'd1 : load_data[3:0];
+  assign cq_log2_written = (load_data[11:8] == '0) ? 4'd1 : load_data[11:8];
 
   // base byte b is bits [8*b+15:8*b+8] of the ring address
   for (genvar b = 0; b < BASE_BYTES; b++) begin : g_base
@@ -183,11 +191,11 @@ module vb_csr_queue
     logic [7:0] cq_byte_r;
 
     always_ff @(posedge gate_clk[GATE_SQ_BASE+b]) begin
-      sq_byte_r <= i_wr_data[8*LANE+:8];
+      sq_byte_r <= load_data[8*LANE+:8];
     end
 
     always_ff @(posedge gate_clk[GATE_CQ_BASE+b]) begin
-      cq_byte_r <= i_wr_data[8*LANE+:8];
+      cq_byte_r <= load_data[8*LANE+:8];
     end
 
     assign sq_base_r[8*b+:8] = sq_byte_r;
@@ -203,23 +211,23 @@ module vb_csr_queue
   end
 
   always_ff @(posedge gate_clk[GATE_TENANT]) begin
-    tenant_r <= i_wr_data[TENANT_W-1:0];
+    tenant_r <= load_data[TENANT_W-1:0];
   end
 
   // weight resets to one
   always_ff @(posedge gate_clk[GATE_WEIGHT]) begin
-    weight_r <= {i_wr_data[WEIGHT_W-1:1], i_wr_data[0] || !i_rst_n};
+    weight_r <= {load_data[WEIGHT_W-1:1], load_data[0] || !i_rst_n};
   end
 
   always_ff @(posedge gate_clk[GATE_THRESHOLD]) begin
-    coal_threshold_r <= i_wr_data[7:0];
+    coal_threshold_r <= load_data[7:0];
   end
 
   for (genvar b = 0; b < TIMER_W / 8; b++) begin : g_timeout
     logic [7:0] timeout_byte_r;
 
     always_ff @(posedge gate_clk[GATE_TIMEOUT+b]) begin
-      timeout_byte_r <= i_wr_data[16+8*b+:8];
+      timeout_byte_r <= load_data[16+8*b+:8];
     end
 
     assign coal_timeout_r[8*b+:8] = timeout_byte_r;
@@ -373,7 +381,7 @@ module vb_csr_queue
     words[QREG_TENANT][TENANT_W-1:0] = tenant_r;
     words[QREG_WEIGHT][WEIGHT_W-1:0] = weight_r;
     words[QREG_CTRL][2:0] = {abort_r, irq_enable_r, enable_r};
-    words[QREG_STATUS][4:0] = {i_treset_active[tenant_r], abort_r, i_error, i_idle, enable_r};
+    words[QREG_STATUS][4:0] = {i_resetting, abort_r, i_error, i_idle, enable_r};
     words[QREG_SQ_TAIL][RING_IDX_W-1:0] = sq_tail_r;
     words[QREG_SQ_HEAD][RING_IDX_W-1:0] = i_sq_head;
     words[QREG_CQ_HEAD][RING_IDX_W-1:0] = cq_head_r;
@@ -386,7 +394,7 @@ module vb_csr_queue
   always_comb begin
     o_rd_data = '0;
     for (int w = 0; w < QUEUE_WORDS; w++) begin
-      o_rd_data = o_rd_data | (words[w] & {LITE_DATA_W{i_rd_words[w]}});
+      o_rd_data = o_rd_data | (words[w] & {LITE_DATA_W{word_read[w]}});
     end
   end
 
@@ -418,11 +426,8 @@ module vb_csr_queue
   a_queue_clear_zeroes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_queue_clear |=> !enable_r && sq_tail_r == '0 && cq_head_r == '0);
-  a_words_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $onehot0(i_wr_words) && $onehot0(i_rd_words));
-  a_write_data_zero_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> i_wr_data == '0);
+  a_no_write_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !i_wr_valid);
   a_inputs_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       {i_wr_valid, i_abort_done, i_queue_clear, i_idle}

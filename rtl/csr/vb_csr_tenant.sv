@@ -10,13 +10,13 @@ module vb_csr_tenant
 ) (
     input  logic                          i_clk,
     input  logic                          i_rst_n,
-    // register write, decoded by register in the top and zero data in reset
+    // register write, already decoded to this tenant
     input  logic                          i_wr_valid,
-    input  logic       [TENANT_WORDS-1:0] i_wr_words,
-    input  word_t                         i_wr_data,
-    input  logic       [ LITE_STRB_W-1:0] i_wr_strb,
-    // register read, one-hot word of the read, selected by tenant in the top
-    input  logic       [TENANT_WORDS-1:0] i_rd_words,
+    input  tenant_reg_e                   i_wr_reg,
+    input  logic        [BUF_BYTES_W-1:0] i_wr_data,
+    input  logic        [LITE_STRB_W-1:0] i_wr_strb,
+    // register read, selected by tenant in the top
+    input  tenant_reg_e                   i_rd_reg,
     output word_t                         o_rd_data,
     // reset handshake
     input  logic                          i_treset_active,
@@ -44,22 +44,31 @@ module vb_csr_tenant
   localparam int unsigned GATE_CACHE = 8;
   localparam int unsigned GATES = 9;
 
-  logic        [       GATES-1:0] gate_enable;
-  logic        [       GATES-1:0] gate_clk;
-  logic        [    WEIGHT_W-1:0] weight_r;
-  logic        [  CAP_PIPE_W-1:0] cap_pipe_r;
-  logic        [  CAP_TAGS_W-1:0] cap_tags_r;
-  logic        [ BUF_BYTES_W-1:0] cap_bytes_r;
-  logic        [  CAP_JOBS_W-1:0] cap_jobs_r;
-  logic        [ CAP_CACHE_W-1:0] cap_cache_r;
-  logic                           start_r;
-  logic                           start_nxt;
-  logic        [TENANT_WORDS-1:0] word_write;
-  logic                           in_reset;
-  word_t                          words          [TENANT_WORDS];
+  logic  [       GATES-1:0] gate_enable;
+  logic  [       GATES-1:0] gate_clk;
+  logic  [    WEIGHT_W-1:0] weight_r;
+  logic  [  CAP_PIPE_W-1:0] cap_pipe_r;
+  logic  [  CAP_TAGS_W-1:0] cap_tags_r;
+  logic  [ BUF_BYTES_W-1:0] cap_bytes_r;
+  logic  [  CAP_JOBS_W-1:0] cap_jobs_r;
+  logic  [ CAP_CACHE_W-1:0] cap_cache_r;
+  logic                     start_r;
+  logic                     start_nxt;
+  logic  [TENANT_WORDS-1:0] word_write;
+  logic  [TENANT_WORDS-1:0] word_read;
+  logic  [ BUF_BYTES_W-1:0] load_data;
+  logic                     in_reset;
+  word_t                    words       [TENANT_WORDS];
 
-  assign word_write = i_wr_valid ? i_wr_words : '0;
-  assign in_reset = !i_rst_n;
+  always_comb begin
+    for (int w = 0; w < TENANT_WORDS; w++) begin
+      word_write[w] = i_wr_valid && i_wr_reg == tenant_reg_e'(w);
+      word_read[w]  = i_rd_reg == tenant_reg_e'(w);
+    end
+  end
+
+  assign in_reset  = !i_rst_n;
+  assign load_data = in_reset ? '0 : i_wr_data;
 
   // clock gate enables
   always_comb begin
@@ -86,18 +95,18 @@ module vb_csr_tenant
     );
   end
 
-  // Gated registers load the write data, which the top holds at zero in
-  // reset, with the ones of their reset value added while in reset.
+  // Gated registers load the write data, zero in reset while every gate is
+  // open, with the ones of their reset value added then.
   always_ff @(posedge gate_clk[GATE_WEIGHT]) begin
-    weight_r <= i_wr_data[WEIGHT_W-1:0] | {{(WEIGHT_W - 1) {1'b0}}, in_reset};
+    weight_r <= load_data[WEIGHT_W-1:0] | {{(WEIGHT_W - 1) {1'b0}}, in_reset};
   end
 
   always_ff @(posedge gate_clk[GATE_PIPE]) begin
-    cap_pipe_r <= i_wr_data[CAP_PIPE_W-1:0];
+    cap_pipe_r <= load_data[CAP_PIPE_W-1:0];
   end
 
   always_ff @(posedge gate_clk[GATE_TAGS]) begin
-    cap_tags_r <= i_wr_data[CAP_TAGS_W-1:0] | (CAP_TAGS_RESET & {CAP_TAGS_W{in_reset}});
+    cap_tags_r <= load_data[CAP_TAGS_W-1:0] | (CAP_TAGS_RESET & {CAP_TAGS_W{in_reset}});
   end
 
   for (genvar b = 0; b < 3; b++) begin : g_bytes
@@ -105,7 +114,7 @@ module vb_csr_tenant
     logic [WIDTH-1:0] byte_r;
 
     always_ff @(posedge gate_clk[GATE_BYTES+b]) begin
-      byte_r <= i_wr_data[8*b+:WIDTH] | (CAP_BYTES_RESET[8*b+:WIDTH] & {WIDTH{in_reset}});
+      byte_r <= load_data[8*b+:WIDTH] | (CAP_BYTES_RESET[8*b+:WIDTH] & {WIDTH{in_reset}});
     end
 
     assign cap_bytes_r[8*b+:WIDTH] = byte_r;
@@ -116,14 +125,14 @@ module vb_csr_tenant
     logic [WIDTH-1:0] byte_r;
 
     always_ff @(posedge gate_clk[GATE_JOBS+b]) begin
-      byte_r <= i_wr_data[8*b+:WIDTH] | (CAP_JOBS_RESET[8*b+:WIDTH] & {WIDTH{in_reset}});
+      byte_r <= load_data[8*b+:WIDTH] | (CAP_JOBS_RESET[8*b+:WIDTH] & {WIDTH{in_reset}});
     end
 
     assign cap_jobs_r[8*b+:WIDTH] = byte_r;
   end
 
   always_ff @(posedge gate_clk[GATE_CACHE]) begin
-    cap_cache_r <= i_wr_data[CAP_CACHE_W-1:0] | (CAP_CACHE_RESET & {CAP_CACHE_W{in_reset}});
+    cap_cache_r <= load_data[CAP_CACHE_W-1:0] | (CAP_CACHE_RESET & {CAP_CACHE_W{in_reset}});
   end
 
   // a start while one is running has no effect
@@ -168,7 +177,7 @@ module vb_csr_tenant
   always_comb begin
     o_rd_data = '0;
     for (int w = 0; w < TENANT_WORDS; w++) begin
-      o_rd_data = o_rd_data | (words[w] & {LITE_DATA_W{i_rd_words[w]}});
+      o_rd_data = o_rd_data | (words[w] & {LITE_DATA_W{word_read[w]}});
     end
   end
 
@@ -190,11 +199,8 @@ module vb_csr_tenant
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_treset_start |=> !o_treset_start);
   a_start_not_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_treset_start |-> !i_treset_active);
-  a_words_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $onehot0(i_wr_words) && $onehot0(i_rd_words));
-  a_write_data_zero_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> i_wr_data == '0);
+  a_no_write_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !i_wr_valid);
 `endif
 
 endmodule
