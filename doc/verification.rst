@@ -1074,8 +1074,8 @@ M005   vb_keycache.sv:329            fill flag cleared to set        killed by s
 M006   vb_keystore.sv:427            drain count step 1 to 0         equivalent, ``M006.sby``
 M007   vb_keystore.sv:518            admission check AND to OR       killed by keystore_k16_s1
 M008   vb_keystore.sv:371            inline busy term dropped        killed by keystore_k16_s1
-M009   vb_csr_log.sv:44              reset condition inverted        killed by csr_q64_s1
-M010   vb_csr_queue.sv:152           timer stop to start             killed by csr_q64_s1
+M009   vb_csr_log.sv:45              reset condition inverted        killed by csr_q64_s1
+M010   vb_csr_queue.sv:264           timer stop to start             killed by csr_q64_s1
 M011   vb_err.sv:197                 log valid OR to AND             killed by err_q64_s1
 M012   vb_dma_free_list.sv:102       push count plus to minus        killed by dma_p2_mixed_s1
 M013   vb_dma_records.sv:93          oldest term dropped             killed by dma_p2_mixed_s1

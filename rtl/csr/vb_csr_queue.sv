@@ -40,14 +40,14 @@ module vb_csr_queue
   localparam int unsigned BASE_BYTES = BASE_W / 8;
   localparam int unsigned BASE_LOW_BYTES = BASE_LOW_W / 8;
   localparam int unsigned GATE_SQ_BASE = 0;
-  localparam int unsigned GATE_CQ_BASE = 7;
-  localparam int unsigned GATE_SQ_SIZE = 14;
-  localparam int unsigned GATE_CQ_SIZE = 15;
-  localparam int unsigned GATE_TENANT = 16;
-  localparam int unsigned GATE_WEIGHT = 17;
-  localparam int unsigned GATE_THRESHOLD = 18;
-  localparam int unsigned GATE_TIMEOUT = 19;
-  localparam int unsigned GATES = 21;
+  localparam int unsigned GATE_CQ_BASE = GATE_SQ_BASE + BASE_BYTES;
+  localparam int unsigned GATE_SQ_SIZE = GATE_CQ_BASE + BASE_BYTES;
+  localparam int unsigned GATE_CQ_SIZE = GATE_SQ_SIZE + 1;
+  localparam int unsigned GATE_TENANT = GATE_CQ_SIZE + 1;
+  localparam int unsigned GATE_WEIGHT = GATE_TENANT + 1;
+  localparam int unsigned GATE_THRESHOLD = GATE_WEIGHT + 1;
+  localparam int unsigned GATE_TIMEOUT = GATE_THRESHOLD + 1;
+  localparam int unsigned GATES = GATE_TIMEOUT + TIMER_W / 8;
 
   // registers written only while the queue is disabled and idle
   localparam logic [QUEUE_WORDS-1:0] CFG_WORDS = QUEUE_WORDS'(
@@ -122,6 +122,7 @@ module vb_csr_queue
       word_read[w]  = i_rd_reg == queue_reg_e'(w);
     end
   end
+
   assign cfg_writable = !enable_r && i_idle;
   assign sq_mask = ring_mask(sq_log2_r);
   assign cq_mask = ring_mask(cq_log2_r);

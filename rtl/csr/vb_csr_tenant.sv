@@ -36,13 +36,15 @@ module vb_csr_tenant
   localparam logic [CAP_CACHE_W-1:0] CAP_CACHE_RESET = CAP_CACHE_W'(cap_reset(CACHE_ENTRIES));
 
   // clock gates of the caps, one per written byte
+  localparam int unsigned BYTES_LANES = (BUF_BYTES_W + 7) / 8;
+  localparam int unsigned JOBS_LANES = (CAP_JOBS_W + 7) / 8;
   localparam int unsigned GATE_WEIGHT = 0;
-  localparam int unsigned GATE_PIPE = 1;
-  localparam int unsigned GATE_TAGS = 2;
-  localparam int unsigned GATE_BYTES = 3;
-  localparam int unsigned GATE_JOBS = 6;
-  localparam int unsigned GATE_CACHE = 8;
-  localparam int unsigned GATES = 9;
+  localparam int unsigned GATE_PIPE = GATE_WEIGHT + 1;
+  localparam int unsigned GATE_TAGS = GATE_PIPE + 1;
+  localparam int unsigned GATE_BYTES = GATE_TAGS + 1;
+  localparam int unsigned GATE_JOBS = GATE_BYTES + BYTES_LANES;
+  localparam int unsigned GATE_CACHE = GATE_JOBS + JOBS_LANES;
+  localparam int unsigned GATES = GATE_CACHE + 1;
 
   logic  [       GATES-1:0] gate_enable;
   logic  [       GATES-1:0] gate_clk;
@@ -76,10 +78,10 @@ module vb_csr_tenant
     gate_enable[GATE_WEIGHT] = word_write[TREG_WEIGHT] && i_wr_strb[0];
     gate_enable[GATE_PIPE] = word_write[TREG_CAP_PIPE_SLOTS] && i_wr_strb[0];
     gate_enable[GATE_TAGS] = word_write[TREG_CAP_READ_TAGS] && i_wr_strb[0];
-    for (int b = 0; b < 3; b++) begin
+    for (int b = 0; b < BYTES_LANES; b++) begin
       gate_enable[GATE_BYTES+b] = word_write[TREG_CAP_BUF_BYTES] && i_wr_strb[b];
     end
-    for (int b = 0; b < 2; b++) begin
+    for (int b = 0; b < JOBS_LANES; b++) begin
       gate_enable[GATE_JOBS+b] = word_write[TREG_CAP_JOBS] && i_wr_strb[b];
     end
     gate_enable[GATE_CACHE] = word_write[TREG_CAP_CACHE] && i_wr_strb[0];
@@ -109,8 +111,8 @@ module vb_csr_tenant
     cap_tags_r <= load_data[CAP_TAGS_W-1:0] | (CAP_TAGS_RESET & {CAP_TAGS_W{in_reset}});
   end
 
-  for (genvar b = 0; b < 3; b++) begin : g_bytes
-    localparam int unsigned WIDTH = (b == 2) ? BUF_BYTES_W - 16 : 8;
+  for (genvar b = 0; b < BYTES_LANES; b++) begin : g_bytes
+    localparam int unsigned WIDTH = (b == BYTES_LANES - 1) ? BUF_BYTES_W - 8 * b : 8;
     logic [WIDTH-1:0] byte_r;
 
     always_ff @(posedge gate_clk[GATE_BYTES+b]) begin
@@ -120,8 +122,8 @@ module vb_csr_tenant
     assign cap_bytes_r[8*b+:WIDTH] = byte_r;
   end
 
-  for (genvar b = 0; b < 2; b++) begin : g_jobs
-    localparam int unsigned WIDTH = (b == 1) ? CAP_JOBS_W - 8 : 8;
+  for (genvar b = 0; b < JOBS_LANES; b++) begin : g_jobs
+    localparam int unsigned WIDTH = (b == JOBS_LANES - 1) ? CAP_JOBS_W - 8 * b : 8;
     logic [WIDTH-1:0] byte_r;
 
     always_ff @(posedge gate_clk[GATE_JOBS+b]) begin
