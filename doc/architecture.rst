@@ -180,21 +180,57 @@ CQ tail and error state and set the phase to one.
 Register block size
 ~~~~~~~~~~~~~~~~~~~
 
-Nearly all of vb_csr is per queue. Each queue holds 216 bits: both ring bases
+Nearly all of vb_csr is per queue. Each queue holds 218 bits: both ring bases
 (56 bits each, as their low 8 bits are zero), both ring sizes, the tenant, the
 weight, the control bits, the SQ tail and CQ head doorbells, and the
-coalescing threshold, timeout, count and timer. Kept as separate modules
-(``make synth UNIT=vb_csr HIERARCHY=1``), the unit at 64 queues is 130,549
-cells, 15,404 of them flip-flops. A queue is 1,337 to 1,400 cells, most of them
-the reset and write enable of every bit and the coalescing counter and
-compares. The top of the unit is 34,182 cells, mostly the read mux that selects
-one of 960 queue words. The error log is 2,747 cells and a tenant 412.
+coalescing threshold, timeout, count, timer and pending state.
 
-Each queue used to select its current word by the write address before
-merging the byte strobes, which put a 15-way mux of every register bit into
-every queue. Each register now merges the strobes into its own value, which
-took the synthesis step of the flow from 143,515 cells to 122,439
-(``make pnr UNIT=vb_csr PNR_STAGE=synth VERILOG_TOP_PARAMS="NUM_QUEUES 64"``).
+The registers that only software writes sit behind one clock gate
+(vb_clkgate) per written byte. These are the ring bases, ring sizes, tenant,
+weight, coalescing threshold and timeout of a queue, and the weight and caps
+of a tenant. Such a flip-flop loads the write data directly, so it needs no
+hold mux, byte strobe merge or reset gate. In reset every gate is open and
+the load data is zero, which gives the reset values. The few bits that reset
+to one are set by an OR with the reset. A queue has 21 gates and a tenant 9.
+The error log gates each of its 16 entries, and an entry loads one of two
+lanes, because the two events of a cycle always land in consecutive entries.
+The doorbells, the control bits and the coalescing count and timer keep their
+own reset and next-state logic, since hardware changes them too.
+
+A read is selected in two steps. Each queue and tenant picks the addressed
+word from the word offset, an AND-OR over only the bits its registers hold,
+and the top picks one queue, one tenant or the global word. The read data
+still reaches the slave in the cycle of the request, so the AXI4-Lite timing
+is unchanged. The top also steers each completion count to its queue and
+looks up the reset state of each queue's tenant, and each queue decodes the
+word offset itself. The only nets that enter all 64 queues are then the
+write data, strobes and offsets from the registers of the slave. With the
+hierarchy kept the mapper cannot buffer a net across the module boundary,
+and before this change the unbuffered ``i_cq_post_count`` made the worst path
+of the hierarchical build.
+
+==========================  ============  ===========  ===============  ==============
+Build at 64 queues          Cells before  Cells after  Slack before     Slack after
+==========================  ============  ===========  ===============  ==============
+Hierarchy kept              129,860       79,214       -181.1 ps        +466.2 ps
+Flat                        106,516       not run      +821.1 ps        not run
+==========================  ============  ===========  ===============  ==============
+
+The hierarchical figures are from
+``make synth UNIT=vb_csr HIERARCHY=1 PARAMS="NUM_QUEUES=64"`` and the flat ones
+from ``make synth UNIT=vb_csr PARAMS="NUM_QUEUES=64"``, at the slow corner and
+1,875 ps. The flat synthesis of the changed unit was stopped in its resource
+sharing pass, which had not ended after 40 minutes, so it has no figure yet.
+With the hierarchy kept, a queue is now 1,029 to 1,062 cells (1,312
+to 1,400 before), of them 218 flip-flops, and it has 21 clock gates besides.
+The rest holds the next-state logic of the doorbells and of the coalescing
+count and timer, the read select and the write decode. The top is 6,003 cells
+(33,725 before), mostly the selection of one of 64 queue words and the
+steering of the completion counts and tenant reset states. A tenant is 203
+cells (397) with 9 clock gates, the error log 1,791 (2,747) with 16, and the
+AXI4-Lite slave 429. The unit holds 15,532 flip-flops and 1,504 clock gates.
+The synthesis step of ``make pnr`` (122,439 cells before the change) has not
+been run again.
 
 The rest is state that the interface needs. The ring bases are the largest
 part, 7,168 flip-flops at 64 queues. vb_desc reads one base at a time, by
