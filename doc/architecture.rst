@@ -213,22 +213,21 @@ of the hierarchical build.
 Build at 64 queues          Cells before  Cells after  Slack before     Slack after
 ==========================  ============  ===========  ===============  ==============
 Hierarchy kept              129,860       79,214       -181.1 ps        +466.2 ps
-Flat                        106,516       not run      +821.1 ps        not run
+Flat                        106,516       66,510       +821.1 ps        +449.3 ps
 ==========================  ============  ===========  ===============  ==============
 
 The hierarchical figures are from
 ``make synth UNIT=vb_csr HIERARCHY=1 PARAMS="NUM_QUEUES=64"`` and the flat ones
 from ``make synth UNIT=vb_csr PARAMS="NUM_QUEUES=64"``, at the slow corner and
-1,875 ps. The flat synthesis of the changed unit was stopped in its resource
-sharing pass, which had not ended after 40 minutes, so it has no figure yet.
-With the hierarchy kept, a queue is now 1,029 to 1,062 cells (1,312
+1,875 ps. With the hierarchy kept, a queue is now 1,029 to 1,062 cells (1,312
 to 1,400 before), of them 218 flip-flops, and it has 21 clock gates besides.
 The rest holds the next-state logic of the doorbells and of the coalescing
 count and timer, the read select and the write decode. The top is 6,003 cells
 (33,725 before), mostly the selection of one of 64 queue words and the
 steering of the completion counts and tenant reset states. A tenant is 203
 cells (397) with 9 clock gates, the error log 1,791 (2,747) with 16, and the
-AXI4-Lite slave 429. The unit holds 15,532 flip-flops and 1,504 clock gates.
+AXI4-Lite slave 429. The unit holds 15,532 flip-flops and 1,504 clock gates,
+and 15,528 flip-flops flat (15,400 before).
 The synthesis step of ``make pnr`` (122,439 cells before the change) has not
 been run again.
 

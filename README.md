@@ -145,7 +145,7 @@ Figures at 533 MHz. Each row names the target that measured it.
 | Write engine record table, 160 entries | +525.2 ps slack, 53,784 cells | met | `make synth UNIT=vb_dma_records` |
 | Default whole build, hierarchy kept, tree before the inline port and the write engine change | 1,396,065 cells, -641.0 ps worst slack in vb_sched, missed | met | `make synth UNIT=vb_top HIERARCHY=1` |
 | Small whole build, hierarchy kept | 686,431 cells, -307.9 ps in the write engine take and -168.0 ps in vb_sched, missed | met | `make synth UNIT=vb_top HIERARCHY=1 SYNTH_NAME=vb_top_small PARAMS="..."` (see Layout) |
-| Register block, 64 queues, flat, tree before its clock gates and read select change | 106,516 cells, +821.1 ps slack | met | `make synth UNIT=vb_csr PARAMS="NUM_QUEUES=64"` |
+| Register block, 64 queues, flat | 66,510 cells, +449.3 ps slack | met | `make synth UNIT=vb_csr PARAMS="NUM_QUEUES=64"` |
 | Register block, 64 queues, hierarchy kept | 79,214 cells, +466.2 ps slack | met | `make synth UNIT=vb_csr HIERARCHY=1 PARAMS="NUM_QUEUES=64"` |
 | Small whole build as gates in Icarus, from X through reset, previous netlist | 3 of 26 control outputs (the valids of the memory port) unknown from the ninth cycle after reset, missed | every control output known | `make gls` |
 | Write engine take of the small build, mapped cells: registers its RTL resets | 875 bits 0 one cycle after reset from any state, not all known from X | every reset register cleared | `make gls-proof` |
@@ -223,14 +223,13 @@ A unit of up to 40,000 cells is laid out whole at its default size. The larger
 units are laid out at the sizes of the small whole build or by their parts at
 those sizes. The counts in the small build are from `make synth` with the
 hierarchy kept (below), which are above those of a flat synthesis. The
-default-size counts of vb_keycache, vb_mode and vb_sm4_pipe are from
-`make synth`. That of vb_csr is from `make synth` with the hierarchy kept,
-and its small-build count is of the tree before its clock gates and read
-select change.
+default-size counts of vb_keycache, vb_mode, vb_sm4_pipe and vb_csr are from
+`make synth`. The small-build count of vb_csr is of the tree before its clock
+gates and read select change.
 
 | Unit | Cells at the default size | Laid out as | Cells in the small build |
 |---|---|---|---|
-| vb_csr | 79,214 | NUM_QUEUES 8 | 33,041 |
+| vb_csr | 66,510 | NUM_QUEUES 8 | 33,041 |
 | vb_keycache | 98,381 | CACHE_ENTRIES 4 | 28,765 |
 | vb_sched | not measured | NUM_QUEUES 8, NUM_PIPES 1 | 13,921 |
 | vb_inline | 22,793 (no size parameter) | whole | 22,793 |
