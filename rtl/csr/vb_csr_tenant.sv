@@ -13,14 +13,16 @@ module vb_csr_tenant
     // register write, already decoded to this tenant
     input  logic                          i_wr_valid,
     input  tenant_reg_e                   i_wr_reg,
-    input  word_t                         i_wr_data,
+    input  logic        [BUF_BYTES_W-1:0] i_wr_data,
     input  logic        [LITE_STRB_W-1:0] i_wr_strb,
+    // register read, selected by tenant in the top
+    input  tenant_reg_e                   i_rd_reg,
+    output word_t                         o_rd_data,
     // reset handshake
     input  logic                          i_treset_active,
     output logic                          o_treset_start,
     // outputs
-    output tenant_cfg_t                   o_cfg,
-    output word_t                         o_words        [TENANT_WORDS]
+    output tenant_cfg_t                   o_cfg
 );
 
   // Caps reset to three quarters of their pools, so a tenant left at the
@@ -33,67 +35,116 @@ module vb_csr_tenant
   localparam logic [CAP_JOBS_W-1:0] CAP_JOBS_RESET = CAP_JOBS_W'(cap_reset(SHARED_JOBS));
   localparam logic [CAP_CACHE_W-1:0] CAP_CACHE_RESET = CAP_CACHE_W'(cap_reset(CACHE_ENTRIES));
 
-  logic  [   WEIGHT_W-1:0] weight_r;
-  logic  [   WEIGHT_W-1:0] weight_nxt;
-  logic  [ CAP_PIPE_W-1:0] cap_pipe_r;
-  logic  [ CAP_PIPE_W-1:0] cap_pipe_nxt;
-  logic  [ CAP_TAGS_W-1:0] cap_tags_r;
-  logic  [ CAP_TAGS_W-1:0] cap_tags_nxt;
-  logic  [BUF_BYTES_W-1:0] cap_bytes_r;
-  logic  [BUF_BYTES_W-1:0] cap_bytes_nxt;
-  logic  [ CAP_JOBS_W-1:0] cap_jobs_r;
-  logic  [ CAP_JOBS_W-1:0] cap_jobs_nxt;
-  logic  [CAP_CACHE_W-1:0] cap_cache_r;
-  logic  [CAP_CACHE_W-1:0] cap_cache_nxt;
-  logic                    start_r;
-  logic                    start_nxt;
-  // only the fields of the written register are used
-  /* verilator lint_off UNUSEDSIGNAL */
-  word_t                   merged;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // clock gates of the caps, one per written byte
+  localparam int unsigned BYTES_LANES = (BUF_BYTES_W + 7) / 8;
+  localparam int unsigned JOBS_LANES = (CAP_JOBS_W + 7) / 8;
+  localparam int unsigned GATE_WEIGHT = 0;
+  localparam int unsigned GATE_PIPE = GATE_WEIGHT + 1;
+  localparam int unsigned GATE_TAGS = GATE_PIPE + 1;
+  localparam int unsigned GATE_BYTES = GATE_TAGS + 1;
+  localparam int unsigned GATE_JOBS = GATE_BYTES + BYTES_LANES;
+  localparam int unsigned GATE_CACHE = GATE_JOBS + JOBS_LANES;
+  localparam int unsigned GATES = GATE_CACHE + 1;
 
-  assign merged = apply_strobe(o_words[i_wr_reg], i_wr_data, i_wr_strb);
+  logic  [       GATES-1:0] gate_enable;
+  logic  [       GATES-1:0] gate_clk;
+  logic  [    WEIGHT_W-1:0] weight_r;
+  logic  [  CAP_PIPE_W-1:0] cap_pipe_r;
+  logic  [  CAP_TAGS_W-1:0] cap_tags_r;
+  logic  [ BUF_BYTES_W-1:0] cap_bytes_r;
+  logic  [  CAP_JOBS_W-1:0] cap_jobs_r;
+  logic  [ CAP_CACHE_W-1:0] cap_cache_r;
+  logic                     start_r;
+  logic                     start_nxt;
+  logic  [TENANT_WORDS-1:0] word_write;
+  logic  [TENANT_WORDS-1:0] word_read;
+  logic  [ BUF_BYTES_W-1:0] load_data;
+  logic                     in_reset;
+  word_t                    words       [TENANT_WORDS];
 
   always_comb begin
-    weight_nxt = weight_r;
-    cap_pipe_nxt = cap_pipe_r;
-    cap_tags_nxt = cap_tags_r;
-    cap_bytes_nxt = cap_bytes_r;
-    cap_jobs_nxt = cap_jobs_r;
-    cap_cache_nxt = cap_cache_r;
-    start_nxt = 1'b0;
-    if (i_wr_valid) begin
-      unique case (i_wr_reg)
-        TREG_WEIGHT: weight_nxt = merged[WEIGHT_W-1:0];
-        TREG_CAP_PIPE_SLOTS: cap_pipe_nxt = merged[CAP_PIPE_W-1:0];
-        TREG_CAP_READ_TAGS: cap_tags_nxt = merged[CAP_TAGS_W-1:0];
-        TREG_CAP_BUF_BYTES: cap_bytes_nxt = merged[BUF_BYTES_W-1:0];
-        TREG_CAP_JOBS: cap_jobs_nxt = merged[CAP_JOBS_W-1:0];
-        TREG_CAP_CACHE: cap_cache_nxt = merged[CAP_CACHE_W-1:0];
-        // a start while one is running has no effect
-        TREG_RESET: start_nxt = i_wr_strb[0] && i_wr_data[0] && !i_treset_active && !start_r;
-        default: begin
-        end
-      endcase
+    for (int w = 0; w < TENANT_WORDS; w++) begin
+      word_write[w] = i_wr_valid && i_wr_reg == tenant_reg_e'(w);
+      word_read[w]  = i_rd_reg == tenant_reg_e'(w);
     end
   end
 
+  assign in_reset  = !i_rst_n;
+  assign load_data = in_reset ? '0 : i_wr_data;
+
+  // clock gate enables
+  always_comb begin
+    gate_enable = '0;
+    gate_enable[GATE_WEIGHT] = word_write[TREG_WEIGHT] && i_wr_strb[0];
+    gate_enable[GATE_PIPE] = word_write[TREG_CAP_PIPE_SLOTS] && i_wr_strb[0];
+    gate_enable[GATE_TAGS] = word_write[TREG_CAP_READ_TAGS] && i_wr_strb[0];
+    for (int b = 0; b < BYTES_LANES; b++) begin
+      gate_enable[GATE_BYTES+b] = word_write[TREG_CAP_BUF_BYTES] && i_wr_strb[b];
+    end
+    for (int b = 0; b < JOBS_LANES; b++) begin
+      gate_enable[GATE_JOBS+b] = word_write[TREG_CAP_JOBS] && i_wr_strb[b];
+    end
+    gate_enable[GATE_CACHE] = word_write[TREG_CAP_CACHE] && i_wr_strb[0];
+    gate_enable = gate_enable | {GATES{in_reset}};
+  end
+
+  for (genvar g = 0; g < GATES; g++) begin : g_gate
+    vb_clkgate u_gate (
+        .i_clk    (i_clk),
+        .i_en     (gate_enable[g]),
+        .i_test_en(1'b0),
+        .o_clk    (gate_clk[g])
+    );
+  end
+
+  // Gated registers load the write data, zero in reset while every gate is
+  // open, with the ones of their reset value added then.
+  always_ff @(posedge gate_clk[GATE_WEIGHT]) begin
+    weight_r <= load_data[WEIGHT_W-1:0] | {{(WEIGHT_W - 1) {1'b0}}, in_reset};
+  end
+
+  always_ff @(posedge gate_clk[GATE_PIPE]) begin
+    cap_pipe_r <= load_data[CAP_PIPE_W-1:0];
+  end
+
+  always_ff @(posedge gate_clk[GATE_TAGS]) begin
+    cap_tags_r <= load_data[CAP_TAGS_W-1:0] | (CAP_TAGS_RESET & {CAP_TAGS_W{in_reset}});
+  end
+
+  for (genvar b = 0; b < BYTES_LANES; b++) begin : g_bytes
+    localparam int unsigned WIDTH = (b == BYTES_LANES - 1) ? BUF_BYTES_W - 8 * b : 8;
+    logic [WIDTH-1:0] byte_r;
+
+    always_ff @(posedge gate_clk[GATE_BYTES+b]) begin
+      byte_r <= load_data[8*b+:WIDTH] | (CAP_BYTES_RESET[8*b+:WIDTH] & {WIDTH{in_reset}});
+    end
+
+    assign cap_bytes_r[8*b+:WIDTH] = byte_r;
+  end
+
+  for (genvar b = 0; b < JOBS_LANES; b++) begin : g_jobs
+    localparam int unsigned WIDTH = (b == JOBS_LANES - 1) ? CAP_JOBS_W - 8 * b : 8;
+    logic [WIDTH-1:0] byte_r;
+
+    always_ff @(posedge gate_clk[GATE_JOBS+b]) begin
+      byte_r <= load_data[8*b+:WIDTH] | (CAP_JOBS_RESET[8*b+:WIDTH] & {WIDTH{in_reset}});
+    end
+
+    assign cap_jobs_r[8*b+:WIDTH] = byte_r;
+  end
+
+  always_ff @(posedge gate_clk[GATE_CACHE]) begin
+    cap_cache_r <= load_data[CAP_CACHE_W-1:0] | (CAP_CACHE_RESET & {CAP_CACHE_W{in_reset}});
+  end
+
+  // a start while one is running has no effect
+  assign start_nxt = word_write[TREG_RESET] && i_wr_strb[0] && i_wr_data[0] &&
+      !i_treset_active && !start_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      weight_r <= WEIGHT_W'(1);
-      cap_pipe_r <= '0;
-      cap_tags_r <= CAP_TAGS_RESET;
-      cap_bytes_r <= CAP_BYTES_RESET;
-      cap_jobs_r <= CAP_JOBS_RESET;
-      cap_cache_r <= CAP_CACHE_RESET;
       start_r <= 1'b0;
     end else begin
-      weight_r <= weight_nxt;
-      cap_pipe_r <= cap_pipe_nxt;
-      cap_tags_r <= cap_tags_nxt;
-      cap_bytes_r <= cap_bytes_nxt;
-      cap_jobs_r <= cap_jobs_nxt;
-      cap_cache_r <= cap_cache_nxt;
       start_r <= start_nxt;
     end
   end
@@ -110,18 +161,26 @@ module vb_csr_tenant
 
   assign o_treset_start = start_r && i_rst_n;
 
-  // read view, RESET also covers the cycle before the controller answers
+  // register words, RESET also covers the cycle before the controller answers
   always_comb begin
     for (int w = 0; w < TENANT_WORDS; w++) begin
-      o_words[w] = '0;
+      words[w] = '0;
     end
-    o_words[TREG_WEIGHT][WEIGHT_W-1:0] = weight_r;
-    o_words[TREG_CAP_PIPE_SLOTS][CAP_PIPE_W-1:0] = cap_pipe_r;
-    o_words[TREG_CAP_READ_TAGS][CAP_TAGS_W-1:0] = cap_tags_r;
-    o_words[TREG_CAP_BUF_BYTES][BUF_BYTES_W-1:0] = cap_bytes_r;
-    o_words[TREG_CAP_JOBS][CAP_JOBS_W-1:0] = cap_jobs_r;
-    o_words[TREG_CAP_CACHE][CAP_CACHE_W-1:0] = cap_cache_r;
-    o_words[TREG_RESET][0] = i_treset_active || start_r;
+    words[TREG_WEIGHT][WEIGHT_W-1:0] = weight_r;
+    words[TREG_CAP_PIPE_SLOTS][CAP_PIPE_W-1:0] = cap_pipe_r;
+    words[TREG_CAP_READ_TAGS][CAP_TAGS_W-1:0] = cap_tags_r;
+    words[TREG_CAP_BUF_BYTES][BUF_BYTES_W-1:0] = cap_bytes_r;
+    words[TREG_CAP_JOBS][CAP_JOBS_W-1:0] = cap_jobs_r;
+    words[TREG_CAP_CACHE][CAP_CACHE_W-1:0] = cap_cache_r;
+    words[TREG_RESET][0] = i_treset_active || start_r;
+  end
+
+  // read select, an and-or over the one-hot word
+  always_comb begin
+    o_rd_data = '0;
+    for (int w = 0; w < TENANT_WORDS; w++) begin
+      o_rd_data = o_rd_data | (words[w] & {LITE_DATA_W{word_read[w]}});
+    end
   end
 
 `ifndef SYNTHESIS
@@ -142,6 +201,8 @@ module vb_csr_tenant
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_treset_start |=> !o_treset_start);
   a_start_not_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_treset_start |-> !i_treset_active);
+  a_no_write_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !i_wr_valid);
 `endif
 
 endmodule
