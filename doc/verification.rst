@@ -431,8 +431,8 @@ was admitted before the FREE and ended by its read error. The test cannot see
 whether a tweak key read was outstanding at a drop. A copy that expects a
 nonzero entry for one dropped job and one that expects KEY_ERROR for B fail,
 so those checks do compare. Outside the suite, seeds 4 to 10 pass on the
-small build, and a copy of the case on the default build passes at seeds 1
-and 2.
+small build, a copy of the case on the default build passes at seeds 1 and 2,
+and one on the ``min`` build passes at seed 1.
 
 The refused read itself cannot be made at the ports, so it is tested in the
 unit testbenches of the key store and the mode unit and by the proofs.
@@ -853,7 +853,8 @@ read idle and disabled, and it is enabled again with its pointers at zero.
 The case runs three such rounds, and every destination and completion entry
 is compared with the model at the end.
 
-Both seeds fail, and so does seed 1 of the same program on the default build.
+Both seeds fail, and so does seed 1 of the same program on the default and
+the ``min`` builds.
 CQ_TAIL of queue 0 stays 0 for 60,000 cycles after the disable while queue 1
 completes its six jobs, queue 0 reads disabled and not idle, and an enable
 written 2,000 cycles after the disable is dropped because the queue is not
@@ -978,7 +979,13 @@ every run passed: ``abort_stress`` at seed 6, ``treset_stress`` at seed 3, and
 ``treset_writes_500ns``, ``key_busy``, ``key_rewrite``, ``corners``,
 ``inline_error_order``, ``inline_treset_errors``, ``inline_treset`` and
 ``inline_free`` at seed 2. No new seed failed, so none was added to the
-suite. The builds with one pipe (``min`` and ``small``) were not swept.
+suite.
+
+On the ``min`` build every program of the suite that runs there passed at a
+further seed: ``treset_min``, ``abort_min``, ``reset_idle_min``,
+``smoke_regs_min``, ``reset_traffic_min``, ``inline_min`` and
+``inline_smoke`` at seed 2, and ``key_free_min``, ``ecb_one``, ``treset_min``
+and ``abort_min`` at seed 3.
 
 Inline port
 ~~~~~~~~~~~
