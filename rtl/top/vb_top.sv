@@ -111,6 +111,20 @@ module vb_top
   tenant_t                      inline_tenant;
   logic                         inline_idle;
 
+  // configuration fields
+  logic       [ NUM_QUEUES-1:0]                  queue_enable;
+  ring_base_t [ NUM_QUEUES-1:0]                  queue_sq_base;
+  ring_base_t [ NUM_QUEUES-1:0]                  queue_cq_base;
+  ring_log2_t [ NUM_QUEUES-1:0]                  queue_sq_log2;
+  ring_log2_t [ NUM_QUEUES-1:0]                  queue_cq_log2;
+  ring_idx_t  [ NUM_QUEUES-1:0]                  queue_sq_tail;
+  ring_idx_t  [ NUM_QUEUES-1:0]                  queue_cq_head;
+  tenant_t    [ NUM_QUEUES-1:0]                  desc_queue_tenant;
+  logic       [NUM_TENANTS-1:0][   WEIGHT_W-1:0] tenant_weight;
+  logic       [NUM_TENANTS-1:0][ CAP_PIPE_W-1:0] tenant_cap_pipe_slots;
+  logic       [NUM_TENANTS-1:0][ CAP_JOBS_W-1:0] tenant_cap_jobs;
+  logic       [NUM_TENANTS-1:0][CAP_CACHE_W-1:0] tenant_cap_cache;
+
   // error and reset controller signals
   logic        [NUM_QUEUES-1:0] queue_discard;
   logic        [NUM_TENANTS-1:0] treset_active;
@@ -365,8 +379,27 @@ module vb_top
       .o_err_irq      (o_err_irq)
   );
 
+  // configuration fields, each to the units that read it
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_tenant
     assign queue_tenant[q] = queue_cfg[q].tenant;
+  end
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_ring
+    assign queue_enable[q]      = queue_cfg[q].enable;
+    assign queue_sq_base[q]     = queue_cfg[q].sq_base[ADDR_W-1:RING_ALIGN_W];
+    assign queue_cq_base[q]     = queue_cfg[q].cq_base[ADDR_W-1:RING_ALIGN_W];
+    assign queue_sq_log2[q]     = queue_cfg[q].sq_log2;
+    assign queue_cq_log2[q]     = queue_cfg[q].cq_log2;
+    assign queue_sq_tail[q]     = queue_cfg[q].sq_tail;
+    assign queue_cq_head[q]     = queue_cfg[q].cq_head;
+    assign desc_queue_tenant[q] = queue_cfg[q].tenant;
+  end
+
+  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_tenant_caps
+    assign tenant_weight[t]         = tenant_cfg[t].weight;
+    assign tenant_cap_pipe_slots[t] = tenant_cfg[t].cap_pipe_slots;
+    assign tenant_cap_jobs[t]       = tenant_cfg[t].cap_jobs;
+    assign tenant_cap_cache[t]      = tenant_cfg[t].cap_cache;
   end
 
   vb_err #(
@@ -407,8 +440,15 @@ module vb_top
   ) u_desc (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
-      .i_queue_cfg       (queue_cfg),
-      .i_tenant_cfg      (tenant_cfg),
+      .i_queue_enable    (queue_enable),
+      .i_queue_sq_base   (queue_sq_base),
+      .i_queue_cq_base   (queue_cq_base),
+      .i_queue_sq_log2   (queue_sq_log2),
+      .i_queue_cq_log2   (queue_cq_log2),
+      .i_queue_sq_tail   (queue_sq_tail),
+      .i_queue_cq_head   (queue_cq_head),
+      .i_queue_tenant    (desc_queue_tenant),
+      .i_tenant_cap_jobs (tenant_cap_jobs),
       .i_engine_enable   (engine_enable),
       .i_abort_req       (abort_req),
       .i_queue_discard   (queue_discard),
@@ -472,37 +512,62 @@ module vb_top
       .o_log             (desc_log)
   );
 
+  // scheduler configuration fields
+  logic    [ NUM_QUEUES-1:0]                  sched_queue_enable;
+  tenant_t [ NUM_QUEUES-1:0]                  sched_queue_tenant;
+  logic    [ NUM_QUEUES-1:0][   WEIGHT_W-1:0] sched_queue_weight;
+  logic    [NUM_TENANTS-1:0][   WEIGHT_W-1:0] sched_tenant_weight;
+  logic    [NUM_TENANTS-1:0][ CAP_TAGS_W-1:0] sched_cap_read_tags;
+  logic    [NUM_TENANTS-1:0][BUF_BYTES_W-1:0] sched_cap_buf_bytes;
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_sched_queue
+    assign sched_queue_enable[q] = queue_cfg[q].enable;
+    assign sched_queue_tenant[q] = queue_cfg[q].tenant;
+    assign sched_queue_weight[q] = queue_cfg[q].weight;
+  end
+
+  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_sched_tenant
+    assign sched_tenant_weight[t] = tenant_cfg[t].weight;
+    assign sched_cap_read_tags[t] = tenant_cfg[t].cap_read_tags;
+    assign sched_cap_buf_bytes[t] = tenant_cfg[t].cap_buf_bytes;
+  end
+
   vb_sched #(
       .NUM_QUEUES(NUM_QUEUES),
       .NUM_PIPES (NUM_PIPES)
   ) u_sched (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_queue_cfg       (queue_cfg),
-      .i_tenant_cfg      (tenant_cfg),
-      .i_queue_discard   (queue_discard),
-      .i_tenant_clear    (tenant_clear),
-      .i_offer           (offer),
-      .i_backlog         (backlog),
-      .o_grant           (grant),
-      .i_tag_avail       (tag_avail),
-      .i_tag_id          (tag_id),
-      .i_land_avail      (land_avail),
-      .i_land_id         (land_id),
-      .o_alloc           (alloc),
-      .o_alloc_has_tag   (alloc_has_tag),
-      .o_pin_req_valid   (pin_req_valid),
-      .o_pin_req_slot    (pin_req_slot),
-      .o_pin_req_tenant  (pin_req_tenant),
-      .i_pin_ack         (pin_ack),
-      .i_pin_entry       (pin_entry),
-      .o_pin_commit      (pin_commit),
-      .i_tag_free_valid  (tag_free_valid),
-      .i_tag_free_tenant (tag_free_tenant),
-      .i_land_free_valid (land_free_valid),
-      .i_land_free_tenant(land_free_tenant),
-      .i_retire_valid    (retire_valid),
-      .i_retire          (retire),
+      .i_clk                 (i_clk),
+      .i_rst_n               (i_rst_n),
+      .i_queue_enable        (sched_queue_enable),
+      .i_queue_tenant        (sched_queue_tenant),
+      .i_queue_weight        (sched_queue_weight),
+      .i_tenant_weight       (sched_tenant_weight),
+      .i_tenant_cap_read_tags(sched_cap_read_tags),
+      .i_tenant_cap_buf_bytes(sched_cap_buf_bytes),
+      .i_queue_discard       (queue_discard),
+      .i_tenant_clear        (tenant_clear),
+      .i_offer               (offer),
+      .i_backlog             (backlog),
+      .o_grant               (grant),
+      .i_tag_avail           (tag_avail),
+      .i_tag_id              (tag_id),
+      .i_land_avail          (land_avail),
+      .i_land_id             (land_id),
+      .o_alloc               (alloc),
+      .o_alloc_has_tag       (alloc_has_tag),
+      .o_pin_req_valid       (pin_req_valid),
+      .o_pin_req_slot        (pin_req_slot),
+      .o_pin_req_tenant      (pin_req_tenant),
+      .i_pin_ack             (pin_ack),
+      .i_pin_entry           (pin_entry),
+      .o_pin_commit          (pin_commit),
+      .i_tag_free_valid      (tag_free_valid),
+      .i_tag_free_tenant     (tag_free_tenant),
+      .i_land_free_valid     (land_free_valid),
+      .i_land_free_tenant    (land_free_tenant),
+      .i_retire_valid        (retire_valid),
+      .i_retire_queue        (retire.queue),
+      .i_retire_tenant       (retire.tenant),
       .i_inline_tenant       (inline_tenant),
       .i_inline_weight       (inline_weight),
       .i_inline_offer_valid  (inline_offer_valid),
@@ -511,7 +576,7 @@ module vb_top
       .o_inline_grant        (inline_grant),
       .i_inline_retire_valid (inline_retire_valid),
       .i_inline_retire_tenant(inline_retire_tenant),
-      .o_tenant_busy     (busy_sched)
+      .o_tenant_busy         (busy_sched)
   );
 
   vb_keystore #(
@@ -583,7 +648,7 @@ module vb_top
   ) u_keycache (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
-      .i_tenant_cfg       (tenant_cfg),
+      .i_tenant_cap_cache (tenant_cap_cache),
       .i_pin_req_valid    (pin_req_valid),
       .i_pin_req_slot     (pin_req_slot),
       .i_pin_req_tenant   (pin_req_tenant),
@@ -655,57 +720,57 @@ module vb_top
         .CACHE_ENTRIES(CACHE_ENTRIES),
         .INLINE       (p == 0 ? 1 : 0)
     ) u_mode (
-        .i_clk             (i_clk),
-        .i_rst_n           (i_rst_n),
-        .i_tenant_cfg      (tenant_cfg),
-        .i_queue_discard   (queue_discard),
-        .i_inline_discard  (inline_discard),
-        .o_tenant_busy     (busy_mode[p]),
-        .i_chunk_valid     (mode_chunk_valid[p]),
-        .i_chunk           (mode_chunk[p]),
-        .i_chunk_params    (mode_chunk_params[p]),
-        .i_chunk_inline    (mode_chunk_inline[p]),
-        .i_chunk_out       (mode_chunk_out[p]),
-        .i_land_valid      (mode_land_valid[p]),
-        .i_land_slot       (mode_land_slot[p]),
-        .i_land_status     (mode_land_status[p]),
-        .o_land_rd_valid   (land_rd_valid[p]),
-        .o_land_rd_slot    (land_rd_slot[p]),
-        .o_land_rd_offset  (land_rd_offset[p]),
-        .i_land_rd_data    (mode_land_rd_data[p]),
-        .o_land_free_valid (land_free_valid[p]),
-        .o_land_free_slot  (land_free_slot[p]),
-        .o_land_free_tenant(land_free_tenant[p]),
-        .i_out_avail       (out_avail[p]),
-        .i_out_slot        (out_slot[p]),
-        .o_out_claim       (out_claim[p]),
-        .o_out_wr_valid    (out_wr_valid[p]),
-        .o_out_wr_slot     (out_wr_slot[p]),
-        .o_out_wr_block    (out_wr_block[p]),
-        .o_out_wr_data     (out_wr_data[p]),
-        .o_out_done_valid  (out_done_valid[p]),
-        .o_out_done        (out_done[p]),
-        .i_entry_ready     (entry_ready),
-        .i_entry_refused   (entry_refused),
-        .o_unpin_valid     (unpin_valid[p]),
-        .o_unpin_entry     (unpin_entry[p]),
-        .o_h_rd_entry      (h_rd_entry[p]),
-        .i_h               (h_subkey[p]),
-        .o_pipe_slot       (pipe_in_slot[p]),
-        .o_pipe_block      (pipe_in_block[p]),
-        .o_pipe_side       (pipe_in_side[p]),
-        .i_pipe_slot       (pipe_out_slot[p]),
-        .i_pipe_block      (pipe_out_block[p]),
-        .i_pipe_side       (pipe_out_side[p]),
-        .o_tk_rd_valid     (tk_rd_valid[p]),
-        .i_tk_rd_ready     (tk_rd_ready[p]),
-        .o_tk_rd_slot      (tk_rd_slot[p]),
-        .o_tk_rd_tenant    (tk_rd_tenant[p]),
-        .i_tk_rd_data_valid(tk_rd_data_valid[p]),
-        .i_tk_rd_data      (tk_rd_data[p]),
-        .i_tk_rd_error     (tk_rd_error[p]),
-        .o_tk_pending      (tk_pending[p]),
-        .o_tk_answer       (tk_answer[p])
+        .i_clk                  (i_clk),
+        .i_rst_n                (i_rst_n),
+        .i_tenant_cap_pipe_slots(tenant_cap_pipe_slots),
+        .i_queue_discard        (queue_discard),
+        .i_inline_discard       (inline_discard),
+        .o_tenant_busy          (busy_mode[p]),
+        .i_chunk_valid          (mode_chunk_valid[p]),
+        .i_chunk                (mode_chunk[p]),
+        .i_chunk_params         (mode_chunk_params[p]),
+        .i_chunk_inline         (mode_chunk_inline[p]),
+        .i_chunk_out            (mode_chunk_out[p]),
+        .i_land_valid           (mode_land_valid[p]),
+        .i_land_slot            (mode_land_slot[p]),
+        .i_land_status          (mode_land_status[p]),
+        .o_land_rd_valid        (land_rd_valid[p]),
+        .o_land_rd_slot         (land_rd_slot[p]),
+        .o_land_rd_offset       (land_rd_offset[p]),
+        .i_land_rd_data         (mode_land_rd_data[p]),
+        .o_land_free_valid      (land_free_valid[p]),
+        .o_land_free_slot       (land_free_slot[p]),
+        .o_land_free_tenant     (land_free_tenant[p]),
+        .i_out_avail            (out_avail[p]),
+        .i_out_slot             (out_slot[p]),
+        .o_out_claim            (out_claim[p]),
+        .o_out_wr_valid         (out_wr_valid[p]),
+        .o_out_wr_slot          (out_wr_slot[p]),
+        .o_out_wr_block         (out_wr_block[p]),
+        .o_out_wr_data          (out_wr_data[p]),
+        .o_out_done_valid       (out_done_valid[p]),
+        .o_out_done             (out_done[p]),
+        .i_entry_ready          (entry_ready),
+        .i_entry_refused        (entry_refused),
+        .o_unpin_valid          (unpin_valid[p]),
+        .o_unpin_entry          (unpin_entry[p]),
+        .o_h_rd_entry           (h_rd_entry[p]),
+        .i_h                    (h_subkey[p]),
+        .o_pipe_slot            (pipe_in_slot[p]),
+        .o_pipe_block           (pipe_in_block[p]),
+        .o_pipe_side            (pipe_in_side[p]),
+        .i_pipe_slot            (pipe_out_slot[p]),
+        .i_pipe_block           (pipe_out_block[p]),
+        .i_pipe_side            (pipe_out_side[p]),
+        .o_tk_rd_valid          (tk_rd_valid[p]),
+        .i_tk_rd_ready          (tk_rd_ready[p]),
+        .o_tk_rd_slot           (tk_rd_slot[p]),
+        .o_tk_rd_tenant         (tk_rd_tenant[p]),
+        .i_tk_rd_data_valid     (tk_rd_data_valid[p]),
+        .i_tk_rd_data           (tk_rd_data[p]),
+        .i_tk_rd_error          (tk_rd_error[p]),
+        .o_tk_pending           (tk_pending[p]),
+        .o_tk_answer            (tk_answer[p])
     );
 
     vb_sm4_pipe u_pipe (
@@ -791,7 +856,7 @@ module vb_top
       .i_out_wr_data    (out_wr_data),
       .i_out_done_valid (dma_out_done_valid),
       .i_out_done       (out_done),
-      .i_tenant_cfg     (tenant_cfg),
+      .i_tenant_weight  (tenant_weight),
       .i_treset_active  (treset_active),
       .o_dst_req_valid  (dst_req_valid),
       .i_dst_req_ready  (dst_req_ready),
@@ -835,7 +900,7 @@ module vb_top
       .i_rst_n            (i_rst_n),
       .i_engine_enable    (engine_enable),
       .i_inline_tenant    (inline_tenant),
-      .i_tenant_cfg       (tenant_cfg),
+      .i_tenant_cap_jobs  (tenant_cap_jobs),
       .i_treset_active    (treset_active),
       .o_tenant_busy      (busy_inline),
       .o_idle             (inline_idle),
@@ -903,6 +968,16 @@ module vb_top
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(key_rd_data_valid && key_rd_error));
   a_tweak_not_refused :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (tk_rd_data_valid & tk_rd_error) == '0);
+`endif
+
+`ifndef SYNTHESIS
+  // vb_desc takes the ring bases without the low bits that vb_csr holds at zero
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_base_check
+    a_ring_base_aligned :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        queue_cfg[q].sq_base[RING_ALIGN_W-1:0] == '0
+        && queue_cfg[q].cq_base[RING_ALIGN_W-1:0] == '0);
+  end
 `endif
 
 endmodule

@@ -87,76 +87,101 @@ module tb_vb_desc #(
     bit     last;
   } retire_item_t;
 
-  logic                          clk;
-  logic                          rst_n;
-  longint                        cycle;
-  int                            errors;
+  logic                                          clk;
+  logic                                          rst_n;
+  longint                                        cycle;
+  int                                            errors;
 
   // dut ports
-  queue_cfg_t                    queue_cfg        [ NUM_QUEUES];
-  tenant_cfg_t                   tenant_cfg       [NUM_TENANTS];
-  logic                          engine_enable;
-  logic        [ NUM_QUEUES-1:0] abort_req;
-  logic        [ NUM_QUEUES-1:0] queue_discard;
-  logic        [ NUM_QUEUES-1:0] queue_clear;
-  ring_idx_t                     sq_head          [ NUM_QUEUES];
-  ring_idx_t                     cq_tail          [ NUM_QUEUES];
-  logic        [ NUM_QUEUES-1:0] queue_idle;
-  logic        [ NUM_QUEUES-1:0] queue_error;
-  logic        [ NUM_QUEUES-1:0] abort_done;
-  logic                          cq_post_valid;
-  queue_t                        cq_post_queue;
-  logic        [            4:0] cq_post_count;
-  logic        [NUM_TENANTS-1:0] tenant_busy;
-  offer_t                        offer            [ NUM_QUEUES];
-  logic        [ NUM_QUEUES-1:0] backlog;
-  grant_t                        grant;
-  logic                          chunk_valid;
-  chunk_t                        chunk;
-  job_params_t                   chunk_params;
-  logic                          adm_valid;
-  key_slot_t                     adm_slot;
-  tenant_t                       adm_tenant;
-  logic                          adm_rsp_valid;
-  logic                          adm_rsp_ok;
-  logic                          free_query_valid;
-  key_slot_t                     free_query_slot;
-  logic                          free_busy;
-  logic                          dst_req_valid;
-  logic                          dst_req_ready;
-  dst_req_t                      dst_req;
-  logic        [ NUM_QUEUES-1:0] dst_queue_ready;
-  int                            dst_slot_count;
-  logic                          dst_seg_valid;
-  logic                          dst_seg_ready;
-  dst_seg_t                      dst_seg;
-  logic                          retire_valid;
-  retire_t                       retire;
-  logic                          cr_req_valid;
-  logic                          cr_req_ready;
-  ctrl_tag_t                     cr_req_tag;
-  addr_t                         cr_req_addr;
-  logic        [            3:0] cr_req_beats;
-  logic                          cr_rsp_valid;
-  ctrl_tag_t                     cr_rsp_tag;
-  beat_t                         cr_rsp_data;
-  logic                          cr_rsp_last;
-  axi_resp_e                     cr_rsp_resp;
-  logic                          cw_req_valid;
-  logic                          cw_req_ready;
-  ctrl_tag_t                     cw_req_tag;
-  addr_t                         cw_req_addr;
-  logic        [            3:0] cw_req_beats;
-  logic                          cw_data_valid;
-  logic                          cw_data_ready;
-  beat_t                         cw_data;
-  strb_t                         cw_strb;
-  logic                          cw_data_last;
-  logic                          cw_rsp_valid;
-  ctrl_tag_t                     cw_rsp_tag;
-  axi_resp_e                     cw_rsp_resp;
-  logic                          log_valid;
-  log_event_t                    log_event;
+  queue_cfg_t                                    queue_cfg        [ NUM_QUEUES];
+  tenant_cfg_t                                   tenant_cfg       [NUM_TENANTS];
+  logic        [ NUM_QUEUES-1:0]                 queue_enable;
+  ring_base_t  [ NUM_QUEUES-1:0]                 queue_sq_base;
+  ring_base_t  [ NUM_QUEUES-1:0]                 queue_cq_base;
+  ring_log2_t  [ NUM_QUEUES-1:0]                 queue_sq_log2;
+  ring_log2_t  [ NUM_QUEUES-1:0]                 queue_cq_log2;
+  ring_idx_t   [ NUM_QUEUES-1:0]                 queue_sq_tail;
+  ring_idx_t   [ NUM_QUEUES-1:0]                 queue_cq_head;
+  tenant_t     [ NUM_QUEUES-1:0]                 queue_tenant;
+  logic        [NUM_TENANTS-1:0][CAP_JOBS_W-1:0] tenant_cap_jobs;
+  logic                                          engine_enable;
+  logic        [ NUM_QUEUES-1:0]                 abort_req;
+  logic        [ NUM_QUEUES-1:0]                 queue_discard;
+  logic        [ NUM_QUEUES-1:0]                 queue_clear;
+  ring_idx_t                                     sq_head          [ NUM_QUEUES];
+  ring_idx_t                                     cq_tail          [ NUM_QUEUES];
+  logic        [ NUM_QUEUES-1:0]                 queue_idle;
+  logic        [ NUM_QUEUES-1:0]                 queue_error;
+  logic        [ NUM_QUEUES-1:0]                 abort_done;
+  logic                                          cq_post_valid;
+  queue_t                                        cq_post_queue;
+  logic        [            4:0]                 cq_post_count;
+  logic        [NUM_TENANTS-1:0]                 tenant_busy;
+  offer_t                                        offer            [ NUM_QUEUES];
+  logic        [ NUM_QUEUES-1:0]                 backlog;
+  grant_t                                        grant;
+  logic                                          chunk_valid;
+  chunk_t                                        chunk;
+  job_params_t                                   chunk_params;
+  logic                                          adm_valid;
+  key_slot_t                                     adm_slot;
+  tenant_t                                       adm_tenant;
+  logic                                          adm_rsp_valid;
+  logic                                          adm_rsp_ok;
+  logic                                          free_query_valid;
+  key_slot_t                                     free_query_slot;
+  logic                                          free_busy;
+  logic                                          dst_req_valid;
+  logic                                          dst_req_ready;
+  dst_req_t                                      dst_req;
+  logic        [ NUM_QUEUES-1:0]                 dst_queue_ready;
+  int                                            dst_slot_count;
+  logic                                          dst_seg_valid;
+  logic                                          dst_seg_ready;
+  dst_seg_t                                      dst_seg;
+  logic                                          retire_valid;
+  retire_t                                       retire;
+  logic                                          cr_req_valid;
+  logic                                          cr_req_ready;
+  ctrl_tag_t                                     cr_req_tag;
+  addr_t                                         cr_req_addr;
+  logic        [            3:0]                 cr_req_beats;
+  logic                                          cr_rsp_valid;
+  ctrl_tag_t                                     cr_rsp_tag;
+  beat_t                                         cr_rsp_data;
+  logic                                          cr_rsp_last;
+  axi_resp_e                                     cr_rsp_resp;
+  logic                                          cw_req_valid;
+  logic                                          cw_req_ready;
+  ctrl_tag_t                                     cw_req_tag;
+  addr_t                                         cw_req_addr;
+  logic        [            3:0]                 cw_req_beats;
+  logic                                          cw_data_valid;
+  logic                                          cw_data_ready;
+  beat_t                                         cw_data;
+  strb_t                                         cw_strb;
+  logic                                          cw_data_last;
+  logic                                          cw_rsp_valid;
+  ctrl_tag_t                                     cw_rsp_tag;
+  axi_resp_e                                     cw_rsp_resp;
+  logic                                          log_valid;
+  log_event_t                                    log_event;
+
+  // configuration fields the engine reads
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_cfg
+    assign queue_enable[q]  = queue_cfg[q].enable;
+    assign queue_sq_base[q] = queue_cfg[q].sq_base[ADDR_W-1:RING_ALIGN_W];
+    assign queue_cq_base[q] = queue_cfg[q].cq_base[ADDR_W-1:RING_ALIGN_W];
+    assign queue_sq_log2[q] = queue_cfg[q].sq_log2;
+    assign queue_cq_log2[q] = queue_cfg[q].cq_log2;
+    assign queue_sq_tail[q] = queue_cfg[q].sq_tail;
+    assign queue_cq_head[q] = queue_cfg[q].cq_head;
+    assign queue_tenant[q]  = queue_cfg[q].tenant;
+  end
+
+  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_tenant_cfg
+    assign tenant_cap_jobs[t] = tenant_cfg[t].cap_jobs;
+  end
 
   vb_desc #(
       .NUM_QUEUES(NUM_QUEUES),
@@ -165,8 +190,15 @@ module tb_vb_desc #(
   ) u_dut (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
-      .i_queue_cfg       (queue_cfg),
-      .i_tenant_cfg      (tenant_cfg),
+      .i_queue_enable    (queue_enable),
+      .i_queue_sq_base   (queue_sq_base),
+      .i_queue_cq_base   (queue_cq_base),
+      .i_queue_sq_log2   (queue_sq_log2),
+      .i_queue_cq_log2   (queue_cq_log2),
+      .i_queue_sq_tail   (queue_sq_tail),
+      .i_queue_cq_head   (queue_cq_head),
+      .i_queue_tenant    (queue_tenant),
+      .i_tenant_cap_jobs (tenant_cap_jobs),
       .i_engine_enable   (engine_enable),
       .i_abort_req       (abort_req),
       .i_queue_discard   (queue_discard),
