@@ -858,7 +858,10 @@ the ``min`` builds.
 CQ_TAIL of queue 0 stays 0 for 60,000 cycles after the disable while queue 1
 completes its six jobs, queue 0 reads disabled and not idle, and an enable
 written 2,000 cycles after the disable is dropped because the queue is not
-idle. The test is listed in ``dv/known_issues.txt``.
+idle. The test is listed in ``dv/known_issues.txt``. Both seeds of this test
+and of ``tb_queue_error_disable`` fail the same way, and every seed of
+``tb_key_stale_tweak`` passes, on the tree with the scheduler's registered
+readiness stage (``make test``).
 
 ``tb_queue_error_disable`` (case ``queue_error_disable`` with its script,
 small build, seeds 1 and 2) stops queue 0 by an SLVERR on its second
