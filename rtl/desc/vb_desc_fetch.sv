@@ -94,12 +94,12 @@ module vb_desc_fetch
   logic         [ NUM_QUEUES-1:0] low_req;
   logic         [ NUM_QUEUES-1:0] norm_req;
   logic         [NUM_TENANTS-1:0] tenant_room;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // the picks are used by index
+  logic         [NUM_TENANTS-1:0] tenant_join;
+  logic         [ NUM_QUEUES-1:0] claim_grant;
+  tenant_t                        claim_tenant;
   logic         [ NUM_QUEUES-1:0] prio_grant;
   logic         [ NUM_QUEUES-1:0] low_grant;
   logic         [ NUM_QUEUES-1:0] norm_grant;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic         [     QIDX_W-1:0] prio_index;
   logic         [     QIDX_W-1:0] low_index;
   logic         [     QIDX_W-1:0] norm_index;
@@ -187,8 +187,8 @@ module vb_desc_fetch
         && !i_queue_discard[q] && (ptr_r[q] != (i_queue_sq_tail[q] & size_mask[q]));
     assign few_jobs[q] = i_jobs[q] < COUNT_W'(FAIR_JOBS);
     assign shared_ok[q] = fetch_ok[q] && ahead_ok_r[q] && (i_jobs[q] < COUNT_W'(QUEUE_JOBS_MAX))
-        && i_queue_reads_ok[q] && i_tenant_reads_ok[i_queue_tenant[q]]
-        && ((i_jobs[q] == '0) || ((i_shared_free != '0) && tenant_room[i_queue_tenant[q]]));
+        && i_queue_reads_ok[q] && ((i_jobs[q] == '0) ? i_tenant_reads_ok[i_queue_tenant[q]]
+        : tenant_join[i_queue_tenant[q]]);
     assign prio_req[q] = fetch_ok[q] && (i_jobs[q] == '0);
     assign low_req[q] = shared_ok[q] && few_jobs[q];
     assign norm_req[q] = shared_ok[q] && !few_jobs[q];
@@ -197,6 +197,7 @@ module vb_desc_fetch
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_tenant
     assign tenant_room[t] = (i_tenant_cap_jobs[t] == '0)
         || (i_shared_used[t] < COUNT_W'(i_tenant_cap_jobs[t]));
+    assign tenant_join[t] = i_tenant_reads_ok[t] && (i_shared_free != '0) && tenant_room[t];
   end
 
   always_ff @(posedge i_clk) begin
@@ -279,7 +280,18 @@ module vb_desc_fetch
   assign o_claim_valid = take_prio || take_low || take_norm;
   assign o_claim_tag = take_prio ? i_prio_tag : i_shared_tag;
   assign o_claim_queue = queue_t'(pick_index);
-  assign o_claim_tenant = i_queue_tenant[pick_index];
+  assign o_claim_tenant = claim_tenant;
+
+  // The tenant is read through the one-hot grant, which saves the index
+  // encoder and the wide mux on the path into the read counts.
+  assign claim_grant = take_prio ? prio_grant : (take_low ? low_grant : norm_grant);
+
+  always_comb begin
+    claim_tenant = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      claim_tenant = claim_tenant | (i_queue_tenant[q] & {TENANT_W{claim_grant[q]}});
+    end
+  end
 
   // work fetched ahead
   // Admissions, releases and requests each touch one queue per cycle. The
@@ -468,7 +480,7 @@ module vb_desc_fetch
     if (o_claim_valid) begin
       queue_r <= o_claim_queue;
       tag_r <= o_claim_tag;
-      tenant_r <= i_queue_tenant[pick_index];
+      tenant_r <= claim_tenant;
       base_r <= {i_queue_sq_base[pick_index], RING_ALIGN_W'(0)};
       mask_r <= size_mask[pick_index];
       tail_r <= i_queue_sq_tail[pick_index] & size_mask[pick_index];
@@ -551,6 +563,9 @@ module vb_desc_fetch
   a_release_queue_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_release_valid |-> 32'(i_release_queue) < NUM_QUEUES);
+  a_claim_tenant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_claim_valid |-> o_claim_tenant == i_queue_tenant[pick_index]);
   a_claim_one_class :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {take_prio, take_low, take_norm}
