@@ -107,7 +107,6 @@ module vb_desc_ctrl_rd
   logic                            two_free;
   logic                            sgl_waiting;
   logic                            sgl_tag_ok;
-  logic                            claim_shared;
 
   // request register
   logic                            req_valid_r;
@@ -119,11 +118,6 @@ module vb_desc_ctrl_rd
   logic       [       SOURCES-1:0] source_grant;
   logic       [      SOURCE_W-1:0] source_index;
   logic                            source_valid;
-  logic       [       SOURCES-1:0] source_above_r;
-  logic       [       SOURCES-1:0] source_above_nxt;
-  logic                            sgl_above;
-  logic                            desc_win_free;
-  logic                            desc_win_claim;
   sgl_req_t                        sgl_pick;
   logic                            sgl_pick_dst;
 
@@ -199,8 +193,7 @@ module vb_desc_ctrl_rd
   // starve the cursors of jobs already in the table.
   assign o_shared_tag_avail = (shared_free != '0) && (!sgl_waiting || two_free);
   assign o_shared_tag = low_free;
-  assign claim_shared = i_claim_valid && shared_mask[i_claim_tag];
-  assign sgl_tag_ok = (shared_free != '0) && (!claim_shared || two_free);
+  assign sgl_tag_ok = (shared_free != '0) && (!(i_claim_valid && shared_mask[i_claim_tag]) || two_free);
 
   // request register
   assign req_load = !req_valid_r || i_cr_req_ready;
@@ -220,27 +213,7 @@ module vb_desc_ctrl_rd
       .o_valid      (source_valid)
   );
 
-  // The descriptor grant is worked out for a claim and for none, and the
-  // claim, which arrives late from the fetch arbiters, only selects. The
-  // pointer copy follows the one in u_source_arb.
-  assign source_above_nxt[0] = 1'b0;
-  for (genvar s = 1; s < SOURCES; s++) begin : g_source_above
-    assign source_above_nxt[s] = |source_grant[s-1:0];
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      source_above_r <= '0;
-    end else if (req_load && source_valid) begin
-      source_above_r <= source_above_nxt;
-    end
-  end
-
-  assign sgl_above = (i_src_req_valid && source_above_r[SRC_SGL_SRC])
-      || (i_dst_req_valid && source_above_r[SRC_SGL_DST]);
-  assign desc_win_free = i_desc_req_valid && !(sgl_above && (shared_free != '0));
-  assign desc_win_claim = i_desc_req_valid && !(sgl_above && (shared_free != '0) && two_free);
-  assign o_desc_req_ready = req_load && (claim_shared ? desc_win_claim : desc_win_free);
+  assign o_desc_req_ready = req_load && source_grant[SRC_DESC];
   assign o_src_req_ready = req_load && source_grant[SRC_SGL_SRC];
   assign o_dst_req_ready = req_load && source_grant[SRC_SGL_DST];
   assign sgl_pick_dst = source_grant[SRC_SGL_DST];
@@ -519,9 +492,6 @@ module vb_desc_ctrl_rd
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       reads_dec |-> queue_reads_r[queue_r[retire_tag][QIDX_W-1:0]] != '0
       && tenant_reads_r[owner_r[retire_tag]] != '0);
-  a_desc_grant_copy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_desc_req_ready == (req_load && source_grant[SRC_DESC]));
   a_beats_page :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_cr_req_valid |-> 13'(o_cr_req_addr[11:5]) * 13'd32 + 13'(o_cr_req_beats) * 13'd32
