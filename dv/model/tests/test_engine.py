@@ -395,6 +395,23 @@ def test_completion_write_error_stops_queue():
     assert [engine.memory.is_defined(CQ_BASE + 16 * i) for i in range(6)] == [True, True, False, False, False, True]
 
 
+def test_completion_write_error_keeps_rung_jobs_running():
+    engine, rng, key, _ = new_engine(18)
+    plaintext = rng.randbytes(64)
+    engine.load(SRC_BASE, plaintext)
+    engine.load(DST_BASE, bytes(192))
+    engine.memory.add_error_range(CQ_BASE, CQ_BASE + 1, RESP_SLVERR)
+    submit(engine, [descriptor(ECB, 5, i, SRC_BASE, DST_BASE + 64 * i, 64) for i in range(3)])
+    assert engine.read_host(0x0020)[0] == 1
+    assert [job.descriptor.cookie for job in engine.jobs] == [0, 1, 2]
+    assert engine.memory.read(DST_BASE, 64) == sm4(key, modes.ECB(), plaintext)
+    for job in engine.jobs[1:]:
+        assert job.completion is None
+        assert not engine.memory.is_defined(job.descriptor.dst)
+        assert job.dst_alternatives == [(job.descriptor.dst, [bytes(64), sm4(key, modes.ECB(), plaintext)])]
+    assert [cq_entry(engine, i) for i in (1, 2)] == [bytes(16), bytes(16)]
+
+
 def test_config_write_to_enabled_queue_is_ignored():
     engine, _, _, _ = new_engine(17)
     engine.write_host(0x0014, 4)

@@ -924,7 +924,35 @@ class Engine:
             for segment_address, length in job.dst.segments:
                 self.memory.mark_undefined(segment_address, length)
         state.pending.clear()
+        self._fetched_ahead(queue)
         self._finish_frees()
+
+    def _fetched_ahead(self, queue):
+        # The engine may have fetched any of the descriptors rung before the error, and a fetched job
+        # runs to its end without a completion, so its destination holds either its old bytes or its
+        # output.
+        state = self.queues[queue]
+        index = state.sq_head
+        while index != state.sq_tail:
+            address = state.sq_base + DESCRIPTOR_BYTES * index
+            if self.memory.access_responses(address, DESCRIPTOR_BYTES):
+                return
+            descriptor = Descriptor.decode(self.memory.read(address, DESCRIPTOR_BYTES))
+            job = self._execute(queue, index, descriptor)
+            index = (index + 1) % state.sq_size
+            job.sq_head = index
+            job.descriptor_range = (address, address + DESCRIPTOR_BYTES)
+            if job.output is not None and job.dst_before is not None:
+                position = 0
+                for (segment_address, length), before in zip(job.dst.segments, job.dst_before):
+                    job.dst_alternatives.append((segment_address, [before, job.output[position : position + length]]))
+                    position += length
+            for segment_address, length in job.dst.segments:
+                self.memory.mark_undefined(segment_address, length)
+            self._check_hazards(job)
+            self._enter_window(job)
+            self._unadmitted.append(job)
+            self.jobs.append(job)
 
     # hazards
 

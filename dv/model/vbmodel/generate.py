@@ -834,6 +834,7 @@ class Generator:
                 for address, length in self.dst_ranges.get(job.descriptor.cookie, []):
                     if length and not all(self.engine.memory.is_defined(address + i) for i in range(length)):
                         p.mem(address, self.rng.randbytes(length))
+                job.dst_alternatives = []
             # a completion write that comes after this point gets an error response and is logged
             p.err(config["cq_base"], config["cq_base"] + 16 * config["cq_size"], RESP_SLVERR)
             moves = config.get("moves", 0) + 1
