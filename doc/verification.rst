@@ -853,26 +853,23 @@ read idle and disabled, and it is enabled again with its pointers at zero.
 The case runs three such rounds, and every destination and completion entry
 is compared with the model at the end.
 
-Both seeds fail, and so does seed 1 of the same program on the default and
-the ``min`` builds.
-CQ_TAIL of queue 0 stays 0 for 60,000 cycles after the disable while queue 1
-completes its six jobs, queue 0 reads disabled and not idle, and an enable
-written 2,000 cycles after the disable is dropped because the queue is not
-idle. The test is listed in ``dv/known_issues.txt``. Both seeds of this test
-and of ``tb_queue_error_disable`` fail the same way, and every seed of
-``tb_key_stale_tweak`` passes, on the tree with the scheduler's registered
-readiness stage (``make test``).
+Both seeds pass with the scheduler granting the fetched jobs of a disabled
+queue. The runs of seed 1 of the same program on the default and ``min``
+builds were not repeated on that tree. Every seed of ``tb_key_stale_tweak``
+passes on the tree with the scheduler's registered readiness stage
+(``make test``).
 
 ``tb_queue_error_disable`` (case ``queue_error_disable`` with its script,
-small build, seeds 1 and 2) stops queue 0 by an SLVERR on its second
-completion write while more of its six jobs of 2 to 4 KiB are fetched, and
-then recovers it as the interface specification says: CTRL is written 0, the
-queue must read idle once its fetched jobs have ended, and it is enabled
-again on new rings for three more jobs. Both seeds fail. The queue reads
-error, disabled and not idle for 60,000 cycles, while a copy of the program
-that leaves the queue enabled reads idle at the same point. The test is
-listed in ``dv/known_issues.txt`` with the same likely cause as
-``tb_queue_disable``.
+small build, seeds 1 and 2) answers SLVERR on the 32-byte beat that holds the
+first two completion entries of queue 0, so the completion of its first job
+fails while more of its six jobs of 2 to 4 KiB are fetched. The queue is then
+recovered as the interface specification says: CTRL is written 0, the queue
+must read idle once its fetched jobs have ended, and it is enabled again on
+new rings for three more jobs. The jobs fetched before the error run to their
+end without completions, and which of them were fetched depends on timing, so
+the model lets every job rung before the error write its destination and
+checks that each destination holds either its old bytes or the job's output.
+Both seeds pass.
 
 Random stress
 ~~~~~~~~~~~~~

@@ -13,8 +13,9 @@ JOB_CYCLES = 60000
 
 
 class QueueErrorDisable(Generator):
-    """Stops queue 0 by an error on its second completion write, then disables it, waits until it is
-    idle and enables it again on new rings, while queue 1 of the same tenant runs beside it."""
+    """Stops queue 0 by an error on the beat of its first two completion entries, then disables it,
+    waits until it is idle and enables it again on new rings, while queue 1 of the same tenant runs
+    beside it."""
 
     def finish(self):
         p = self.program

@@ -488,7 +488,6 @@ testbench. Its first pass would still need about 6 GB.
 
 | Issue | Reason |
 |---|---|
-| A queue disabled while its fetched jobs run hangs (tb_queue_disable, tb_queue_error_disable) | The interface specification says that jobs already fetched run to their end and write their completions after ENABLE is written 0. On the small build (seeds 1 and 2) and the default and min builds (seed 1) a queue disabled once its six descriptors are read completes none of them in 60,000 cycles, reads disabled and not idle, and cannot be enabled again, while a sibling queue completes its jobs. The documented recovery of a queue stopped by a completion write error (disable, wait for idle, enable) hangs the same way. An abort of the queue or a reset of its tenant recovers it. The cause was not traced into the RTL. |
 | The isolation latency target is missed at some seeds in every isolation case beside ECB, CTR, XTS and GCM load (tb_measure_isolation_gcm_gcm, tb_measure_isolation_gcm, tb_measure_isolation_gcm_xts, tb_measure_isolation_ecb) | Over seeds 1 to 6 the 64-byte GCM job beside 63 queues of GCM jobs takes 1,381 to 2,544 cycles and misses 1,500 at seeds 1, 3, 4 and 6. Beside ECB and CTR load it takes 1,114 to 2,634 cycles and misses at seeds 4 and 5, beside XTS load 1,113 to 2,634 cycles with misses at the same seeds, and the ECB and CTR jobs take 1,081 to 2,577 cycles and miss at seeds 2, 4, 5 and 6. Traces of the GCM job beside GCM load at seeds 1, 2 and 6 show where the time goes. Its descriptor read and its payload read take 1,105, 805 and 1,955 cycles together, against 267 cycles of memory latency each. Up to 64 payload reads and the descriptor reads are outstanding on the one R channel, more than it returns in 267 cycles, and the testbench memory picks the next ready read at random, so how long a read waits depends on the random stream. The other stages change little between seeds: 26 cycles from the descriptor to the payload read address, 139 to 206 cycles in the mode unit (six issues taken round robin among the busy streams of the pipe) and 318 to 360 cycles from the hand-over of the output slot to retirement. The 1,438 cycles that the earlier tree took at seed 1 lie inside this spread, and the earlier tree was not traced. Bounding the payload reads in flight near what the R channel returns in one memory latency (about 33 reads of 256 bytes at 500 ns) could shorten the wait. It was not tried. The failing seeds 4 and 6 are in the suite as tb_measure_isolation_ecb_s4, tb_measure_isolation_gcm_s4, tb_measure_isolation_gcm_xts_s4 and tb_measure_isolation_gcm_gcm_s6. |
 | The fairness target is missed (tb_measure_fair, tb_measure_fair_w8) | With the 8 KiB fetch bound per queue, the job entry rules, 32 control read tags, the cap reset values and the express rule, the tenant of 16-byte jobs gets 40.8% less than its share over the span at weight 1 (64.9% less before) and 89.0% less at weight 8 (98.5% before). The scheduler now keeps a client's credit in the two cycles after each of its grants, which `sched_share` had shown to be lost, and the unit runs `sched_q64_fair_gap` and `sched_q64_fair8_gap` pass with it. The top-level figures did not change (`make test TESTS=tb_measure_fair_s1`: weight 1 -40.78% over the span), because there a queue's backlog stays up while its ring holds unfetched descriptors, so the credit was not being dropped. The remaining cause lies in the supply of offers of the 16-byte queues and was not traced to a signal. Reading the write path gives a likely limit, not yet confirmed by a simulation: every 16-byte job holds one data write tag for about 275 cycles with 500 ns writes, and a tenant may hold 32 of the 64 tags (`TENANT_WRITE_TAGS`), so its jobs end at most once every 8.6 cycles, about 1.87 bytes per cycle. This matches the 1.81 and 1.87 bytes per cycle measured with the 16-byte tenant alone on two and four queues. At weight 8 its share needs about one job per cycle, or about 274 writes in flight, far more than the 64 data write tags. |
 | The inline port's share is missed (tb_measure_inline_fair) | The port at weight 4 beside four backlogged tenants weighted 1, 2, 4 and 8 gets 21.7% less than its share over the span (25.3% less before the scheduler kept a client's credit in the two cycles after its grants, 78.4% less before the port kept its offer up through the scheduler's rest and returned output slot numbers at hand-over), and the tenants weighted 1 and 2 get 139% and 125% more than theirs. Every sector and job matches the model. On the port's own tree, before the scheduler changes, pipe 0 had no free landing slot in 82% of the cycles in which the port offered a part. A reserve of eight landing slots of pipe 0 for the port (`make test`, tb_measure_inline_fair) left the port 25.9% below its share, with the weight-8 tenant 82.5% below and the weight-1 tenant 340.5% above, over a span of 236,288 bytes that holds no whole window, so it was taken out. The limit behind the landing slots is not traced. |
