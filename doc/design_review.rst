@@ -9,7 +9,7 @@ space, the write engine's pipelined take and slot matching and the
 scheduler's registered room flags, made after their RTL was written, which
 found no fault in the inline port. A review of the rule that cuts no chunk
 of a queue whose destination request is parked found no fault. Rows W1 and W2 come from a review of the
-write flight budget of the take, made before its RTL. Rows S1 and S2 come from a review of the scheduler's
+write flight budget of the take, made before its RTL. Rows P1 to P3 come from a review of the scheduler's
 registered readiness stage, made before its RTL. Each finding below was worked as a concrete case
 and the plan was changed. The last column names the test or run that covers
 the case, or says that none does yet.
@@ -370,7 +370,7 @@ Findings
      - Assertions a_flight_counted and a_flight_no_underflow of
        vb_dma_wr_take in every top-level test. No test measures fairness
        beside slow SGL tables.
-   * - S1
+   * - P1
      - A tenant's CAP_BUF_BYTES is lowered while its only queue offers a
        chunk with room under both caps. The snapshot taken in the cycle
        before the new value shows room, the select of the first cycle with
@@ -385,7 +385,7 @@ Findings
      - Assertion a_cap_change_quiet of vb_sched in the unit testbench (caps
        scenarios, caps changed in 0.2% of the cycles) and in every top-level
        test.
-   * - S2
+   * - P2
      - With the round hold of two cycles in the scheduler harnesses, a holder
        granted in cycle ``g`` sits out ``g+1`` to ``g+3`` behind the longer
        offer hazard, its hold runs out in ``g+3`` and every turn ends after
@@ -397,3 +397,13 @@ Findings
        cycles now covers a next offer back by ``g+8``, as the architecture
        states.
      - sched_share and sched at ``ROUND_HOLD_CYCLES=3``.
+   * - P3
+     - A queue is disabled once its six descriptors have been read. The plan,
+       like the tree before it, takes the queue's enable into the readiness
+       and the commit, so the fetched jobs get no further grant, the queue
+       never becomes idle and the recovery of a queue stopped by a
+       completion write error, which disables it, hangs as well.
+     - hang
+     - vb_sched takes no enable, because a queue without fetched jobs offers
+       nothing and the interface lets fetched jobs run to their end.
+     - tb_queue_disable and tb_queue_error_disable at seeds 1 and 2.
