@@ -191,6 +191,11 @@ negative slack.
 | vb_csr, 8 queues, 120 by 120 µm | 26,667 | | | | | | | 81 min | stopped in detailed routing, fail |
 | vb_desc_admit | 1,225 | +811.7 | +22.5 | +1,026.9 | +33.6 | 0 | 0 | 8 min | pass |
 | vb_desc_store, 64 jobs | 3,093 | +725.7 | +14.6 | +961.8 | +16.4 | 0 | 0 | 129 min | pass |
+| vb_dma_axi_wr | 4,748 | +751.2 | +33.8 | +956.1 | +48.8 | 0 | 0 | 33 min | pass |
+| vb_dma_land_buf | 6,300 | +671.7 | +77.8 | +1,107.0 | +51.5 | 0 | 0 | 73 min | pass |
+| vb_dma_wr_data, one pipe | 8,307 | +478.0 | +31.9 | +984.9 | +48.3 | 0 | 0 | 31 min | pass |
+| vb_mode_post | 2,391 | +929.7 | +12.9 | +1,076.3 | +41.8 | 0 | 0 | 15 min | pass |
+| vb_dma_out_buf, first run | 4,192 | | | | | | | 10 min | stopped in clock tree synthesis at the hold buffer limit, fail |
 
 Each row is from `make pnr-report` after `make pnr UNIT=<unit>`. Slacks are in
 ps and cells are the count after synthesis. The flow time is
@@ -198,7 +203,20 @@ the sum of the stage times on a machine shared with other jobs (load average
 above 20 on 8 cores), with `NUM_CORES=4`. The first three passing runs are of
 the tree before the inline port and the key, write engine and register block
 changes were merged, except vb_err, which has its reduced ports. vb_desc_admit
-and vb_desc_store are of the current tree.
+and vb_desc_store are of the tree before the write engine take, port and
+scheduler changes of this release. vb_dma_axi_wr is of that tree as well,
+vb_mode_post and vb_dma_land_buf of that tree with the hold buffer limit
+lifted (below), and vb_dma_wr_data of the tree with the take, port and
+scheduler changes, none of which touch these four parts' logic.
+
+The first run of vb_dma_out_buf stopped in clock tree synthesis when its hold
+repair reached the flow's limit of 20% of the instances (1,489 buffers, worst
+hold slack still -128.5 ps at the fast corner). Its inputs drive the data pins
+of its RAM macros directly, and the minimum input delay is taken from the
+ideal clock while the macros' clock comes through the tree, so every such bit
+needs a hold buffer. `syn/pnr/hold.tcl` lifts the limit in the repairs after
+the clock tree. With it the same stage inserted 1,907 buffers and left no hold
+violation.
 
 The first run of vb_csr was stopped after 60 minutes of detailed routing,
 70% through the first pass with 3,335 violations and 9.6 GB resident. Global
@@ -214,12 +232,14 @@ Only part of `make pnr` has been run. The units are taken one at a time,
 smallest expected first. vb_keycache (4 cache entries) ran for 3 hours 13
 minutes, 62 of them in global routing, and was stopped in detailed routing
 at 30% of a later pass with 9,736 violations and 14 GB of memory in use, to
-leave the memory to a test run. On the current tree vb_desc_admit and
-vb_desc_store passed, vb_desc_store after 393 and 219 violations in the first
-two passes of detailed routing. vb_mode_post was stopped in detailed routing
-to leave the machine to a CI run, and the smaller parts of vb_dma and vb_desc,
-vb_keystore, vb_sched and vb_inline have not been run. vb_ghash, vb_csr and the larger parts have not been run again on
-this tree. The small whole build has not been laid out.
+leave the memory to a test run. vb_desc_admit and vb_desc_store passed,
+vb_desc_store after 393 and 219 violations in the first two passes of
+detailed routing, and vb_dma_land_buf after 3,658 violations at half of its
+first pass, with 7.7 GB resident. The other parts of vb_desc and vb_mode, vb_keystore,
+vb_sched and vb_inline have not been run, and vb_ghash, vb_csr and the larger
+parts have not been run again on this tree. The small whole build has not been
+laid out. With about 690,000 cells it was not started beside the synthesis,
+test and gate-level runs of this release, which held the machine's memory.
 
 A unit of up to 40,000 cells is laid out whole at its default size. The larger
 units are laid out at the sizes of the small whole build or by their parts at
