@@ -146,7 +146,7 @@ Figures at 533 MHz. Each row names the target that measured it.
 | Write engine take, one pipe as in the small whole build, hierarchy kept | +252.5 ps slack, 41,517 cells | met | `make synth UNIT=vb_dma_wr_take HIERARCHY=1 PARAMS="NUM_PIPES=1"` |
 | Write engine record table, 160 entries | +525.2 ps slack, 53,784 cells | met | `make synth UNIT=vb_dma_records` |
 | Default whole build, hierarchy kept, tree before the take, dispatcher and scheduler changes | 1,646,490 cells, -608.6 ps worst slack in the mode dispatchers, vb_desc, vb_sched and the take, missed | 1,875 ps | `make synth UNIT=vb_top HIERARCHY=1` |
-| Small whole build, hierarchy kept | 686,431 cells, -307.9 ps in the write engine take and -168.0 ps in vb_sched, missed | met | `make synth UNIT=vb_top HIERARCHY=1 SYNTH_NAME=vb_top_small PARAMS="..."` (see Layout) |
+| Small whole build, hierarchy kept | 682,922 cells, -61.4 ps worst slack in vb_desc and the dispatcher (-304.2 ps before the take, dispatcher and scheduler changes), missed | 1,875 ps | `make synth UNIT=vb_top HIERARCHY=1 SYNTH_NAME=vb_top_small PARAMS="..."` (see Layout) |
 | Register block, 64 queues, flat | 66,510 cells, +449.3 ps slack | met | `make synth UNIT=vb_csr PARAMS="NUM_QUEUES=64"` |
 | Register block, 64 queues, hierarchy kept | 79,214 cells, +466.2 ps slack | met | `make synth UNIT=vb_csr HIERARCHY=1 PARAMS="NUM_QUEUES=64"` |
 | Small whole build as gates in Icarus, from X through reset, previous netlist | 3 of 26 control outputs (the valids of the memory port) unknown from the ninth cycle after reset, missed | every control output known | `make gls` |
@@ -259,7 +259,7 @@ gates and read select change.
 | vb_dma | not measured | its parts at NUM_PIPES 1 | 156,365 |
 | vb_mode | 138,336 with the GCM stage and before the tweak unit | its parts at 9 streams and 4 cache entries | 187,364 |
 | vb_sm4_pipe | 46,916 | its round stage vb_sm4_round, of which the pipe holds 32 | 49,175 |
-| vb_top, small build | 643,892 with the hierarchy kept | not run | 643,892 |
+| vb_top, small build | 682,922 with the hierarchy kept | not run | 682,922 |
 
 | Part | Cells in the small build |
 |---|---|
@@ -358,93 +358,41 @@ failing ones, and the register of the worst endpoint (`units.txt` in the
 synthesis folder), and the worst path into each unit and part
 (`unit_paths.txt`). The report lists the units and parts.
 
-The small build was synthesized again on the current tree to time the
-registered room flags of vb_sched_count, the registered second chunk entry of
-vb_mode_chunks and the per-tenant record limit of vb_dma_wr_take, on a machine
-shared with other jobs (load average about 35 on 8 cores), under a memory
-limit of 6 GB. It took 136 minutes with a peak of 1.4 GB and has 686,431 cells
-and a worst setup slack of -307.9 ps. 693 of its 108,023 endpoints fail, 143
-in the write engine take and 550 in vb_sched. Every other unit meets the clock.
+The small build (8 queues, 64 key slots, one pipe, 64 jobs, 4 cache entries,
+as laid out by `make pnr`; `make synth UNIT=vb_top HIERARCHY=1
+SYNTH_NAME=vb_top_small PARAMS="NUM_QUEUES=8 NUM_KEY_SLOTS=64 NUM_PIPES=1
+NUM_JOBS=64 CACHE_ENTRIES=4"`, which `make gls` runs) was synthesized on the
+tree with the take, dispatcher, scheduler, register block and port changes,
+before the fetch claim change, in 30 minutes with a peak of 2.1 GB. It has
+682,922 cells and a worst setup slack of -61.4 ps, and 278 of its 108,523
+endpoints fail. The same build of the tree before these changes had 686,253
+cells and -304.2 ps, with 286 failing endpoints in the take (-304.2), vb_sched
+(-242.1) and the dispatcher (-28.4).
 
-| Unit in the small build, current tree | Worst setup slack, ps | Failing endpoints |
+| Unit in the small build | Worst setup slack, ps | Failing endpoints |
 |---|---|---|
-| vb_dma (take vb_dma_wr_take) | -307.9 | 143 of 24,682, all in the take |
-| vb_sched | -168.0 (queue credit -100.4, tenant credit -38.2, count +39.4) | 550 of 1,979 |
-| vb_desc | +17.7 (destination mapper), +54.4 (control reads) | 0 |
-| vb_mode | +42.1 (dispatcher), +231.1 (chunks), +748.1 (tweak), +903.3 (GCM) | 0 |
-| vb_keycache | +370.8 | 0 |
-| vb_inline | +453.4 | 0 |
-| vb_sm4_pipe | +813.0 | 0 |
-| vb_err | +822.1 | 0 |
-| vb_keystore | +976.4 | 0 |
-| vb_csr | +991.0 | 0 |
+| vb_desc destination mapper (its fetch FIFO) | -61.4 | 6 of 5,724 |
+| vb_desc control reads | -32.7 | 262 of 4,918 |
+| vb_mode dispatcher | -5.4 | 10 of 1,669 |
+| vb_desc fetch, cutter, jobs, completions | +61.4, +156.4, +337.7, +700.2 | 0 |
+| vb_sched | +63.5 | 0 |
+| vb_dma (take +391.1) | +146.4 | 0 |
+| vb_keycache | +331.8 | 0 |
+| vb_inline | +372.9 | 0 |
+| vb_mode chunks | +482.2 | 0 |
+| vb_sm4_pipe | +736.8 | 0 |
+| vb_err | +887.9 | 0 |
+| vb_csr | +896.5 | 0 |
+| vb_keystore | +1,079.2 | 0 |
 
-The worst path of the take starts at `queue_tenant_r[14]`, runs through the
-take's logic and its no-write arbiter and ends in `entry_limit_r[10]`, 2,175 ps
-in 44 cells, all inside vb_dma_wr_take. The worst path into vb_sched starts at
-a queue configuration register of vb_csr (`o_cfg` of queue 5), runs through
-vb_desc_fetch, the queue eligibility of vb_sched, one queue pick and the
-tenant pick, and ends in `cand_charge_r[0]`, 2,024 ps. The dispatcher path of
-the earlier tree now meets the clock by 42.1 ps.
-
-The default build was started beside it with the same memory limit. After
-137 minutes it was still in the generic mapping of Yosys (its first ABC pass)
-with 3.7 GB resident, and it was stopped there, so the default build has still
-not finished.
-
-The figures in this paragraph are of the tree before the readiness stage of
-vb_sched, whose results are in the table of measured results. vb_sched alone
-at 8 queues and one pipe with its hierarchy kept, as in a whole
-build, has 19,036 cells and fails by 409.6 ps, where the flat synthesis meets
-the clock by 27.8 ps (`make synth UNIT=vb_sched HIERARCHY=1
-PARAMS="NUM_QUEUES=8 NUM_PIPES=1"`). 790 of its 2,035 endpoints fail, 160 of
-192 in the queue credit unit and 374 of 425 in the tenant credit unit, while
-vb_sched_count meets +128.0 ps. The worst path starts at a cap input
-(`i_tenant_cfg`, with 375 ps of input delay), runs through the cap change
-compare of vb_sched_count (`cap_same`), the queue eligibility of vb_sched, one
-queue pick and the tenant pick, and ends in `cand_charge_r[0]` of vb_sched
-after 2,266 ps in 44 cells. In a whole build the cap comes from a register of
-vb_csr instead.
-
-The slacks by unit below are from the same build on the tree before the inline
-port and the write engine change (536,074 cells, worst -348.8 ps), and the cells
-are from the build before the three fixes.
-
-| Unit in the small build | Cells | Worst setup slack, earlier tree, ps |
-|---|---|---|
-| vb_mode | 187,364 | -74.6 (dispatcher), +226.5 (chunks), +748.1 (tweak), +882.2 (GCM) |
-| vb_dma | 156,365 | +354.4 |
-| vb_desc | 140,678 | +162.8 |
-| vb_sm4_pipe | 49,175 | +813.0 |
-| vb_csr | 33,041 | above +1,025 |
-| vb_keycache | 28,765 | +264.9 |
-| vb_inline | 22,793 | not built then |
-| vb_sched | 13,921 | -348.8 |
-| vb_keystore | 7,364 | above +1,025 |
-| vb_err | 3,384 | +1,001.4 |
-| whole build | 643,892 | -12,172.7 before the three fixes |
-
-On the earlier tree the slack of each unit is that of its worst endpoint among
-the 20,000 worst of the build, so a unit with none among them is above
-+1,025 ps. 128 endpoints failed, 63 in vb_sched and 65 in the dispatcher of
-vb_mode.
-
-On the earlier tree the worst setup slack of the small build was -348.8 ps,
-on a path inside vb_sched: from a per-tenant count in vb_sched_count through the cap check,
-the queue eligibility, the queue pick of one tenant and the tenant pick, into
-the candidate register, 2,205 ps in about 50 cells with fanouts of at most 10.
-This is logic depth, not a boundary effect. The fix since made in vb_sched:
-vb_sched_count registers the per-tenant room flags it derives from its counts,
-computing them from the next counts so that a grant in the same cycle is still
-seen, and the picks then start from a flip-flop.
-
-The second failing path, -74.6 ps, starts at a register of vb_mode_chunks,
-selects a chunk entry through a mux whose select fans out through four levels
-of buffers (1,172 ps inside vb_mode_chunks), and continues through the
-compares and count update of vb_mode_dispatch into a dispatcher register. The
-fix since made is for vb_mode_chunks to present the entry that the dispatcher
-takes next from a register, so that the lookup and the dispatch decision fall
-in different cycles.
+The path into the destination mapper and the dispatcher starts at a register
+of vb_inline and runs through the head chunk lookup of vb_mode_chunks and the
+dispatcher's issue pick, then out through the pop of the picked head into the
+fetch FIFO of vb_desc_dst, so it crosses four units in one cycle. The path
+into the control reads starts at a queue register of vb_csr (the SQ tail) and
+runs through the ring compare and the priority fetch pick of vb_desc_fetch into
+the prediction registers of vb_desc_ctrl_rd. Both need a register on a unit
+boundary, which moves when a pop or a doorbell is seen, and were not changed.
 
 ### Gate-level checks
 
@@ -512,7 +460,7 @@ testbench. Its first pass would still need about 6 GB.
 | The fairness target is missed (tb_measure_fair, tb_measure_fair_w8) | With the 8 KiB fetch bound per queue, the job entry rules, 32 control read tags, the cap reset values and the express rule, the tenant of 16-byte jobs gets 40.8% less than its share over the span at weight 1 (64.9% less before) and 89.0% less at weight 8 (98.5% before). The scheduler now keeps a client's credit in the two cycles after each of its grants, which `sched_share` had shown to be lost, and the unit runs `sched_q64_fair_gap` and `sched_q64_fair8_gap` pass with it. The top-level figures did not change (`make test TESTS=tb_measure_fair_s1`: weight 1 -40.78% over the span), because there a queue's backlog stays up while its ring holds unfetched descriptors, so the credit was not being dropped. The remaining cause lies in the supply of offers of the 16-byte queues and was not traced to a signal. Reading the write path gives a likely limit, not yet confirmed by a simulation: every 16-byte job holds one data write tag for about 275 cycles with 500 ns writes, and a tenant may hold 32 of the 64 tags (`TENANT_WRITE_TAGS`), so its jobs end at most once every 8.6 cycles, about 1.87 bytes per cycle. This matches the 1.81 and 1.87 bytes per cycle measured with the 16-byte tenant alone on two and four queues. At weight 8 its share needs about one job per cycle, or about 274 writes in flight, far more than the 64 data write tags. |
 | The inline port's share is missed (tb_measure_inline_fair) | The port at weight 4 beside four backlogged tenants weighted 1, 2, 4 and 8 gets 21.7% less than its share over the span (25.3% less before the scheduler kept a client's credit in the two cycles after its grants, 78.4% less before the port kept its offer up through the scheduler's rest and returned output slot numbers at hand-over), and the tenants weighted 1 and 2 get 139% and 125% more than theirs. Every sector and job matches the model. On the port's own tree, before the scheduler changes, pipe 0 had no free landing slot in 82% of the cycles in which the port offered a part. A reserve of eight landing slots of pipe 0 for the port (`make test`, tb_measure_inline_fair) left the port 25.9% below its share, with the weight-8 tenant 82.5% below and the weight-1 tenant 340.5% above, over a span of 236,288 bytes that holds no whole window, so it was taken out. The limit behind the landing slots is not traced. |
 | A tenant with slow destination SGL tables slows the others (tb_measure_slow_sgl) | The cutter now offers no new chunk of a queue whose destination request is parked on a table read. On the tree with that rule alone the six other tenants lost 1.5% of their throughput and their latency rose by 2.5% (`make test`), against 10% and 20%, where they lost 78.1% and rose by 300% before. On the merged tree, which also has the write flight budget of the take and the backlog held after grants, they lose 20.1% (100.3 to 80.1 Gb/s) and their latency rises by 20.3% (`make coverage`, CI test run). Which of the two other changes undoes part of the gain was not traced. |
-| The write engine take and the scheduler miss the clock in the small whole build | In the small build of the current tree the take fails by 307.9 ps (143 endpoints), from `queue_tenant_r` through its no-write arbiter into `entry_limit_r`, and vb_sched by 168.0 ps (550 endpoints), from a queue configuration register of vb_csr through vb_desc_fetch, the queue eligibility and both picks into `cand_charge_r`. Alone, the take meets +194.7 ps and vb_sched +27.8 ps flat, but vb_sched fails by 409.6 ps with its hierarchy kept (`make synth UNIT=vb_sched HIERARCHY=1 PARAMS="NUM_QUEUES=8 NUM_PIPES=1"`). The dispatcher path of the earlier build now meets +42.1 ps (`make synth UNIT=vb_top HIERARCHY=1 SYNTH_NAME=vb_top_small PARAMS="..."`). |
+| The whole builds miss the clock | The small build (`make synth UNIT=vb_top HIERARCHY=1 SYNTH_NAME=vb_top_small PARAMS="..."`) fails by 61.4 ps on 278 endpoints, after two rounds of fixes that took it from -307.9 and then -304.2 ps. The remaining paths cross unit boundaries in one cycle: from vb_inline through the head lookup of vb_mode_chunks and the dispatcher's issue pick into the fetch FIFO of vb_desc_dst (-61.4 ps), and from the SQ tail of vb_csr through the ring compare and the priority fetch pick of vb_desc_fetch into vb_desc_ctrl_rd (-32.7 ps). Each needs a register on a unit boundary, which changes when a pop or a doorbell is seen and so needs a review first. The default build (`make synth UNIT=vb_top HIERARCHY=1`), synthesized whole for the first time on the tree before the take, dispatcher and scheduler changes, fails by 608.6 ps on 13,135 endpoints, in the units whose picks span 64 queues or streams: the dispatchers (-608.6 ps), vb_desc (control reads -597.5, fetch -586.6, destination mapper -569.6, cutter -382.0), vb_sched (-493.0) and the take (-349.5). Since then the take meets +362.8 ps alone with its hierarchy kept, vb_sched is at -434.8 ps alone, and vb_desc_fetch at -673.5 ps alone with 375 ps on every input (from -909.4), the rest of it behind the job cap compare, which comes straight from the register block. The dispatcher's pick and vb_desc_fetch's 64-way arbiters still span every queue or stream in one cycle. The default build was not synthesized again on the current tree. |
 | A tenant reset behind a stalled W channel takes longer than 3,000 cycles (tb_treset_writes) | With all 64 queues of 16 tenants busy and the W channel stalled in 30% of the cycles, so that payload writes are the bottleneck, the reset of tenant 7 does not end within 3,000 cycles. A copy of the program that polls longer measured 9,000 cycles at seed 1 with write responses 250 cycles after the data, against 13,509 before the write flight budget of the take. In a trace that sampled the busy inputs of the reset every 250 cycles, the write engine held no chunk of the tenant in 34 of 36 samples, while the descriptor engine, the scheduler, the key cache and the pipes still held work of it. Those units were not traced further. A likely reason is that every chunk of the tenant granted before the reset still passes a pipe as a discard and needs a free output slot, and output slots are freed at the rate of the stalled W channel. With 500 ns writes and no W stall the reset takes 371 cycles (tb_treset_writes_500ns). Every other tenant's output matches the model in each run. |
 | Payload writes are not shared by weight when they are the bottleneck (tb_measure_fair_writes) | Four backlogged tenants weighted 1, 2, 4 and 8 with 4 KiB jobs and a W channel stalled in 30% of the cycles: in the 13,291 windows of the span the weight-1 tenant gets 65.5% to 109.5% more than its share, the weight-2 tenant 71.4% to 108.7% more, the weight-4 tenant 15.7% to 23.4% more and the weight-8 tenant 37.6% to 49.1% less, against 5%. The write flight budget of the take moved the weight-8 tenant from -52.3% to -44.8% over the span. A monitor of the take (with a budget of four) found the weight-8 tenant at full credit with a listed record on 0.89 of its four queues on average, against 1.57 to 2.65 for the others, so the rest of the deviation comes from the chunks the pipes hand over, not from the take. The jobs of the case were doubled so that its span holds whole windows. |
 | The slow-write case passes with little margin (tb_measure_slow_write) | With a limit of 32 write tags per tenant and the write flight budget the six tenants beside a tenant whose writes are answered after 5 us lose 8.9% of their throughput and their latency rises by 8.5%, against 10% and 20%, at seed 1. With 1.1 points of margin the figure moves with any change of the write engine, so the case stays listed in `dv/known_issues.txt`. |
