@@ -177,24 +177,128 @@ A queue is enabled by writing its enable bit while it is disabled and idle.
 The rising edge of ``o_queue_cfg[q].enable`` tells vb_desc to zero its SQ head,
 CQ tail and error state and set the phase to one.
 
+Configuration fields
+~~~~~~~~~~~~~~~~~~~~
+
+vb_top splits ``o_queue_cfg`` and ``o_tenant_cfg`` into one array per field,
+and every unit except vb_sched takes only the fields its logic reads, so that
+its pin count follows its logic. The field arrays are packed (for example
+``ring_idx_t [NUM_QUEUES-1:0] i_queue_sq_tail``), except ``i_queue_tenant``
+of vb_err, which is unpacked. The ring bases travel without
+their low 8 bits (``ring_base_t``), which vb_csr holds at zero because the
+rings are 256-byte aligned. vb_desc appends the zeros, and vb_top asserts
+that the dropped bits are zero (``a_ring_base_aligned``).
+
+===========  ==============================================================  ==================================
+Unit         Per-queue fields                                                Per-tenant fields
+===========  ==============================================================  ==================================
+vb_err       ``i_queue_tenant``                                              none
+vb_desc      ``i_queue_enable``, ``i_queue_sq_base``, ``i_queue_cq_base``,   ``i_tenant_cap_jobs``
+             ``i_queue_sq_log2``, ``i_queue_cq_log2``, ``i_queue_sq_tail``,
+             ``i_queue_cq_head``, ``i_queue_tenant``
+vb_keycache  none                                                            ``i_tenant_cap_cache``
+vb_mode      none                                                            ``i_tenant_cap_pipe_slots``
+vb_dma       none                                                            ``i_tenant_weight``
+vb_inline    none                                                            ``i_tenant_cap_jobs``
+===========  ==============================================================  ==================================
+
+Inside vb_desc, vb_desc_fetch takes the enable, SQ base, SQ size, SQ tail and
+tenant of each queue and the job caps, and vb_desc_cmpl takes the CQ base,
+both ring sizes and the CQ head. vb_desc reads the tenants for its busy
+vector. The write engine take (vb_dma_wr_take) still takes a whole
+``tenant_cfg_t`` array and reads only its weights, so vb_dma_wr_ctrl fills
+one with the weights and zero caps.
+
+The pins below are the port bits of each module elaborated alone, before and
+after the split. The default columns use the sizes of the default whole
+build (64 queues, 256 jobs, two pipes, 16 cache entries and 65 streams in the
+dispatcher of pipe 0), and the small columns those of the small whole build
+(NUM_QUEUES 8, NUM_JOBS 64, NUM_PIPES 1, CACHE_ENTRIES 4 and 9 streams), each
+module with the parameters it has. vb_mode is the pipe 0 instance
+(``INLINE=1``).
+
+================  ==================  ==================  ================  ================
+Module            Default, before     Default, after      Small, before     Small, after
+================  ==================  ==================  ================  ================
+vb_desc           17,831              15,463              4,167             3,199
+vb_desc_fetch     15,006              7,774               2,972             1,396
+vb_desc_cmpl      18,722              12,194              3,418             2,602
+vb_keycache       3,923               3,091               2,578             1,746
+vb_mode           2,657               1,873               2,577             1,793
+vb_mode_dispatch  1,609               825                 1,234             450
+vb_dma            3,517               2,733               3,095             2,311
+vb_dma_wr_ctrl    1,413               629                 1,372             588
+vb_inline         2,291               1,523               no size           no size
+================  ==================  ==================  ================  ================
+
+Each figure is the ``port bits`` line of the Yosys ``stat`` of the module,
+read through read_slang with the macro models as black boxes, as
+``make elab`` reads them. For vb_desc_fetch at the small size:
+
+.. code-block:: sh
+
+   yosys -p "read_slang $(for m in syn/asap7/*.sv; do echo -n "--blackboxed-module $(basename $m .sv) "; done) \
+     $(ls syn/asap7/*.sv | tr '\n' ' ') -f rtl/common/common.f -f rtl/desc/desc.f \
+     --top vb_desc_fetch -G NUM_QUEUES=8 -G NUM_JOBS=64; \
+     hierarchy -top vb_desc_fetch; stat -top vb_desc_fetch" | grep "port bits"
+
+The other modules take the file lists of their unit (``rtl/mode/mode.f`` after
+``rtl/ghash/ghash.f`` and ``rtl/sm4/sm4.f``, ``rtl/keycache/keycache.f`` after
+``rtl/sm4/sm4.f``).
+
 Register block size
 ~~~~~~~~~~~~~~~~~~~
 
-Nearly all of vb_csr is per queue. Each queue holds 216 bits: both ring bases
+Nearly all of vb_csr is per queue. Each queue holds 218 bits: both ring bases
 (56 bits each, as their low 8 bits are zero), both ring sizes, the tenant, the
 weight, the control bits, the SQ tail and CQ head doorbells, and the
-coalescing threshold, timeout, count and timer. Kept as separate modules
-(``make synth UNIT=vb_csr HIERARCHY=1``), the unit at 64 queues is 130,549
-cells, 15,404 of them flip-flops. A queue is 1,337 to 1,400 cells, most of them
-the reset and write enable of every bit and the coalescing counter and
-compares. The top of the unit is 34,182 cells, mostly the read mux that selects
-one of 960 queue words. The error log is 2,747 cells and a tenant 412.
+coalescing threshold, timeout, count, timer and pending state.
 
-Each queue used to select its current word by the write address before
-merging the byte strobes, which put a 15-way mux of every register bit into
-every queue. Each register now merges the strobes into its own value, which
-took the synthesis step of the flow from 143,515 cells to 122,439
-(``make pnr UNIT=vb_csr PNR_STAGE=synth VERILOG_TOP_PARAMS="NUM_QUEUES 64"``).
+The registers that only software writes sit behind one clock gate
+(vb_clkgate) per written byte. These are the ring bases, ring sizes, tenant,
+weight, coalescing threshold and timeout of a queue, and the weight and caps
+of a tenant. Such a flip-flop loads the write data directly, so it needs no
+hold mux, byte strobe merge or reset gate. In reset every gate is open and
+the load data is zero, which gives the reset values. The few bits that reset
+to one are set by an OR with the reset. A queue has 21 gates and a tenant 9.
+The error log gates each of its 16 entries, and an entry loads one of two
+lanes, because the two events of a cycle always land in consecutive entries.
+The doorbells, the control bits and the coalescing count and timer keep their
+own reset and next-state logic, since hardware changes them too.
+
+A read is selected in two steps. Each queue and tenant picks the addressed
+word from the word offset, an AND-OR over only the bits its registers hold,
+and the top picks one queue, one tenant or the global word. The read data
+still reaches the slave in the cycle of the request, so the AXI4-Lite timing
+is unchanged. The top also steers each completion count to its queue and
+looks up the reset state of each queue's tenant, and each queue decodes the
+word offset itself. The only nets that enter all 64 queues are then the
+write data, strobes and offsets from the registers of the slave. With the
+hierarchy kept the mapper cannot buffer a net across the module boundary,
+and before this change the unbuffered ``i_cq_post_count`` made the worst path
+of the hierarchical build.
+
+==========================  ============  ===========  ===============  ==============
+Build at 64 queues          Cells before  Cells after  Slack before     Slack after
+==========================  ============  ===========  ===============  ==============
+Hierarchy kept              129,860       79,214       -181.1 ps        +466.2 ps
+Flat                        106,516       66,510       +821.1 ps        +449.3 ps
+==========================  ============  ===========  ===============  ==============
+
+The hierarchical figures are from
+``make synth UNIT=vb_csr HIERARCHY=1 PARAMS="NUM_QUEUES=64"`` and the flat ones
+from ``make synth UNIT=vb_csr PARAMS="NUM_QUEUES=64"``, at the slow corner and
+1,875 ps. With the hierarchy kept, a queue is now 1,029 to 1,062 cells (1,312
+to 1,400 before), of them 218 flip-flops, and it has 21 clock gates besides.
+The rest holds the next-state logic of the doorbells and of the coalescing
+count and timer, the read select and the write decode. The top is 6,003 cells
+(33,725 before), mostly the selection of one of 64 queue words and the
+steering of the completion counts and tenant reset states. A tenant is 203
+cells (397) with 9 clock gates, the error log 1,791 (2,747) with 16, and the
+AXI4-Lite slave 429. The unit holds 15,532 flip-flops and 1,504 clock gates,
+and 15,528 flip-flops flat (15,400 before).
+The synthesis step of ``make pnr`` (122,439 cells before the change) has not
+been run again.
 
 The rest is state that the interface needs. The ring bases are the largest
 part, 7,168 flip-flops at 64 queues. vb_desc reads one base at a time, by
@@ -240,7 +344,10 @@ offer or unfetched descriptors on its ring). vb_sched drives ``o_grant``
 (grant_t: queue, pipe, whether a read tag is taken, tag, landing slot, cache
 entry) for one cycle per grant. After a grant to queue ``q`` in cycle ``t``,
 ``o_offer[q].valid`` is low in cycles ``t+1`` and ``t+2`` at least, and the
-scheduler never grants ``q`` from an offer it sampled before ``t+3``.
+scheduler never grants ``q`` from an offer it sampled before ``t+3``. The
+scheduler selects from offers it registered in the cycle before, so an offer
+first valid in cycle ``v`` is granted in ``v+2`` at the earliest, and a queue
+is granted at most once in five cycles.
 
 In cycle ``t+1`` vb_desc broadcasts the chunk (``o_chunk_valid``, ``o_chunk``
 as chunk_t, and ``o_chunk_params`` as job_params_t, valid when
@@ -735,10 +842,14 @@ TENANT_ENTRIES_MAX       80      entries one tenant may hold
 
 A tenant that holds at least TENANT_ENTRIES_KEPT entries while the shared
 entries are used up, or that holds TENANT_ENTRIES_MAX, is left out of both the
-writing and the no-write pick of the take. The limits are registered from the
-next counts, so every pick sees the one before it. The counted records never
-exceed the 160 entries, so a record that reaches the in-order held FIFO always
-finds a free entry and never stops the records of another tenant behind it.
+writing and the no-write pick of the take. The three terms of the limit (at
+TENANT_ENTRIES_KEPT, at TENANT_ENTRIES_MAX, shared entries used up) are
+registered from the next counts, so every pick sees the one before it. Each
+term is formed for both outcomes of the queue stage, and the taken tenant only
+selects between them, which keeps the counters off the path through the pick.
+The counted records never exceed the 160 entries, so a record that reaches the
+in-order held FIFO always finds a free entry and never stops the records of
+another tenant behind it.
 A tenant whose chunks wait for a slow response holds at most half the table,
 and the other half is left to the other tenants. Every tenant keeps its four
 entries even when several tenants wait at once, so its retirement never stops,
@@ -853,7 +964,10 @@ zero). A turn starts with one quantum on top of the deficit carried from the
 last turn, at most two quanta in all, and lasts while the deficit is positive,
 so it ends at most one chunk below zero. A round ends when no eligible client
 may start or continue a turn. A holder between two offers keeps its turn for up
-to 8 blocked cycles.
+to 8 blocked cycles, counted from its grant. The first three of them are the
+offer hazard after the grant, and an offer is selected a cycle after it is
+sampled, so the holder keeps its turn when its next offer is back by the
+eighth cycle after the grant.
 
 Clients are picked in this order at each level:
 
@@ -924,11 +1038,95 @@ the 512-byte budget), which is the floor the credit registers are sized and
 asserted for.
 
 vb_sched_count keeps the read tags, buffer slots and chunks each tenant holds.
-The cap room flags the picks read are registered from the next counts, so the
-count adders and the compares with the caps stay out of the pick path. The
-flags are computed with the caps of the cycle before. A tenant whose
-CAP_READ_TAGS or CAP_BUF_BYTES has just changed has no room for that cycle,
-so a grant never passes a cap that was lowered.
+The cap room flags are registered from the next counts, so the count adders
+and the compares with the caps stay out of the pick path. The flags are
+computed with the caps of the cycle before. A tenant whose CAP_READ_TAGS or
+CAP_BUF_BYTES has just changed has no room for that cycle, so a grant never
+passes a cap that was lowered.
+
+The scheduler has a readiness stage ahead of its select and commit stages.
+At the end of every cycle it registers, for every queue, whether the queue is
+enabled and not discarded, offers a chunk and has room under its tenant's
+caps, together with the offer's first chunk and zero length flags, the pipe
+the queue would take and the queue's tenant. The inline client's offer and
+room are registered in the same way. The select in the next cycle masks this
+snapshot with the offer hazard and the pin retry and with the landing slot
+and read tag of each queue's pipe in its own cycle, and runs the picks on it.
+It takes the picked chunk's length, key slot, pipe and weights from the
+inputs of its own cycle. The commit checks the offer, enable, discard, caps
+and room again in its cycle, so a change after the snapshot costs a
+candidate and never passes a cap.
+
+The landing slots and read tags are left out of the snapshot because the
+unit fairness runs, in which slots are scarce, moved the share of a queue
+inside its tenant to 5.47% off in a window (against 5%) when the select read
+the room of the cycle before, and to 3.39% when it read the room of its own
+cycle (3.76% before the readiness stage).
+
+The backlog input is not part of the snapshot, because an offer implies a
+backlog (asserted). It is read in its own cycle by the credit units, the
+round holds and ends and the express rule's record of running out of work.
+
+The snapshot adds one cycle to the offer hazard. A grant in cycle ``g`` keeps
+its queue out of the selects of ``g`` to ``g+3``, because the snapshot taken
+in ``g+2`` may show the granted chunk again. The inline client has the same
+window.
+
+Caps seen in the snapshot are one cycle older than those of the commit. The
+commit therefore also needs the tenant's caps unchanged in the cycle before
+(``o_cap_settled`` of vb_sched_count), so a tenant gets no grant in the
+cycle its CAP_READ_TAGS or CAP_BUF_BYTES changes value and in the two cycles
+after it.
+
+With its hierarchy kept, vb_sched misses 1,875 ps by 65.7 ps at 8 queues and
+one pipe (336.5 ps before the readiness stage) and by 434.8 ps at 64 queues
+and two pipes (714.0 ps before), with every input 375 ps into the cycle
+(``make synth UNIT=vb_sched HIERARCHY=1``, with
+``PARAMS="NUM_QUEUES=8 NUM_PIPES=1"`` for the smaller build). Both worst
+paths start at ``i_land_avail``, the room read in the select cycle. At 8
+queues the path runs through both picks and the tenant round end into the
+queue credit. At 64 queues it runs through both picks and the mux of the
+picked chunk into ``cand_slot_r``, and the room bit takes about 540 ps from
+the input to the eligibility of the 64 queues, most of it in a chain of
+buffers. With the room in the snapshot as well, and before vb_sched_count
+formed its counts ahead of the grant, the 8-queue build met the clock by
+36.2 ps, at the cost of the fairness result above.
+
+The backlog now reaches only the credit, hold and round end logic. The paths
+from ``i_backlog`` meet the clock by 596.2 ps at 8 queues and 474.1 ps at 64
+queues with the same input delay (37.5 ps and -280.8 ps before), so the
+backlog may arrive that much later in a whole build. These figures are from
+OpenSTA on the netlists of the two runs above with the paths taken from
+``i_backlog``.
+
+Each pick (one per tenant over its queues, and one over the 17 level-one
+clients) lists every class in rank order, lowest rank first, and finds the
+first client of the first nonempty rank with one lowest-set-bit search per
+class. The search is a prefix OR in log2 stages. The picks were checked
+against the earlier form, which scanned the seven ranks in series, by a SAT
+proof of the two netlists at 5, 8, 17 and 64 clients.
+
+vb_sched takes from the register block only the fields it uses, as packed
+arrays:
+
+==========================  =================================  ==============================
+Port                        Width                              Use
+==========================  =================================  ==============================
+i_queue_enable              NUM_QUEUES                         queue live with i_queue_discard
+i_queue_tenant              NUM_QUEUES by 4                    membership of the picks
+i_queue_weight              NUM_QUEUES by 8                    level-two quantum
+i_tenant_weight             16 by 8                            level-one quantum
+i_tenant_cap_read_tags      16 by CAP_TAGS_W                   read tag room
+i_tenant_cap_buf_bytes      16 by BUF_BYTES_W                  buffer room
+i_retire_queue,             queue and tenant of a retirement   chunks in flight
+i_retire_tenant
+==========================  =================================  ==============================
+
+With the whole queue_cfg_t and tenant_cfg_t arrays and retire_t, vb_sched had
+14,280 pins in the default build (64 queues, two pipes) and 2,723 at 8 queues
+and one pipe. With the fields it has 3,099 and 1,006. The counts are the
+port bits of vb_sched after read_slang and hierarchy in Yosys, without
+synthesis.
 
 Mode unit
 ---------

@@ -9,7 +9,8 @@ space, the write engine's pipelined take and slot matching and the
 scheduler's registered room flags, made after their RTL was written, which
 found no fault in the inline port. A review of the rule that cuts no chunk
 of a queue whose destination request is parked found no fault. Rows W1 and W2 come from a review of the
-write flight budget of the take, made before its RTL. Each finding below was worked as a concrete case
+write flight budget of the take, made before its RTL. Rows P1 to P3 come from a review of the scheduler's
+registered readiness stage, made before its RTL. Each finding below was worked as a concrete case
 and the plan was changed. The last column names the test or run that covers
 the case, or says that none does yet.
 
@@ -246,8 +247,8 @@ Findings
      - corruption
      - The pin request and the tweak read of an inline part carry the tenant
        latched at sector admission, never the live INLINE_CFG value.
-     - the inline case of tb_key_stale_tweak, specified with the test and not
-       yet in the suite.
+     - the inline sequence of tb_key_stale_tweak (seeds 1 to 3, small
+       build).
    * - K3
      - A refused tweak read or cache entry reaches the stream's request
        terms but not the skip of the issue stage. The chunk issues its blocks
@@ -270,8 +271,8 @@ Findings
      - key store unit test of the settle step, mode unit test that the tenant
        of every tweak key read is busy, the keystore proof (no slot written
        while a tweak request names it) and the ownership proof (no tweak read
-       of an ended chunk is refused). tb_key_stale_tweak is specified and not
-       yet in the suite.
+       of an ended chunk is refused), and tb_key_stale_tweak (seeds 1 to 3,
+       small build).
    * - K5
      - A read granted in the last cycle before a FREE's zero step is checked
        against the zero step and refused, while the plan said the old owner
@@ -288,8 +289,7 @@ Findings
      - minor
      - The sequences return the queue to its tenant and free the slot
        before loading it again.
-     - tb_key_stale_tweak as specified in the verification plan, not yet in
-       the suite.
+     - tb_key_stale_tweak (seeds 1 to 3, small build).
    * - K7
      - The error flag of a key read is not qualified by the data valid or by
        reset, so it stays high after a refused read.
@@ -370,3 +370,40 @@ Findings
      - Assertions a_flight_counted and a_flight_no_underflow of
        vb_dma_wr_take in every top-level test. No test measures fairness
        beside slow SGL tables.
+   * - P1
+     - A tenant's CAP_BUF_BYTES is lowered while its only queue offers a
+       chunk with room under both caps. The snapshot taken in the cycle
+       before the new value shows room, the select of the first cycle with
+       the new value picks the queue, and the commit of the next cycle passes
+       with the room flags of the new cap. The interface allows no grant in
+       that cycle.
+     - minor
+     - The commit also needs the tenant's caps unchanged in the cycle before
+       (``o_cap_settled`` of vb_sched_count), so no grant falls in the cycle
+       of the change or in the two after it. The interface names the three
+       cycles.
+     - Assertion a_cap_change_quiet of vb_sched in the unit testbench (caps
+       scenarios, caps changed in 0.2% of the cycles) and in every top-level
+       test.
+   * - P2
+     - With the round hold of two cycles in the scheduler harnesses, a holder
+       granted in cycle ``g`` sits out ``g+1`` to ``g+3`` behind the longer
+       offer hazard, its hold runs out in ``g+3`` and every turn ends after
+       one grant, so the share proof no longer reaches turns of several
+       grants.
+     - minor
+     - The four scheduler harnesses run with a round hold of three cycles,
+       which keeps today's margin over the hazard. The shipped hold of eight
+       cycles now covers a next offer back by ``g+8``, as the architecture
+       states.
+     - sched_share and sched at ``ROUND_HOLD_CYCLES=3``.
+   * - P3
+     - A queue is disabled once its six descriptors have been read. The plan,
+       like the tree before it, takes the queue's enable into the readiness
+       and the commit, so the fetched jobs get no further grant, the queue
+       never becomes idle and the recovery of a queue stopped by a
+       completion write error, which disables it, hangs as well.
+     - hang
+     - vb_sched takes no enable, because a queue without fetched jobs offers
+       nothing and the interface lets fetched jobs run to their end.
+     - tb_queue_disable and tb_queue_error_disable at seeds 1 and 2.

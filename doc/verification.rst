@@ -335,32 +335,36 @@ Tweak key reads of dropped jobs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``tb_key_stale_tweak`` (case ``key_stale_tweak``, small build, so every job and
-tweak read is on pipe 0) frees and reloads a slot while a dropped job of its old
-owner may still have tweak key reads outstanding. It forces no internal net.
-Whether a read is in flight at the drop depends on timing, so the test checks
-the outcome that the interface requires in either case. The memory answers
-after 20 to 50 cycles for the whole test, without stalls. Slot 5 is loaded
-for tenant 1 and slot 6 for tenant 2, and queues 0, 1 and 2 belong to tenants
-1, 2 and 3.
+tweak read is on pipe 0, seeds 1 to 3) frees and reloads a slot while a
+dropped job of its old owner may still have tweak key reads outstanding. It
+forces no internal net. Whether a read is in flight at the drop depends on
+timing, so the test checks the outcome that the interface requires in either
+case. The memory answers after 20 to 50 cycles for the whole test, without
+stalls. Slot 5 is loaded for tenant 1 and slot 6 for tenant 2, and queues 0,
+1 and 2 belong to tenants 1, 2 and 3. The case file holds this setup, and the
+script ``key_stale_tweak.py`` beside it writes the sequences with the
+generator's steps, so every expected value comes from the model.
 
 Sequence A, tenant reset:
 
-#. Ring queue 0 with four XTS encryptions of 4 KiB on slot 5, data unit 512
-   bytes. Wait for the first payload read of queue 0 (an AR with ID 0 to 63),
-   then 30 cycles.
-#. Write RESET of tenant 1, then FREE slot 5 at once. Wait for TRESET_DONE[1],
-   then poll KEY_STATUS until it is not busy. The result must be OK.
+#. Ring queue 0 with four XTS jobs of 4 KiB on slot 5, data unit 512 bytes,
+   each an encryption or a decryption at random. Wait 80 to 160 cycles after
+   the doorbell, drawn per seed.
+#. Write RESET of tenant 1, then FREE slot 5 at once. Poll TRESET_DONE[1],
+   then poll KEY_STATUS until it is not busy. The result must be OK and the
+   slot empty.
 #. LOAD slot 5 for tenant 2 with new keys. SLOT_STATE of slot 5 must read
-   valid with owner 2.
-#. Set queue 0 to tenant 2 and enable it. Ring one XTS job on slot 5 on queue
-   0 and one on queue 1.
+   valid with owner 2. Clear TRESET_DONE[1] and TENANT_RESET_DONE.
+#. Set queue 0 to tenant 2 and enable it on new rings. Ring one XTS job on
+   slot 5 on queue 0 and one on queue 1.
 
 Sequence B, read error, after A:
 
 #. LOAD slot 7 for tenant 1. Disable queue 0, wait until it is idle, write
-   TENANT = 1 and enable it.
-#. Ring queue 0 with one XTS job of 4 KiB on slot 7 whose first source read
-   is answered with SLVERR, and write FREE of slot 7 right after the doorbell.
+   TENANT = 1 and enable it on new rings.
+#. Ring queue 0 with one XTS job of 4 KiB on slot 7 whose first source beat
+   is answered with SLVERR. Poll SQ_HEAD until the descriptor has been read
+   and write FREE of slot 7 at once.
 #. Wait for the completion, then poll KEY_STATUS until it is not busy (result
    OK) and LOAD slot 7 for tenant 3 with new keys.
 #. Ring queue 2 with one XTS job on slot 7.
@@ -368,31 +372,70 @@ Sequence B, read error, after A:
 Sequence C, same-tenant reload, after B:
 
 #. FREE slot 5 (owner 2), result OK. LOAD slot 5 for tenant 1.
-#. Run step 1 and 2 of sequence A again with queue 0, then LOAD slot 5 for
+#. Run steps 1 and 2 of sequence A again with queue 0, then LOAD slot 5 for
    tenant 1 with new keys.
-#. Enable queue 0 and ring one XTS job on slot 5.
+#. Enable queue 0 on new rings and ring one XTS job on slot 5.
+
+Sequence D, inline tenant, after C:
+
+#. With the port idle, set INLINE_CFG to tenant 1. Queue one 4 KiB sector on
+   slot 5.
+#. After 60 cycles hold the input for 5,000 cycles, so the sector is cut in
+   the middle of its input. INLINE_STATUS must read busy. Set INLINE_CFG to
+   tenant 2.
+#. Drain the port. INLINE_STATUS must read idle.
 
 Expected:
 
 * LOG_STATUS counts no entry at the end, so no ``KEY_REFUSED`` is logged.
-* Tenant 1's jobs of A and C write no completion, and TRESET_DONE[1] is set
-  after each reset.
-* Queue 0 in B gets exactly one completion, with READ_SLVERR.
+* Tenant 1's jobs of A and C write no completion (their ring entries still
+  hold zeros), TRESET_DONE[1] is set after each reset, and queue 0 then reads
+  disabled and idle with its four pointers at zero.
+* Queue 0 in B gets exactly one completion, with READ_SLVERR or KEY_ERROR.
 * Every other job completes with OK, and its destination equals the model's
   XTS result under the keys loaded last for its slot.
+* No whole 16-byte block of the destination of B's job equals its source
+  under the new data key with the old tweak key, the old data key with the
+  new tweak key, or both new keys.
+* The sector of D leaves with status OK and the model's data under the keys
+  of tenant 1's slot 5.
 * No assertion fires.
 
-The tree holds no case file ``key_stale_tweak`` and ``dv/tb/test.mk`` runs no
-such test, so the sequences above are not run as written. ``tb_tweak_window``
-runs the drops of sequences A and B (a tenant reset and a payload read error,
-and an abort as well) with the reload for another tenant on the default build.
-Sequence C, the same-tenant reload, and the small build are not run.
+The old completion ring of each queue that was moved answers SLVERR and the
+destinations of the dropped jobs are overwritten once the drop is seen done,
+so a late completion of a dropped job is logged and fails the log count, and
+a late payload write fails the byte compare.
+
+Three points differ from the first version of these sequences. The testbench
+has no command that waits for an AR, so the reset of A and C follows the
+doorbell after the drawn wait, which lies around the first payload read (the
+four descriptors of A were read 78 cycles after the doorbell at seed 1). A 4
+KiB job needs its descriptor read, 128 read beats and its writes, more than 230
+cycles, before it can complete, so no job of tenant 1 has a completion by then,
+and the checks above stay valid for every wait. Polling SQ_HEAD for the four
+descriptors instead took up to 263 cycles, because a ring of 4 KiB jobs fetches
+only one or two jobs ahead, which leaves too little margin. The first version
+wrote the FREE of B right after the doorbell and expected READ_SLVERR. The
+descriptor read then takes 20 to 50 cycles, so the job is admitted after the
+FREE and the interface requires KEY_ERROR, with no source read at all. The FREE
+is therefore written once the descriptor has been read, where the job has
+usually been admitted and runs into its read error. Since the interface leaves
+free which of the two outcomes a job fetched while the FREE is written meets,
+the test accepts either status. The rings of queue 0 move after every drop,
+which the first version did not ask for, so that a late completion is seen.
+
+``tb_key_stale_tweak_s1`` to ``tb_key_stale_tweak_s3`` pass (``make test``),
+in 8,224, 8,609 and 8,525 cycles, of which 5,000 are the held inline input. A copy of each program
+that accepts only READ_SLVERR for B also passes, so at these seeds the job of B
+was admitted before the FREE and ended by its read error. The test cannot see
+whether a tweak key read was outstanding at a drop. A copy that expects a
+nonzero entry for one dropped job and one that expects KEY_ERROR for B fail,
+so those checks do compare. Outside the suite, seeds 4 to 10 pass on the
+small build, a copy of the case on the default build passes at seeds 1 and 2,
+and one on the ``min`` build passes at seed 1.
 
 The refused read itself cannot be made at the ports, so it is tested in the
-unit testbenches of the key store and the mode unit and by the proofs. The
-inline port adds one case: INLINE_CFG names another tenant while a sector on
-a slot of the first tenant is in the engine. The sector must complete with
-status OK and the model's data, and no ``KEY_REFUSED`` entry is logged.
+unit testbenches of the key store and the mode unit and by the proofs.
 
 Output
 ~~~~~~
@@ -800,6 +843,34 @@ payload write, so two jobs granted at the same time can complete up to about
 therefore start 1,000 cycles after queue 63's last completion.
 ``tb_queues64_one_pipe_s1`` passes this check in a coverage build.
 
+``tb_queue_disable`` (case ``queue_disable`` with its script, small build,
+seeds 1 and 2) rings six jobs of 256 to 2,048 bytes on each of queues 0 and 1
+of one tenant and writes CTRL of queue 0 to 0 once its SQ_HEAD shows all six
+descriptors read. By the queue registers section of the interface
+specification the six jobs must still run to their end and write their
+completions. Both queues are then polled for six completions, queue 0 must
+read idle and disabled, and it is enabled again with its pointers at zero.
+The case runs three such rounds, and every destination and completion entry
+is compared with the model at the end.
+
+Both seeds pass with the scheduler granting the fetched jobs of a disabled
+queue. The runs of seed 1 of the same program on the default and ``min``
+builds were not repeated on that tree. Every seed of ``tb_key_stale_tweak``
+passes on the tree with the scheduler's registered readiness stage
+(``make test``).
+
+``tb_queue_error_disable`` (case ``queue_error_disable`` with its script,
+small build, seeds 1 and 2) answers SLVERR on the 32-byte beat that holds the
+first two completion entries of queue 0, so the completion of its first job
+fails while more of its six jobs of 2 to 4 KiB are fetched. The queue is then
+recovered as the interface specification says: CTRL is written 0, the queue
+must read idle once its fetched jobs have ended, and it is enabled again on
+new rings for three more jobs. The jobs fetched before the error run to their
+end without completions, and which of them were fetched depends on timing, so
+the model lets every job rung before the error write its destination and
+checks that each destination holds either its old bytes or the job's output.
+Both seeds pass.
+
 Random stress
 ~~~~~~~~~~~~~
 
@@ -877,7 +948,44 @@ Cases                                                 Seeds
 ``stress_mix``, ``stress_bursts``                     2 and 3
 ====================================================  ==================
 
-``stress_mix`` and ``stress_bursts`` at seeds 4 and 5 were not run.
+On the tree that added ``tb_key_stale_tweak`` the seeds below were run the
+same way, on a machine at a load of 15 to 25 on 8 cores, with a wall-time
+limit of 2,400 s instead of the 900 s of ``make test``. Every run passed.
+
+==========================  =================  =============
+Test                        Simulated cycles   Wall time
+==========================  =================  =============
+``tb_stress_mix_s4``        479,911            about 1,100 s
+``tb_stress_mix_s5``        441,985            622 s
+``tb_stress_mix_s6``        487,920            1,342 s
+``tb_stress_mix_s7``        451,995            717 s
+``tb_stress_bursts_s4``     340,062            559 s
+``tb_stress_bursts_s5``     257,861            561 s
+``tb_stress_bursts_s6``     343,723            825 s
+``tb_stress_bursts_s7``     343,683            770 s
+``tb_stress_events_s6``     213,123            349 s
+``tb_stress_events_s7``     94,444             246 s
+==========================  =================  =============
+
+The first run of ``tb_stress_mix_s4`` was stopped by a limit of 900 s before
+its end. Its rerun with ``+trace``, which does not change the simulation,
+passed. ``tb_stress_mix_s4`` and ``tb_stress_mix_s6`` therefore need more than
+the 900 s that ``make test`` allows on a machine this loaded.
+
+The directed error and reset cases ran at a second seed on the same tree, and
+every run passed: ``abort_stress`` at seed 6, ``treset_stress`` at seed 3, and
+``errors_basic``, ``queue_errors``, ``reset_idle``, ``reset_key_first``,
+``treset_key_first``, ``treset_cbc``, ``treset_keys``,
+``treset_writes_500ns``, ``key_busy``, ``key_rewrite``, ``corners``,
+``inline_error_order``, ``inline_treset_errors``, ``inline_treset`` and
+``inline_free`` at seed 2. No new seed failed, so none was added to the
+suite.
+
+On the ``min`` build every program of the suite that runs there passed at a
+further seed: ``treset_min``, ``abort_min``, ``reset_idle_min``,
+``smoke_regs_min``, ``reset_traffic_min``, ``inline_min`` and
+``inline_smoke`` at seed 2, and ``key_free_min``, ``ecb_one``, ``treset_min``
+and ``abort_min`` at seed 3.
 
 Inline port
 ~~~~~~~~~~~
@@ -1074,23 +1182,23 @@ M005   vb_keycache.sv:329            fill flag cleared to set        killed by s
 M006   vb_keystore.sv:427            drain count step 1 to 0         equivalent, ``M006.sby``
 M007   vb_keystore.sv:518            admission check AND to OR       killed by keystore_k16_s1
 M008   vb_keystore.sv:371            inline busy term dropped        killed by keystore_k16_s1
-M009   vb_csr_log.sv:44              reset condition inverted        killed by csr_q64_s1
-M010   vb_csr_queue.sv:152           timer stop to start             killed by csr_q64_s1
+M009   vb_csr_log.sv:45              reset condition inverted        killed by csr_q64_s1
+M010   vb_csr_queue.sv:264           timer stop to start             killed by csr_q64_s1
 M011   vb_err.sv:197                 log valid OR to AND             killed by err_q64_s1
 M012   vb_dma_free_list.sv:102       push count plus to minus        killed by dma_p2_mixed_s1
 M013   vb_dma_records.sv:93          oldest term dropped             killed by dma_p2_mixed_s1
 M014   vb_dma_ram_fifo.sv:68         in-flight test inverted         killed by dma_p2_mixed_s1
 M015   vb_dma_free_list.sv:77        base offset plus to minus       equivalent, ``M015.eqy``
-M016   vb_dma_wr_ctrl.sv:407         response hit AND to OR          killed by dma_p2_mixed_s1
+M016   vb_dma_wr_ctrl.sv:417         response hit AND to OR          killed by dma_p2_mixed_s1
 M017   vb_mode_post.sv:119           write valid cleared to set      killed by mode_mixed_s1
 M018   vb_mode.sv:387                tenant compare == to !=         killed by mode_mixed_s1
 M021   vb_mode_dispatch.sv:363       slot merge OR to AND            killed by mode_mixed_s1
 M022   vb_desc_jobs.sv:251           release test inverted           killed by desc_smoke_s1
-M023   vb_desc.sv:262                discard settle test inverted    killed by desc_smoke_s1
+M023   vb_desc.sv:269                discard settle test inverted    killed by desc_smoke_s1
 M024   vb_sched_credit.sv:130        ample flag on clear 0 to 1      killed by sched_q64_legal_s1
 M025   vb_desc_admit.sv:73           GCM compare == to !=            killed by desc_smoke_s1
-M026   vb_desc_fetch.sv:275          normal claim term dropped       killed by desc_smoke_s1
-M027   vb_desc_fetch.sv:194          no-cap compare == to !=         killed by desc_smoke_s1
+M026   vb_desc_fetch.sv:279          normal claim term dropped       killed by desc_smoke_s1
+M027   vb_desc_fetch.sv:198          no-cap compare == to !=         killed by desc_smoke_s1
 M028   vb_desc_ctrl_rd.sv:296        retire compare != to ==         killed by desc_smoke_s1
 M029   vb_desc_store.sv:51           free half inversion dropped     killed by desc_smoke_s1
 M030   vb_desc_jobs.sv:184           push select reset 0 to 1        killed by desc_smoke_s1
@@ -1104,7 +1212,7 @@ M038   vb_mode_tweak.sv:146          engine busy != to ==            killed by m
 M039   vb_inline_land.sv:65          free part test inverted         killed by inline_s1
 M040   vb_inline.sv:205              no-cap compare == to !=         killed by inline_s1
 M041   vb_inline.sv:202              frame error != to ==            killed by inline_s1
-M042   vb_top.sv:631                 read owner inversion dropped    killed by tb_ecb_one_s1
+M042   vb_top.sv:671                 read owner inversion dropped    killed by tb_ecb_one_s1
 =====  ============================  ==============================  ====================================
 
 ``M006.sby`` holds ``vb_keystore`` at 4 key slots and two pipes. Besides the
@@ -1152,6 +1260,13 @@ min 39 s with a layout running beside it. M042 survived
 its first test, tb_inline_smoke_s1, which runs no host job and so never reads a
 landing slot through the data mover. Its row now names tb_ecb_one_s1, a host
 job on the same min build, which ``make mutants IDS=M042`` ran afterwards.
+
+When the units were given their configuration fields instead of the whole
+arrays, M016, M023, M026, M027 and M042 moved to the lines in the table, and
+M027 and M040 were rewritten on the per-tenant job cap port with the same
+fault. M027 and M040 were then applied to a copy of the tree and killed by
+desc_smoke_s1 and inline_s1. The rows that only moved have not been run on
+their new lines.
 
 Formal proofs
 -------------
@@ -1231,9 +1346,10 @@ answer, so only the record keeps the slot's owner from changing under them.
 
 The scheduler harness puts queues 0 and 1 in tenant 0 and queue 2 in tenant
 1, so requests collide at both levels of the round robin. Every weight is
-one, the pin retry period and the round hold are two cycles each, and the
-round-key cache may refuse the pins of queues 1 and 2 in any cycle. The
-results in the table are for the scheduler with the express rule.
+one, the pin retry period is two cycles and the round hold three, as long
+as the offer hazard after a grant, and the round-key cache may refuse the
+pins of queues 1 and 2 in any cycle. The results in the table are for the
+scheduler with the express rule.
 
 The invariants of ``sched_safety`` keep every deficit above -768 bytes and
 the express bytes of a tenant in a round at 512 or less. A queue with an
