@@ -1532,7 +1532,8 @@ only ``gls-reset``, so the two targets tell a reset fault from X pessimism,
 and ``gls-proof`` settles such a case for the take.
 
 Each simulation check was made to fail on a copy of the small build's
-netlist with one fault put in by hand, run in a build folder of its own with
+netlist of the tree before the take, dispatcher and scheduler changes with
+one fault put in by hand, run in a build folder of its own with
 ``GLS_INLINED=1`` so that the copy was not written over. With bit 8 of the
 read data of the host port's AXI-Lite slave inverted, ``gls-sim`` failed at
 the first register read (``56420000`` for ``56420100``). With the flip-flop of

@@ -152,7 +152,7 @@ Figures at 533 MHz. Each row names the target that measured it.
 | Small whole build as gates, top-level program `smoke_regs_small` in Verilator | passes | one top-level test passes | `make gls-sim` |
 | Small whole build as gates in Icarus, from X through reset | all 26 control outputs known in each of the 64 cycles after reset, met | every control output known | `make gls-reset` |
 | Small whole build as gates in Icarus, from random starts, seeds 1 to 8 | all 26 control outputs known, and the same outputs at every seed | | `make gls-random` |
-| Write engine take of the small build, mapped cells: registers its RTL resets | 875 bits 0 one cycle after reset from any state, not all known from X | every reset register cleared | `make gls-proof` |
+| Write engine take of the small build, mapped cells: registers its RTL resets | 1,010 bits 0 one cycle after reset from any state, not all known from X | every reset register cleared | `make gls-proof` |
 | Layouts of vb_sm4_round, vb_sm4_iter and vb_err, both corners | no negative slack, DRC 0, no unrouted net (table under Layout) | no violation | `make pnr UNIT=...`, `make pnr-report` |
 | Key store proof, 4 slots: no slot written while a job or a tweak request references it, key material only for the slot's owner | unbounded (abc pdr), passes | | `make formal` |
 | Ownership proof, round-key cache and pipe, 2, 4 and 8 entries, with cache fills and tweak key reads for the slot's owner, host chunks and the parts of two inline sector records | k-induction at depth 3, passes | | `make formal` |
@@ -426,21 +426,23 @@ As instances the cells took Verilator about 20 kB each and Icarus about
 form and its measurements.
 
 The figures are from one run of `make gls` with `GLS_NETLIST` set to the
-netlist of the current tree (686,253 cells, of which 102,208 flip-flops, 132
+netlist of the current tree (682,922 cells, of which 102,325 flip-flops, 460
 clock gates and 58 RAM macros) and `JOBS=2`, which took 17 minutes on a
 machine shared with other synthesis and layout runs. Peak memory is that of
 the largest process of each step, and `times.txt` in the gate-level build
-folder lists every step.
+folder lists every step. The netlist of the tree before the take, dispatcher
+and scheduler changes (686,253 cells) passed the same five targets in a run
+of the same length, with 875 register bits in the proof.
 
 | Check | Result | Time | Peak memory | Measured by |
 |---|---|---|---|---|
-| Cells written as assignments, replaced cell types proved equal to their liberty functions | 583,778 cells replaced for Icarus and 685,986 for Verilator, all 70 cell types proved | 5 s for each netlist, 2 s for the proof | 15 MB, 94 MB for the proof | `make gls-inline` |
-| Top-level program `smoke_regs_small` in Verilator | passes, 686 cycles | verilating 376 s, C++ 172 s (275 s of CPU time), run 2 s | 5.4 GB verilating, 1.5 GB C++, 47 MB run | `make gls-sim` |
-| Control outputs after a reset from X, Icarus | all 26 known in each of the 64 cycles after reset | compile 47 s, run 28 s | 4.7 GB compile, 1.5 GB run | `make gls-reset` |
-| Control outputs after a reset from random starts, seeds 1 to 8, Icarus | all 26 known, every seed the same outputs as seed 1 and as the run from X | compile 37 s, 26 to 32 s per seed | 4.4 GB compile, 1.6 GB run | `make gls-random` |
-| Registers that the RTL of the write engine take resets, mapped cells | all 875 bits 0 one cycle after reset from any state and with any inputs, not every bit known from X | 99 s | 6.2 GB | `make gls-proof` |
+| Cells written as assignments, replaced cell types proved equal to their liberty functions | 580,001 cells replaced for Icarus and 682,326 for Verilator, all 70 cell types proved | 5 s for each netlist, 2 s for the proof | 15 MB, 93 MB for the proof | `make gls-inline` |
+| Top-level program `smoke_regs_small` in Verilator | passes, 686 cycles | verilating 393 s, C++ 195 s (327 s of CPU time), run 3 s | 5.3 GB verilating, 1.3 GB C++, 47 MB run | `make gls-sim` |
+| Control outputs after a reset from X, Icarus | all 26 known in each of the 64 cycles after reset | compile 43 s, run 27 s | 4.7 GB compile, 1.5 GB run | `make gls-reset` |
+| Control outputs after a reset from random starts, seeds 1 to 8, Icarus | all 26 known, every seed the same outputs as seed 1 and as the run from X | compile 32 s, 26 to 28 s per seed | 4.4 GB compile, 1.6 GB run | `make gls-random` |
+| Registers that the RTL of the write engine take resets, mapped cells | all 1,010 bits 0 one cycle after reset from any state and with any inputs, not every bit known from X | 106 s | 6.1 GB | `make gls-proof` |
 
-On the previous netlist of the small build the X check failed. `o_m_awvalid`,
+On an earlier netlist of the small build the X check failed. `o_m_awvalid`,
 `o_m_wvalid` and `o_m_arvalid` were unknown from the ninth cycle after reset,
 starting from bits of the per-tenant deficits of the take (`deficit_r`), whose
 mapped reset logic fed an AO32 cell with both a register's output and its
@@ -449,8 +451,8 @@ so that failure was X pessimism. In the current netlist the proof still finds
 bits of the take that are not known from X, but no unknown value reaches a
 control output in the Icarus run.
 
-Each simulation check failed as expected on a copy of this netlist with one
-fault put in by hand (an inverted read data bit for `make gls-sim`, a
+Each simulation check failed as expected on a copy of the earlier netlist
+with one fault put in by hand (an inverted read data bit for `make gls-sim`, a
 register of the host port that reset leaves unset for the Icarus checks), as
 described in `doc/verification.rst`.
 
