@@ -196,6 +196,7 @@ negative slack.
 | vb_dma_wr_data, one pipe | 8,307 | +478.0 | +31.9 | +984.9 | +48.3 | 0 | 0 | 31 min | pass |
 | vb_mode_post | 2,391 | +929.7 | +12.9 | +1,076.3 | +41.8 | 0 | 0 | 15 min | pass |
 | vb_dma_out_buf, first run | 4,192 | | | | | | | 10 min | stopped in clock tree synthesis at the hold buffer limit, fail |
+| vb_dma_out_buf, hold buffer limit lifted | 4,192 | +777.8 | +12.4 | +1,021.5 | +0.9 | 0 | 0 | 26 min | pass |
 
 Each row is from `make pnr-report` after `make pnr UNIT=<unit>`. Slacks are in
 ps and cells are the count after synthesis. The flow time is
@@ -216,7 +217,8 @@ of its RAM macros directly, and the minimum input delay is taken from the
 ideal clock while the macros' clock comes through the tree, so every such bit
 needs a hold buffer. `syn/pnr/hold.tcl` lifts the limit in the repairs after
 the clock tree. With it the same stage inserted 1,907 buffers and left no hold
-violation.
+violation, and the run passed on the tree with the take, port, scheduler and
+register block changes, with `NUM_CORES=2` beside a CI run.
 
 The first run of vb_csr was stopped after 60 minutes of detailed routing,
 70% through the first pass with 3,335 violations and 9.6 GB resident. Global
