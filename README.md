@@ -196,7 +196,7 @@ negative slack.
 | vb_dma_wr_data, one pipe | 8,307 | +478.0 | +31.9 | +984.9 | +48.3 | 0 | 0 | 31 min | pass |
 | vb_mode_post | 2,391 | +929.7 | +12.9 | +1,076.3 | +41.8 | 0 | 0 | 15 min | pass |
 | vb_dma_out_buf, first run | 4,192 | | | | | | | 10 min | stopped in clock tree synthesis at the hold buffer limit, fail |
-| vb_dma_out_buf, hold buffer limit lifted | 4,192 | +777.8 | +12.4 | +1,021.5 | +0.9 | 0 | 0 | 26 min | pass |
+| vb_dma_out_buf, hold buffer limit lifted | 4,192 | +425.3 | +85.6 | +927.7 | +41.1 | 0 | 0 | 25 min | pass |
 
 Each row is from `make pnr-report` after `make pnr UNIT=<unit>`. Slacks are in
 ps and cells are the count after synthesis. The flow time is
