@@ -106,31 +106,31 @@ Figures at 533 MHz. Each row names the target that measured it.
 
 | Result | Figure | Requirement | Measured by |
 |---|---|---|---|
-| SM4-XTS, 16 queues, 4 KiB sectors, 500 ns reads, 4 MiB | 127.5 Gb/s | 100 Gb/s | `make coverage` (CI test run), tb_measure_xts16 |
-| ECB, 16 queues of 4 KiB jobs, 500 ns reads, 1 MiB | 115.6 Gb/s | none | `make coverage` (CI test run), tb_measure_ecb16 |
-| CBC encryption, 32 queues of 4 KiB jobs, 500 ns reads, 1 MiB | 46.3 Gb/s | none | `make coverage` (CI test run), tb_measure_cbc32 |
+| SM4-XTS, 16 queues, 4 KiB sectors, 500 ns reads, 4 MiB | 132.7 Gb/s | 100 Gb/s | `make coverage` (CI test run), tb_measure_xts16 |
+| ECB, 16 queues of 4 KiB jobs, 500 ns reads, 1 MiB | 129.0 Gb/s | none | `make coverage` (CI test run), tb_measure_ecb16 |
+| CBC encryption, 32 queues of 4 KiB jobs, 500 ns reads, 1 MiB | 49.8 Gb/s | none | `make coverage` (CI test run), tb_measure_cbc32 |
 | Inline port alone, 4 KiB sectors, no output backpressure | 12.38 bytes per cycle (77.4% of pipe 0), 52.8 Gb/s | none | `make coverage` (CI test run), tb_measure_inline |
 | Payload read bandwidth, 500 ns reads, 16 reads per pipe | 27.8 bytes per cycle | 23.5 for 100 Gb/s | `make test` (dma_p2_bw_read_s1), before this tree |
 | Payload write bandwidth, 500 ns writes, 64 write tags | 0.966 beats per cycle (30.9 bytes per cycle) | 23.5 for 100 Gb/s | `make test-dma` (dma_p2_bw_write_s1) |
-| Tenant reset duration, min build | 353 cycles | 3,000 cycles | `make coverage` (CI test run), tb_treset_min |
-| Tenant reset duration, default build, 32 queues of all 16 tenants busy, 500 ns reads and writes | 641 cycles, other tenants' output unchanged | 3,000 cycles | `make coverage` (CI test run), tb_measure_treset |
-| Tenant reset duration, default build, 64 queues of all 16 tenants busy, payload writes the bottleneck through a W channel stalled in 30% of the cycles | above 3,000 cycles, other tenants' output unchanged, missed (9,000 cycles from a copy of the program that polls longer, 13,509 before the write flight budget) | 3,000 cycles | `make test` (tb_treset_writes_s1) |
-| The same with 500 ns writes and no W stall | 371 cycles, other tenants' output unchanged | 3,000 cycles | `make test` (tb_treset_writes_500ns_s1) |
-| Bytes per tenant, weights 1:2:4:8, 16-byte jobs at weight 1, 500 ns reads and writes, over the measured span | weight 1 -40.8%, weight 2 +33.4%, weight 4 +34.4%, weight 8 -20.5%, missed | within 5% of the share in every 256 KiB window | `make coverage` (CI test run), tb_measure_fair |
-| The same with the 16-byte jobs at weight 8 | weight 8 -89.0%, weight 1 +246.7%, weight 2 +246.6%, weight 4 -7.0%, missed | within 5% in every window | `make coverage` (CI test run), tb_measure_fair_w8 |
-| Bytes written per tenant, weights 1:2:4:8, 4 KiB jobs, payload writes the bottleneck (W stalled in 30% of the cycles) | 13,291 windows, weight 1 +65.5% to +109.5%, weight 2 +71.4% to +108.7%, weight 4 +15.7% to +23.4%, weight 8 -49.1% to -37.6% (over the span -44.8%, against -52.3% before the write flight budget), missed | within 5% in every window | `make test` (tb_measure_fair_writes_s1) |
-| Inline port at weight 4 beside four tenants weighted 1, 2, 4 and 8 | the port 21.7% below its share over the span and 18.4% to 33.2% below in the windows, weight 1 +138.9%, weight 2 +125.1%, weight 4 +30.0%, weight 8 -52.8%, missed | within 5% in every window | `make coverage` (CI test run), tb_measure_inline_fair |
-| 64-byte GCM encryption from an idle queue, 63 queues of ECB and CTR, 500 ns reads and writes | 1,404 cycles at seed 1, 1,114 to 2,634 over seeds 1 to 6, missed at seeds 4 and 5 | 1,500 cycles | `make coverage` (CI test run) for seed 1, `make test` for seeds 1 to 6, tb_measure_isolation_gcm |
-| The same job beside 63 queues of XTS, of GCM and of CBC encryption | at seed 1 1,404, 1,701 and 1,011 cycles. Over seeds 1 to 6 beside XTS 1,113 to 2,634, missed at seeds 4 and 5, beside GCM 1,381 to 2,544, missed at seeds 1, 3, 4 and 6, beside CBC 988 to 1,028, met at every seed | 1,500 cycles | `make coverage` (CI test run) for seed 1, `make test` for seeds 1 to 6, tb_measure_isolation_gcm_xts, _gcm, _cbc |
-| 64-byte ECB job, then 64-byte CTR job, from an idle queue, 63 queues of ECB and CTR | 1,324 and 1,177 cycles at seed 1, 1,081 to 2,577 over seeds 1 to 6, missed at seeds 2, 4, 5 and 6 | 1,500 cycles (for GCM) | `make coverage` (CI test run) for seed 1, `make test` for seeds 1 to 6, tb_measure_isolation_ecb |
-| 64-byte ECB job, then 64-byte CTR job, from an idle queue, 63 queues of CBC encryption | 930 and 986 cycles at seed 1, 930 to 987 and 941 to 986 over seeds 1 to 6 | 1,500 cycles (for GCM) | `make coverage` (CI test run) for seed 1, `make test` for seeds 1 to 6, tb_measure_isolation_cbc |
-| 64-byte ECB job, then 64-byte CTR job, on an idle engine | 920 and 920 cycles | none | `make coverage` (CI test run), tb_measure_latency_idle |
-| Six tenants beside a tenant whose destination SGL tables answer after 5 us, against the same jobs alone | throughput -20.1% (100.3 to 80.1 Gb/s), mean completion latency +20.3%, missed | -10% and +20% | `make coverage` (CI test run), tb_measure_slow_sgl |
-| Six tenants beside a tenant whose destinations answer writes after 5 us, against the same jobs alone | throughput -8.9%, mean completion latency +8.5% | -10% and +20% | `make test` (tb_measure_slow_write_s1) |
+| Tenant reset duration, min build | 346 cycles | 3,000 cycles | `make coverage` (CI test run), tb_treset_min |
+| Tenant reset duration, default build, 32 queues of all 16 tenants busy, 500 ns reads and writes | 704 cycles, other tenants' output unchanged | 3,000 cycles | `make coverage` (CI test run), tb_measure_treset |
+| Tenant reset duration, default build, 64 queues of all 16 tenants busy, payload writes the bottleneck through a W channel stalled in 30% of the cycles | above 3,000 cycles, other tenants' output unchanged, missed (on an earlier tree 9,000 cycles from a copy of the program that polls longer, 13,509 before the write flight budget) | 3,000 cycles | `make test` (tb_treset_writes_s1) |
+| The same with 500 ns writes and no W stall | 388 cycles, other tenants' output unchanged | 3,000 cycles | `make coverage` (CI test run), tb_treset_writes_500ns |
+| Bytes per tenant, weights 1:2:4:8, 16-byte jobs at weight 1, 500 ns reads and writes, over the measured span | weight 1 -44.7%, weight 2 +35.9%, weight 4 +35.2%, weight 8 -21.0%, missed | within 5% of the share in every 256 KiB window | `make coverage` (CI test run), tb_measure_fair |
+| The same with the 16-byte jobs at weight 8 | weight 8 -89.5%, weight 1 +98.9%, weight 2 +103.8%, weight 4 +102.4%, missed | within 5% in every window | `make coverage` (CI test run), tb_measure_fair_w8 |
+| Bytes written per tenant, weights 1:2:4:8, 4 KiB jobs, payload writes the bottleneck (W stalled in 30% of the cycles) | 22,054 windows, weight 1 +34.8% to +83.1%, weight 2 +35.5% to +63.3%, weight 4 +32.9% to +39.9%, weight 8 -43.2% to -29.9% (over the span -36.3%, against -44.8% before the scheduler's readiness stage), missed | within 5% in every window | `make coverage` (CI test run), tb_measure_fair_writes |
+| Inline port at weight 4 beside four tenants weighted 1, 2, 4 and 8 | the port 35.5% below its share over the span and 25.8% to 48.1% below in the windows (21.7% over the span before the scheduler's readiness stage), weight 1 +58.0%, weight 2 +54.8%, weight 4 +48.1%, weight 8 -27.2%, missed | within 5% in every window | `make coverage` (CI test run), tb_measure_inline_fair |
+| 64-byte GCM encryption from an idle queue, 63 queues of ECB and CTR, 500 ns reads and writes | 1,079 cycles at seed 1 and 1,418 at seed 4 (1,404 and 2,634 before the scheduler's readiness stage); other seeds not run on this tree | 1,500 cycles | `make coverage` (CI test run), tb_measure_isolation_gcm |
+| The same job beside 63 queues of XTS, of GCM and of CBC encryption | beside XTS 1,079 and 1,418 cycles at seeds 1 and 4, beside GCM 1,295 and 1,268 at seeds 1 and 6, beside CBC 1,023 at seed 1; other seeds not run on this tree | 1,500 cycles | `make coverage` (CI test run), tb_measure_isolation_gcm_xts, _gcm, _cbc |
+| 64-byte ECB job, then 64-byte CTR job, from an idle queue, 63 queues of ECB and CTR | 1,063 and 1,101 cycles at seed 1, 1,321 and 1,711 at seed 4, missed at seed 4 | 1,500 cycles (for GCM) | `make coverage` (CI test run), tb_measure_isolation_ecb |
+| 64-byte ECB job, then 64-byte CTR job, from an idle queue, 63 queues of CBC encryption | 957 and 946 cycles at seed 1 | 1,500 cycles (for GCM) | `make coverage` (CI test run), tb_measure_isolation_cbc |
+| 64-byte ECB job, then 64-byte CTR job, on an idle engine | 921 and 921 cycles | none | `make coverage` (CI test run), tb_measure_latency_idle |
+| Six tenants beside a tenant whose destination SGL tables answer after 5 us, against the same jobs alone | throughput -15.7% (90.0 to 75.9 Gb/s), mean completion latency +26.4%, missed | -10% and +20% | `make coverage` (CI test run), tb_measure_slow_sgl |
+| Six tenants beside a tenant whose destinations answer writes after 5 us, against the same jobs alone | throughput +4.6%, mean completion latency +5.2% | -10% and +20% | `make coverage` (CI test run), tb_measure_slow_write |
 | XTS pipe occupancy, 16 streams of 4 KiB sectors on one pipe | 100.0% | none | `make test` (mode_xts_load_16) |
 | CBC encryption pipe occupancy, 32 and 48 streams on one pipe | 91.3% and 99.0% | none | `make test` (mode_cbc_load_32, mode_cbc_load_48) |
 | GCM encryption pipe occupancy, 32 streams of 2 KiB jobs on one pipe | 97.5% payload blocks | none | `make test` (mode_gcm_load) |
-| RTL lines and branch arms hit, all 273 tests | 99.8% of lines, 99.7% of branch arms | 90% each | `make coverage` (CI test run) |
+| RTL lines and branch arms hit, all 280 tests | 99.8% of lines, 99.7% of branch arms | 90% each | `make coverage` (CI test run) |
 | Covergroup bins hit, same run | 176 of 176 | every bin | `make coverage` (CI test run) |
 | `make lint` and `make elab` | 50 s and 1 min 43 s | lint, elab and test in 10 min | `.ci/run` |
 | `make coverage`, all tests with coverage points, 8 cores | 43 min 58 s | lint, elab and test in 10 min, missed | `.ci/run` |
@@ -458,14 +458,13 @@ testbench. Its first pass would still need about 6 GB.
 
 | Issue | Reason |
 |---|---|
-| The isolation latency target is missed at some seeds in every isolation case beside ECB, CTR, XTS and GCM load (tb_measure_isolation_gcm_gcm, tb_measure_isolation_gcm, tb_measure_isolation_gcm_xts, tb_measure_isolation_ecb) | Over seeds 1 to 6 the 64-byte GCM job beside 63 queues of GCM jobs takes 1,381 to 2,544 cycles and misses 1,500 at seeds 1, 3, 4 and 6. Beside ECB and CTR load it takes 1,114 to 2,634 cycles and misses at seeds 4 and 5, beside XTS load 1,113 to 2,634 cycles with misses at the same seeds, and the ECB and CTR jobs take 1,081 to 2,577 cycles and miss at seeds 2, 4, 5 and 6. Traces of the GCM job beside GCM load at seeds 1, 2 and 6 show where the time goes. Its descriptor read and its payload read take 1,105, 805 and 1,955 cycles together, against 267 cycles of memory latency each. Up to 64 payload reads and the descriptor reads are outstanding on the one R channel, more than it returns in 267 cycles, and the testbench memory picks the next ready read at random, so how long a read waits depends on the random stream. The other stages change little between seeds: 26 cycles from the descriptor to the payload read address, 139 to 206 cycles in the mode unit (six issues taken round robin among the busy streams of the pipe) and 318 to 360 cycles from the hand-over of the output slot to retirement. The 1,438 cycles that the earlier tree took at seed 1 lie inside this spread, and the earlier tree was not traced. Bounding the payload reads in flight near what the R channel returns in one memory latency (about 33 reads of 256 bytes at 500 ns) could shorten the wait. It was not tried. The failing seeds 4 and 6 are in the suite as tb_measure_isolation_ecb_s4, tb_measure_isolation_gcm_s4, tb_measure_isolation_gcm_xts_s4 and tb_measure_isolation_gcm_gcm_s6. |
-| The fairness target is missed (tb_measure_fair, tb_measure_fair_w8) | With the 8 KiB fetch bound per queue, the job entry rules, 32 control read tags, the cap reset values and the express rule, the tenant of 16-byte jobs gets 40.8% less than its share over the span at weight 1 (64.9% less before) and 89.0% less at weight 8 (98.5% before). The scheduler now keeps a client's credit in the two cycles after each of its grants, which `sched_share` had shown to be lost, and the unit runs `sched_q64_fair_gap` and `sched_q64_fair8_gap` pass with it. The top-level figures did not change (`make test TESTS=tb_measure_fair_s1`: weight 1 -40.78% over the span), because there a queue's backlog stays up while its ring holds unfetched descriptors, so the credit was not being dropped. The remaining cause lies in the supply of offers of the 16-byte queues and was not traced to a signal. Reading the write path gives a likely limit, not yet confirmed by a simulation: every 16-byte job holds one data write tag for about 275 cycles with 500 ns writes, and a tenant may hold 32 of the 64 tags (`TENANT_WRITE_TAGS`), so its jobs end at most once every 8.6 cycles, about 1.87 bytes per cycle. This matches the 1.81 and 1.87 bytes per cycle measured with the 16-byte tenant alone on two and four queues. At weight 8 its share needs about one job per cycle, or about 274 writes in flight, far more than the 64 data write tags. |
-| The inline port's share is missed (tb_measure_inline_fair) | The port at weight 4 beside four backlogged tenants weighted 1, 2, 4 and 8 gets 21.7% less than its share over the span (25.3% less before the scheduler kept a client's credit in the two cycles after its grants, 78.4% less before the port kept its offer up through the scheduler's rest and returned output slot numbers at hand-over), and the tenants weighted 1 and 2 get 139% and 125% more than theirs. Every sector and job matches the model. On the port's own tree, before the scheduler changes, pipe 0 had no free landing slot in 82% of the cycles in which the port offered a part. A reserve of eight landing slots of pipe 0 for the port (`make test`, tb_measure_inline_fair) left the port 25.9% below its share, with the weight-8 tenant 82.5% below and the weight-1 tenant 340.5% above, over a span of 236,288 bytes that holds no whole window, so it was taken out. The limit behind the landing slots is not traced. |
-| A tenant with slow destination SGL tables slows the others (tb_measure_slow_sgl) | The cutter now offers no new chunk of a queue whose destination request is parked on a table read. On the tree with that rule alone the six other tenants lost 1.5% of their throughput and their latency rose by 2.5% (`make test`), against 10% and 20%, where they lost 78.1% and rose by 300% before. On the merged tree, which also has the write flight budget of the take and the backlog held after grants, they lose 20.1% (100.3 to 80.1 Gb/s) and their latency rises by 20.3% (`make coverage`, CI test run). Which of the two other changes undoes part of the gain was not traced. |
+| The isolation latency target is missed at seed 4 beside ECB and CTR load (tb_measure_isolation_ecb) | With the scheduler's readiness stage every isolation case of the suite meets 1,500 cycles except the 64-byte CTR job beside 63 queues of ECB and CTR jobs at seed 4, 1,711 cycles (`make coverage`, CI test run). On the tree before that stage the GCM job took 1,113 to 2,634 cycles over seeds 1 to 6 beside ECB and CTR, XTS and GCM load and missed at several seeds; the seeds outside the suite were not run again on this tree. The spread comes from the waits of the job's descriptor and payload reads among up to 64 outstanding reads, which the testbench memory answers in random order. |
+| The fairness target is missed (tb_measure_fair, tb_measure_fair_w8) | With the 8 KiB fetch bound per queue, the job entry rules, 32 control read tags, the cap reset values and the express rule, the tenant of 16-byte jobs gets 44.7% less than its share over the span at weight 1 and 89.5% less at weight 8 (`make coverage`, CI test run; 40.8% and 89.0% before the scheduler's readiness stage, which spaces a queue's grants five cycles apart instead of four). The scheduler now keeps a client's credit in the two cycles after each of its grants, which `sched_share` had shown to be lost, and the unit runs `sched_q64_fair_gap` and `sched_q64_fair8_gap` pass with it. The top-level figures did not change (`make test TESTS=tb_measure_fair_s1`: weight 1 -40.78% over the span), because there a queue's backlog stays up while its ring holds unfetched descriptors, so the credit was not being dropped. The remaining cause lies in the supply of offers of the 16-byte queues and was not traced to a signal. Reading the write path gives a likely limit, not yet confirmed by a simulation: every 16-byte job holds one data write tag for about 275 cycles with 500 ns writes, and a tenant may hold 32 of the 64 tags (`TENANT_WRITE_TAGS`), so its jobs end at most once every 8.6 cycles, about 1.87 bytes per cycle. This matches the 1.81 and 1.87 bytes per cycle measured with the 16-byte tenant alone on two and four queues. At weight 8 its share needs about one job per cycle, or about 274 writes in flight, far more than the 64 data write tags. |
+| The inline port's share is missed (tb_measure_inline_fair) | The port at weight 4 beside four backlogged tenants weighted 1, 2, 4 and 8 gets 35.5% less than its share over the span in the CI test run (21.7% less before the scheduler's readiness stage, which was not traced further, 25.3% less before the scheduler kept a client's credit in the two cycles after its grants, 78.4% less before the port kept its offer up through the scheduler's rest and returned output slot numbers at hand-over), and the tenants weighted 1, 2 and 4 get 58.0%, 54.8% and 48.1% more than theirs. Every sector and job matches the model. On the port's own tree, before the scheduler changes, pipe 0 had no free landing slot in 82% of the cycles in which the port offered a part. A reserve of eight landing slots of pipe 0 for the port (`make test`, tb_measure_inline_fair) left the port 25.9% below its share, with the weight-8 tenant 82.5% below and the weight-1 tenant 340.5% above, over a span of 236,288 bytes that holds no whole window, so it was taken out. The limit behind the landing slots is not traced. |
+| A tenant with slow destination SGL tables slows the others (tb_measure_slow_sgl) | The cutter now offers no new chunk of a queue whose destination request is parked on a table read. On the tree with that rule alone the six other tenants lost 1.5% of their throughput and their latency rose by 2.5% (`make test`), against 10% and 20%, where they lost 78.1% and rose by 300% before. On the current tree, which also has the write flight budget of the take, the backlog held after grants and the scheduler's readiness stage, they lose 15.7% (90.0 to 75.9 Gb/s) and their latency rises by 26.4% (`make coverage`, CI test run; 20.1% and 20.3% before the readiness stage). Which change undoes part of the gain was not traced. |
 | The whole builds miss the clock | The small build (`make synth UNIT=vb_top HIERARCHY=1 SYNTH_NAME=vb_top_small PARAMS="..."`) fails by 61.4 ps on 278 endpoints, after two rounds of fixes that took it from -307.9 and then -304.2 ps. The remaining paths cross unit boundaries in one cycle: from vb_inline through the head lookup of vb_mode_chunks and the dispatcher's issue pick into the fetch FIFO of vb_desc_dst (-61.4 ps), and from the SQ tail of vb_csr through the ring compare and the priority fetch pick of vb_desc_fetch into vb_desc_ctrl_rd (-32.7 ps). Each needs a register on a unit boundary, which changes when a pop or a doorbell is seen and so needs a review first. The default build (`make synth UNIT=vb_top HIERARCHY=1`), synthesized whole for the first time on the tree before the take, dispatcher and scheduler changes, fails by 608.6 ps on 13,135 endpoints, in the units whose picks span 64 queues or streams: the dispatchers (-608.6 ps), vb_desc (control reads -597.5, fetch -586.6, destination mapper -569.6, cutter -382.0), vb_sched (-493.0) and the take (-349.5). Since then the take meets +362.8 ps alone with its hierarchy kept, vb_sched is at -434.8 ps alone, and vb_desc_fetch at -673.5 ps alone with 375 ps on every input (from -909.4), the rest of it behind the job cap compare, which comes straight from the register block. The dispatcher's pick and vb_desc_fetch's 64-way arbiters still span every queue or stream in one cycle. The default build was not synthesized again on the current tree. |
 | A tenant reset behind a stalled W channel takes longer than 3,000 cycles (tb_treset_writes) | With all 64 queues of 16 tenants busy and the W channel stalled in 30% of the cycles, so that payload writes are the bottleneck, the reset of tenant 7 does not end within 3,000 cycles. A copy of the program that polls longer measured 9,000 cycles at seed 1 with write responses 250 cycles after the data, against 13,509 before the write flight budget of the take. In a trace that sampled the busy inputs of the reset every 250 cycles, the write engine held no chunk of the tenant in 34 of 36 samples, while the descriptor engine, the scheduler, the key cache and the pipes still held work of it. Those units were not traced further. A likely reason is that every chunk of the tenant granted before the reset still passes a pipe as a discard and needs a free output slot, and output slots are freed at the rate of the stalled W channel. With 500 ns writes and no W stall the reset takes 371 cycles (tb_treset_writes_500ns). Every other tenant's output matches the model in each run. |
 | Payload writes are not shared by weight when they are the bottleneck (tb_measure_fair_writes) | Four backlogged tenants weighted 1, 2, 4 and 8 with 4 KiB jobs and a W channel stalled in 30% of the cycles: in the 13,291 windows of the span the weight-1 tenant gets 65.5% to 109.5% more than its share, the weight-2 tenant 71.4% to 108.7% more, the weight-4 tenant 15.7% to 23.4% more and the weight-8 tenant 37.6% to 49.1% less, against 5%. The write flight budget of the take moved the weight-8 tenant from -52.3% to -44.8% over the span. A monitor of the take (with a budget of four) found the weight-8 tenant at full credit with a listed record on 0.89 of its four queues on average, against 1.57 to 2.65 for the others, so the rest of the deviation comes from the chunks the pipes hand over, not from the take. The jobs of the case were doubled so that its span holds whole windows. |
-| The slow-write case passes with little margin (tb_measure_slow_write) | With a limit of 32 write tags per tenant and the write flight budget the six tenants beside a tenant whose writes are answered after 5 us lose 8.9% of their throughput and their latency rises by 8.5%, against 10% and 20%, at seed 1. With 1.1 points of margin the figure moves with any change of the write engine, so the case stays listed in `dv/known_issues.txt`. |
 | The order proof does not close | The order proof (vb_mode, 2 queues, ECB, CBC and CTR chunks) does not close its induction step at depth 1. On this tree the step fails on `a_lemma_queue` after about 80 s of solving, and whether that state can be reached from reset was not traced. The proof stops at a timeout of 10 minutes. It is listed as `formal:order/order` in `dv/known_issues.txt`, so `make formal` reports it as KNOWN. Even when closed it leaves out GCM, XTS and inline chunks, block data, queue discard and sizes above 2 queues. The top-level service checker uses a starvation bound of 4,096 cycles, not the harness's wait bound, and the top-level key store checker does not follow tweak requests. |
 | The scheduler's wait proof fails with the express rule, its share proof can run past its time limit and its unbounded wait proof is undecided | With the express rule `sched` (3 queues in 2 tenants, chunks of 128 to 256 bytes, abc bmc3) finds a wait of 37 cycles against the harness's bound of 36 cycles, ending 51 cycles after reset. Queue 1 holds an express job whose pins the cache refuses, and after every retry period it is picked again ahead of queue 0, because a refused pin spends no express budget. The specification states its service bound in bytes, so it is open whether this is a fault or a low estimate. It is listed as `formal:sched/sched`. With the backlog held after grants it still fails in frame 51 (412 s in the CI run of `make formal`), and SymbiYosys ends in ERROR because yosys-witness cannot convert the trace. With the held backlog `sched_share` (two queues of one tenant, abc bmc3) passes to depth 40 in 4,557 s (`make formal.sched__sched_share FORMAL_TIMEOUT=6000` on a loaded machine), so the byte bound between two queues of one tenant holds to 40 cycles, In the CI run of `make formal` it passed in 667 s, but on a loaded machine it runs past its time limit of 20 minutes and stops undecided, so it stays listed as `formal:sched/sched_share`. `sched_bound` (abc pdr, 256-byte chunks, wait of 36 cycles) did not decide within 32 minutes, nor within its 10 minutes with the held backlog, stops at a timeout of 10 minutes and is listed as `formal:sched/sched_bound`. |
 | The CI time targets are missed | The last full `.ci/run` on a clean clone took 76 minutes on 8 cores, against 10 minutes for lint, elab and test and 30 minutes for all six targets: lint 50 s, elab 1 min 43 s, coverage with the tests 43 min 58 s, formal 11 min 8 s and mutants 18 min 18 s. In the coverage run the builds took 122.9 CPU minutes and the runs 81.3, and the longest chain was the build of tb_default (1,218 s, most of it one C++ file of the testbench classes) followed by tb_stress_mix_s1 (418 s). No test was shortened. |
