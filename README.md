@@ -472,6 +472,6 @@ described in `doc/verification.rst`.
 | The order proof does not close | The order proof (vb_mode, 2 queues, ECB, CBC and CTR chunks) does not close its induction step at depth 1. On this tree the step fails on `a_lemma_queue` after about 80 s of solving, and whether that state can be reached from reset was not traced. The proof stops at a timeout of 10 minutes. It is listed as `formal:order/order` in `dv/known_issues.txt`, so `make formal` reports it as KNOWN. Even when closed it leaves out GCM, XTS and inline chunks, block data, queue discard and sizes above 2 queues. The top-level service checker uses a starvation bound of 4,096 cycles, not the harness's wait bound, and the top-level key store checker does not follow tweak requests. |
 | The scheduler's wait proof fails with the express rule, its share proof can run past its time limit and its unbounded wait proof is undecided | With the express rule `sched` (3 queues in 2 tenants, chunks of 128 to 256 bytes, abc bmc3) finds a wait of 37 cycles against the harness's bound of 36 cycles, ending 51 cycles after reset. Queue 1 holds an express job whose pins the cache refuses, and after every retry period it is picked again ahead of queue 0, because a refused pin spends no express budget. The specification states its service bound in bytes, so it is open whether this is a fault or a low estimate. It is listed as `formal:sched/sched`. With the backlog held after grants it still fails in frame 51 (412 s in the CI run of `make formal`), and SymbiYosys ends in ERROR because yosys-witness cannot convert the trace. With the held backlog `sched_share` (two queues of one tenant, abc bmc3) passes to depth 40 in 4,557 s (`make formal.sched__sched_share FORMAL_TIMEOUT=6000` on a loaded machine), so the byte bound between two queues of one tenant holds to 40 cycles, In the CI run of `make formal` it passed in 667 s, but on a loaded machine it runs past its time limit of 20 minutes and stops undecided, so it stays listed as `formal:sched/sched_share`. `sched_bound` (abc pdr, 256-byte chunks, wait of 36 cycles) did not decide within 32 minutes, nor within its 10 minutes with the held backlog, stops at a timeout of 10 minutes and is listed as `formal:sched/sched_bound`. |
 | The CI time targets are missed | The last full `.ci/run` on a clean clone took 76 minutes on 8 cores, against 10 minutes for lint, elab and test and 30 minutes for all six targets: lint 50 s, elab 1 min 43 s, coverage with the tests 43 min 58 s, formal 11 min 8 s and mutants 18 min 18 s. In the coverage run the builds took 122.9 CPU minutes and the runs 81.3, and the longest chain was the build of tb_default (1,218 s, most of it one C++ file of the testbench classes) followed by tb_stress_mix_s1 (418 s). No test was shortened. |
-| make pnr is only partly run | vb_sm4_round, vb_sm4_iter and vb_err pass, and on the current tree vb_desc_admit and vb_desc_store. vb_csr at 8 queues stalled in detailed routing on a 120 by 120 µm die and has not been run on its 180 by 180 µm die with its pins four tracks apart. vb_keycache was stopped in detailed routing after 3 hours with 9,736 violations, vb_mode_post was stopped in detailed routing to leave the machine to a CI run, and vb_keystore, vb_ghash, vb_csr, vb_sched, vb_inline and the other parts of vb_desc, vb_dma and vb_mode have not completed. The rest of vb_dma_wr_ctrl (33,788 cells) and the small whole build are not laid out. |
+| make pnr is only partly run | vb_sm4_round, vb_sm4_iter, vb_err, vb_desc_admit, vb_desc_store, vb_mode_post and the vb_dma parts vb_dma_axi_wr, vb_dma_land_buf, vb_dma_wr_data and vb_dma_out_buf pass at both corners with no DRC violation and no unrouted net. vb_csr at 8 queues stalled in detailed routing on a 120 by 120 µm die and has not been run on its 180 by 180 µm die with its pins four tracks apart, nor since its clock gate change. vb_keycache was stopped in detailed routing after 3 hours with 9,736 violations. vb_keystore, vb_ghash, vb_sched, vb_inline, vb_dma_rd and the other parts of vb_desc, vb_dma and vb_mode have not completed, and the parts whose ports narrowed in this release were not laid out with them. The rest of vb_dma_wr_ctrl (33,788 cells) is not laid out. The small whole build (682,922 cells) has not been started: it was not run beside this release's synthesis, test and gate-level runs, which held the machine's memory, so neither of its two attempts has been made. |
 | The `measure` throughput figures vary between runs | They are from seed 1 and move with any change of the scheduler or the write engine. |
 | Tenant caps limit one tenant at reset | CAP_READ_TAGS, CAP_BUF_BYTES, CAP_JOBS and CAP_CACHE reset to three quarters of their pools (48 tags, 43,008 bytes, 144 entries and 12 cache entries in the default build), so a tenant left at the reset values can hold at most those amounts. Software that wants one tenant to use a whole pool must write 0 to the cap. |
