@@ -1192,17 +1192,17 @@ M015   vb_dma_free_list.sv:77        base offset plus to minus       equivalent,
 M016   vb_dma_wr_ctrl.sv:417         response hit AND to OR          killed by dma_p2_mixed_s1
 M017   vb_mode_post.sv:119           write valid cleared to set      killed by mode_mixed_s1
 M018   vb_mode.sv:387                tenant compare == to !=         killed by mode_mixed_s1
-M021   vb_mode_dispatch.sv:363       slot merge OR to AND            killed by mode_mixed_s1
+M021   vb_mode_dispatch.sv:365       slot merge OR to AND            killed by mode_mixed_s1
 M022   vb_desc_jobs.sv:251           release test inverted           killed by desc_smoke_s1
 M023   vb_desc.sv:269                discard settle test inverted    killed by desc_smoke_s1
 M024   vb_sched_credit.sv:130        ample flag on clear 0 to 1      killed by sched_q64_legal_s1
 M025   vb_desc_admit.sv:73           GCM compare == to !=            killed by desc_smoke_s1
-M026   vb_desc_fetch.sv:279          normal claim term dropped       killed by desc_smoke_s1
+M026   vb_desc_fetch.sv:280          normal claim term dropped       killed by desc_smoke_s1
 M027   vb_desc_fetch.sv:198          no-cap compare == to !=         killed by desc_smoke_s1
 M028   vb_desc_ctrl_rd.sv:296        retire compare != to ==         killed by desc_smoke_s1
 M029   vb_desc_store.sv:51           free half inversion dropped     killed by desc_smoke_s1
 M030   vb_desc_jobs.sv:184           push select reset 0 to 1        killed by desc_smoke_s1
-M031   vb_mode_dispatch.sv:679       slot count AND to OR            killed by mode_mixed_s1
+M031   vb_mode_dispatch.sv:674       slot count AND to OR            killed by mode_mixed_s1
 M032   vb_ghash.sv:257               write valid reset 0 to 1        equivalent, ``M032.sby``
 M033   vb_ghash.sv:169               bypass stream == to !=          killed by ghash_random_s1
 M034   vb_skid.sv:40                 skid valid clear 0 to 1         killed by common_skid_s1
@@ -1212,7 +1212,7 @@ M038   vb_mode_tweak.sv:146          engine busy != to ==            killed by m
 M039   vb_inline_land.sv:65          free part test inverted         killed by inline_s1
 M040   vb_inline.sv:205              no-cap compare == to !=         killed by inline_s1
 M041   vb_inline.sv:202              frame error != to ==            killed by inline_s1
-M042   vb_top.sv:671                 read owner inversion dropped    killed by tb_ecb_one_s1
+M042   vb_top.sv:693                 read owner inversion dropped    killed by tb_ecb_one_s1
 =====  ============================  ==============================  ====================================
 
 ``M006.sby`` holds ``vb_keystore`` at 4 key slots and two pipes. Besides the
@@ -1266,7 +1266,13 @@ arrays, M016, M023, M026, M027 and M042 moved to the lines in the table, and
 M027 and M040 were rewritten on the per-tenant job cap port with the same
 fault. M027 and M040 were then applied to a copy of the tree and killed by
 desc_smoke_s1 and inline_s1. The rows that only moved have not been run on
-their new lines.
+their new lines, except those below.
+
+With the dispatcher's registered cap check, the fetch claim change and the
+scheduler's narrower ports, M021, M026 and M042 moved to the lines in the
+table, and M031 was rewritten on the dispatcher's new per-tenant slot taken
+term with the same fault. ``make mutants IDS='M021 M026 M031 M042'`` ran them
+on those lines.
 
 Formal proofs
 -------------
