@@ -132,10 +132,10 @@ Figures at 533 MHz. Each row names the target that measured it.
 | GCM encryption pipe occupancy, 32 streams of 2 KiB jobs on one pipe | 97.5% payload blocks | none | `make test` (mode_gcm_load) |
 | RTL lines and branch arms hit, all 280 tests | 99.8% of lines, 99.7% of branch arms | 90% each | `make coverage` (CI test run) |
 | Covergroup bins hit, same run | 176 of 176 | every bin | `make coverage` (CI test run) |
-| `make lint` and `make elab` | 50 s and 1 min 43 s | lint, elab and test in 10 min | `.ci/run` |
-| `make coverage`, all tests with coverage points, 8 cores | 43 min 58 s | lint, elab and test in 10 min, missed | `.ci/run` |
-| `make formal`, 9 proofs, 8 slots | 11 min 8 s, the time of its longest proof (sched_share, abc bmc3 to depth 40, 667 s); 6 pass, order, sched and sched_bound listed | the six CI targets in 30 min, missed | `.ci/run` |
-| `make mutants`, 39 rows, 8 slots | 18 min 18 s, 36 rows killed by their tests, M006, M015 and M032 proved equivalent | every row killed or proved, the six CI targets in 30 min, missed | `.ci/run` |
+| `make lint` and `make elab` | 48 s and 1 min 7 s | lint, elab and test in 10 min | `.ci/run` |
+| `make coverage`, all tests with coverage points, 8 cores | 33 min 4 s | lint, elab and test in 10 min, missed | `.ci/run` |
+| `make formal`, 9 proofs, 8 slots | 10 min 2 s, the time of its longest proof (sched_bound, stopped at its timeout of 10 minutes); 6 pass, sched_share in 66 s, and order, sched and sched_bound are listed | the six CI targets in 30 min, missed | `.ci/run` |
+| `make mutants`, 39 rows, 8 slots | 7 min 9 s in the CI run, in which four rows whose lines had moved failed as gone; with the table moved to their lines, `make mutants` on a clean clone of the final tree killed 36 rows by their tests and proved M006, M015 and M032 equivalent | every row killed or proved, the six CI targets in 30 min, missed | `.ci/run`, `make mutants` |
 | Round stage, slow corner, 1,875 ps | +518 ps slack, 1,816 cells | met | `make synth UNIT=vb_sm4_round` |
 | SM4 pipe, slow corner | +447 ps slack, 46,916 cells | met | `make synth UNIT=vb_sm4_pipe` |
 | Round-key cache, 16 entries, two pipes | +129 ps slack, 98,381 cells | met, cells over the 60,000 planned | `make synth UNIT=vb_keycache FILELIST="rtl/common/common.f rtl/sm4/sm4.f rtl/keycache/keycache.f"` |
@@ -470,8 +470,8 @@ described in `doc/verification.rst`.
 | A tenant reset behind a stalled W channel takes longer than 3,000 cycles (tb_treset_writes) | With all 64 queues of 16 tenants busy and the W channel stalled in 30% of the cycles, so that payload writes are the bottleneck, the reset of tenant 7 does not end within 3,000 cycles. A copy of the program that polls longer measured 9,000 cycles at seed 1 with write responses 250 cycles after the data, against 13,509 before the write flight budget of the take. In a trace that sampled the busy inputs of the reset every 250 cycles, the write engine held no chunk of the tenant in 34 of 36 samples, while the descriptor engine, the scheduler, the key cache and the pipes still held work of it. Those units were not traced further. A likely reason is that every chunk of the tenant granted before the reset still passes a pipe as a discard and needs a free output slot, and output slots are freed at the rate of the stalled W channel. With 500 ns writes and no W stall the reset takes 371 cycles (tb_treset_writes_500ns). Every other tenant's output matches the model in each run. |
 | Payload writes are not shared by weight when they are the bottleneck (tb_measure_fair_writes) | Four backlogged tenants weighted 1, 2, 4 and 8 with 4 KiB jobs and a W channel stalled in 30% of the cycles: in the 13,291 windows of the span the weight-1 tenant gets 65.5% to 109.5% more than its share, the weight-2 tenant 71.4% to 108.7% more, the weight-4 tenant 15.7% to 23.4% more and the weight-8 tenant 37.6% to 49.1% less, against 5%. The write flight budget of the take moved the weight-8 tenant from -52.3% to -44.8% over the span. A monitor of the take (with a budget of four) found the weight-8 tenant at full credit with a listed record on 0.89 of its four queues on average, against 1.57 to 2.65 for the others, so the rest of the deviation comes from the chunks the pipes hand over, not from the take. The jobs of the case were doubled so that its span holds whole windows. |
 | The order proof does not close | The order proof (vb_mode, 2 queues, ECB, CBC and CTR chunks) does not close its induction step at depth 1. On this tree the step fails on `a_lemma_queue` after about 80 s of solving, and whether that state can be reached from reset was not traced. The proof stops at a timeout of 10 minutes. It is listed as `formal:order/order` in `dv/known_issues.txt`, so `make formal` reports it as KNOWN. Even when closed it leaves out GCM, XTS and inline chunks, block data, queue discard and sizes above 2 queues. The top-level service checker uses a starvation bound of 4,096 cycles, not the harness's wait bound, and the top-level key store checker does not follow tweak requests. |
-| The scheduler's wait proof fails with the express rule, its share proof can run past its time limit and its unbounded wait proof is undecided | With the express rule `sched` (3 queues in 2 tenants, chunks of 128 to 256 bytes, abc bmc3) finds a wait of 37 cycles against the harness's bound of 36 cycles, ending 51 cycles after reset. Queue 1 holds an express job whose pins the cache refuses, and after every retry period it is picked again ahead of queue 0, because a refused pin spends no express budget. The specification states its service bound in bytes, so it is open whether this is a fault or a low estimate. It is listed as `formal:sched/sched`. With the backlog held after grants it still fails in frame 51 (412 s in the CI run of `make formal`), and SymbiYosys ends in ERROR because yosys-witness cannot convert the trace. With the held backlog `sched_share` (two queues of one tenant, abc bmc3) passes to depth 40 in 4,557 s (`make formal.sched__sched_share FORMAL_TIMEOUT=6000` on a loaded machine), so the byte bound between two queues of one tenant holds to 40 cycles, In the CI run of `make formal` it passed in 667 s, but on a loaded machine it runs past its time limit of 20 minutes and stops undecided, so it stays listed as `formal:sched/sched_share`. `sched_bound` (abc pdr, 256-byte chunks, wait of 36 cycles) did not decide within 32 minutes, nor within its 10 minutes with the held backlog, stops at a timeout of 10 minutes and is listed as `formal:sched/sched_bound`. |
-| The CI time targets are missed | The last full `.ci/run` on a clean clone took 76 minutes on 8 cores, against 10 minutes for lint, elab and test and 30 minutes for all six targets: lint 50 s, elab 1 min 43 s, coverage with the tests 43 min 58 s, formal 11 min 8 s and mutants 18 min 18 s. In the coverage run the builds took 122.9 CPU minutes and the runs 81.3, and the longest chain was the build of tb_default (1,218 s, most of it one C++ file of the testbench classes) followed by tb_stress_mix_s1 (418 s). No test was shortened. |
+| The scheduler's wait proof fails with the express rule and its unbounded wait proof is undecided | With the express rule `sched` (3 queues in 2 tenants, chunks of 128 to 256 bytes, abc bmc3) finds a wait of 37 cycles against the harness's bound of 36 cycles, ending 51 cycles after reset. Queue 1 holds an express job whose pins the cache refuses, and after every retry period it is picked again ahead of queue 0, because a refused pin spends no express budget. The specification states its service bound in bytes, so it is open whether this is a fault or a low estimate. It is listed as `formal:sched/sched`. With the scheduler's readiness stage it fails after 90 s in the CI run of `make formal`, and SymbiYosys ends in ERROR because yosys-witness cannot convert the trace. `sched_share` (two queues of one tenant, abc bmc3 to depth 40) now passes in 66 s and is no longer listed. `sched_bound` (abc pdr, 256-byte chunks, wait of 36 cycles) did not decide within 32 minutes on an earlier tree, stops at its timeout of 10 minutes and is listed as `formal:sched/sched_bound`. |
+| The CI time targets are missed | The last full `.ci/run` on a clean clone took 52 minutes on 8 cores, against 10 minutes for lint, elab and test and 30 minutes for all six targets: lint 48 s, elab 1 min 7 s, coverage with the tests 33 min 4 s, formal 10 min 2 s and mutants 7 min 9 s. In the coverage run the builds took 64.0 CPU minutes and the runs 83.6, and the longest chain was the build of tb_default (441 s) followed by tb_stress_mix_s1 (493 s). No test was shortened. |
 | make pnr is only partly run | vb_sm4_round, vb_sm4_iter, vb_err, vb_desc_admit, vb_desc_store, vb_mode_post and the vb_dma parts vb_dma_axi_wr, vb_dma_land_buf, vb_dma_wr_data and vb_dma_out_buf pass at both corners with no DRC violation and no unrouted net. vb_csr at 8 queues stalled in detailed routing on a 120 by 120 µm die and has not been run on its 180 by 180 µm die with its pins four tracks apart, nor since its clock gate change. vb_keycache was stopped in detailed routing after 3 hours with 9,736 violations. vb_keystore, vb_ghash, vb_sched, vb_inline, vb_dma_rd and the other parts of vb_desc, vb_dma and vb_mode have not completed, and the parts whose ports narrowed in this release were not laid out with them. The rest of vb_dma_wr_ctrl (33,788 cells) is not laid out. The small whole build (682,922 cells) has not been started: it was not run beside this release's synthesis, test and gate-level runs, which held the machine's memory, so neither of its two attempts has been made. |
 | The `measure` throughput figures vary between runs | They are from seed 1 and move with any change of the scheduler or the write engine. |
 | Tenant caps limit one tenant at reset | CAP_READ_TAGS, CAP_BUF_BYTES, CAP_JOBS and CAP_CACHE reset to three quarters of their pools (48 tags, 43,008 bytes, 144 entries and 12 cache entries in the default build), so a tenant left at the reset values can hold at most those amounts. Software that wants one tenant to use a whole pool must write 0 to the cap. |
