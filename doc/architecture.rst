@@ -1030,9 +1030,11 @@ queue's next chunk is offered. Without the held backlog a queue of one-chunk
 jobs whose ring has been fetched would drop its credit after every grant and
 use 16 bytes of its quantum per turn. A tenant is held backlogged while one
 of its queues is, and the inline client in the two cycles after each of its
-own grants. A queue's held backlog is masked by its enable and discard, and a
-tenant reset clears the credit as before. Eligibility and the commit still
-need a real offer.
+own grants. A queue's held backlog is masked by its discard, and a tenant reset
+clears the credit as before. Eligibility and the commit still need a real
+offer. The queue's enable has no part in them, because a disabled queue
+offers only the chunks of the jobs it fetched before, which the interface
+lets run to their end.
 The deficit stays above -768 (one chunk for the start of an express job and
 the 512-byte budget), which is the floor the credit registers are sized and
 asserted for.
