@@ -199,6 +199,7 @@ negative slack.
 | vb_mode_post | 2,391 | +929.7 | +12.9 | +1,076.3 | +41.8 | 0 | 0 | 15 min | pass |
 | vb_dma_out_buf, first run | 4,192 | | | | | | | 10 min | stopped in clock tree synthesis at the hold buffer limit, fail |
 | vb_dma_out_buf, hold buffer limit lifted | 4,192 | +425.3 | +85.6 | +927.7 | +41.1 | 0 | 0 | 25 min | pass |
+| vb_dma_rd, one pipe, first run | 10,380 | +406.5 | +32.0 | +971.4 | -8.0 | 0 | 0 | 29 min | fast-corner hold missed after routing, fail |
 
 Each row is from `make pnr-report` after `make pnr UNIT=<unit>`. Slacks are in
 ps and cells are the count after synthesis. The flow time is
