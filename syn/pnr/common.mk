@@ -26,6 +26,10 @@ export MACRO_PLACE_HALO = 2 2
 export PRE_CTS_TCL = $(PNR_CONFIG_DIR)/hold.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(PNR_CONFIG_DIR)/hold.tcl
 
+# Hold is repaired to 20 ps above zero, because detailed routing moved the
+# fast-corner hold slack of vb_dma_rd from the repaired value to -8.0 ps.
+export HOLD_SLACK_MARGIN ?= 20
+
 # worst setup and hold slack of each corner after routing
 export POST_FINAL_REPORT_TCL = $(PNR_CONFIG_DIR)/corners.tcl
 
