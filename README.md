@@ -201,6 +201,7 @@ negative slack.
 | vb_dma_out_buf, hold buffer limit lifted | 4,192 | +425.3 | +85.6 | +927.7 | +41.1 | 0 | 0 | 25 min | pass |
 | vb_dma_rd, one pipe, first run | 10,380 | +406.5 | +32.0 | +971.4 | -8.0 | 0 | 0 | 29 min | fast-corner hold missed after routing, fail |
 | vb_dma_rd, one pipe, hold repaired to a 20 ps margin | 10,380 | +404.0 | +49.2 | +967.7 | +11.8 | 0 | 0 | 11 min | pass |
+| vb_keystore, default size | 67,569 | | | | | | | 30 min | stopped in detailed routing, fail |
 
 Each row is from `make pnr-report` after `make pnr UNIT=<unit>`. Slacks are in
 ps and cells are the count after synthesis. The flow time is
@@ -227,7 +228,11 @@ ended with -8.0 ps of hold slack at the fast corner after detailed routing,
 although the repairs before routing had cleared it, so `syn/pnr/common.mk` now
 repairs hold to a margin of 20 ps (`HOLD_SLACK_MARGIN`). The second run, with
 2,488 hold buffers after the clock tree and `NUM_CORES=6` on an otherwise idle
-machine, passed. The runs before it were made without the margin.
+machine, passed. The runs before it were made without the margin. vb_keystore was run at its default size (1,024 key slots), at which
+the flow's synthesis gives 67,569 cells, past the 40,000 at which a unit is to
+be laid out at a reduced size, and `syn/pnr/unit/config.mk` sets no reduced
+size for it. The run was stopped in detailed routing, at half of its first
+pass with 4,992 violations and 17.9 GB resident.
 
 The first run of vb_csr was stopped after 60 minutes of detailed routing,
 70% through the first pass with 3,335 violations and 9.6 GB resident. Global
@@ -479,6 +484,6 @@ described in `doc/verification.rst`.
 | The order proof does not close | The order proof (vb_mode, 2 queues, ECB, CBC and CTR chunks) does not close its induction step at depth 1. On this tree the step fails on `a_lemma_queue` after about 80 s of solving, and whether that state can be reached from reset was not traced. The proof stops at a timeout of 10 minutes. It is listed as `formal:order/order` in `dv/known_issues.txt`, so `make formal` reports it as KNOWN. Even when closed it leaves out GCM, XTS and inline chunks, block data, queue discard and sizes above 2 queues. The top-level service checker uses a starvation bound of 4,096 cycles, not the harness's wait bound, and the top-level key store checker does not follow tweak requests. |
 | The scheduler's wait proof fails with the express rule and its unbounded wait proof is undecided | With the express rule `sched` (3 queues in 2 tenants, chunks of 128 to 256 bytes, abc bmc3) finds a wait of 37 cycles against the harness's bound of 36 cycles, ending 51 cycles after reset. Queue 1 holds an express job whose pins the cache refuses, and after every retry period it is picked again ahead of queue 0, because a refused pin spends no express budget. The specification states its service bound in bytes, so it is open whether this is a fault or a low estimate. It is listed as `formal:sched/sched`. With the scheduler's readiness stage it fails after 90 s in the CI run of `make formal`, and SymbiYosys ends in ERROR because yosys-witness cannot convert the trace. `sched_share` (two queues of one tenant, abc bmc3 to depth 40) now passes in 66 s and is no longer listed. `sched_bound` (abc pdr, 256-byte chunks, wait of 36 cycles) did not decide within 32 minutes on an earlier tree, stops at its timeout of 10 minutes and is listed as `formal:sched/sched_bound`. |
 | The CI time targets are missed | The last full `.ci/run` on a clean clone took 52 minutes on 8 cores, against 10 minutes for lint, elab and test and 30 minutes for all six targets: lint 48 s, elab 1 min 7 s, coverage with the tests 33 min 4 s, formal 10 min 2 s and mutants 7 min 9 s. In the coverage run the builds took 64.0 CPU minutes and the runs 83.6, and the longest chain was the build of tb_default (441 s) followed by tb_stress_mix_s1 (493 s). No test was shortened. |
-| make pnr is only partly run | vb_sm4_round, vb_sm4_iter, vb_err, vb_desc_admit, vb_desc_store, vb_mode_post and the vb_dma parts vb_dma_axi_wr, vb_dma_land_buf, vb_dma_wr_data, vb_dma_out_buf and vb_dma_rd pass at both corners with no DRC violation and no unrouted net. vb_csr at 8 queues stalled in detailed routing on a 120 by 120 µm die and has not been run on its 180 by 180 µm die with its pins four tracks apart, nor since its clock gate change. vb_keycache was stopped in detailed routing after 3 hours with 9,736 violations. vb_keystore, vb_ghash, vb_sched, vb_inline and the other parts of vb_desc, vb_dma and vb_mode have not completed, and the parts whose ports narrowed in this release were not laid out with them. The rest of vb_dma_wr_ctrl (33,788 cells) is not laid out. The small whole build (682,922 cells) has not been started: it was not run beside this release's synthesis, test and gate-level runs, which held the machine's memory, so neither of its two attempts has been made. |
+| make pnr is only partly run | vb_sm4_round, vb_sm4_iter, vb_err, vb_desc_admit, vb_desc_store, vb_mode_post and the vb_dma parts vb_dma_axi_wr, vb_dma_land_buf, vb_dma_wr_data, vb_dma_out_buf and vb_dma_rd pass at both corners with no DRC violation and no unrouted net. vb_csr at 8 queues stalled in detailed routing on a 120 by 120 µm die and has not been run on its 180 by 180 µm die with its pins four tracks apart, nor since its clock gate change. vb_keycache was stopped in detailed routing after 3 hours with 9,736 violations. vb_keystore was stopped in detailed routing at its default size of 67,569 cells, for which no reduced size is set yet. vb_ghash, vb_sched, vb_inline and the other parts of vb_desc, vb_dma and vb_mode have not completed, and the parts whose ports narrowed in this release were not laid out with them. The rest of vb_dma_wr_ctrl (33,788 cells) is not laid out. The small whole build (682,922 cells) has not been started: it was not run beside this release's synthesis, test and gate-level runs, which held the machine's memory, so neither of its two attempts has been made. |
 | The `measure` throughput figures vary between runs | They are from seed 1 and move with any change of the scheduler or the write engine. |
 | Tenant caps limit one tenant at reset | CAP_READ_TAGS, CAP_BUF_BYTES, CAP_JOBS and CAP_CACHE reset to three quarters of their pools (48 tags, 43,008 bytes, 144 entries and 12 cache entries in the default build), so a tenant left at the reset values can hold at most those amounts. Software that wants one tenant to use a whole pool must write 0 to the cap. |
