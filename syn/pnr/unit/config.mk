@@ -41,6 +41,7 @@ PNR_SIDE_vb_mode_gcm := 200
 
 # reduced sizes, those of the small whole build
 PNR_PARAMS_vb_keycache := CACHE_ENTRIES 4
+PNR_PARAMS_vb_keystore := NUM_KEY_SLOTS 64
 PNR_PARAMS_vb_csr := NUM_QUEUES 8
 PNR_PARAMS_vb_sched := NUM_QUEUES 8 NUM_PIPES 1
 PNR_PARAMS_vb_desc_cmpl := NUM_QUEUES 8 NUM_JOBS 64
