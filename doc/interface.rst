@@ -472,12 +472,6 @@ outside the destination mapper, so a chunk sent before the reset has only the
 mapper's own stages, the burst and write address queues and the bursts
 already issued ahead of it, and no backlog of other tenants' chunks.
 
-The 3,000-cycle bound is not met when payload writes are saturated. With the
-W channel stalled in 30% of the cycles and every queue busy, a reset took
-9,000 cycles, and for most of that time the write engine held no chunk of the
-tenant while the descriptor engine, the scheduler, the key cache and the pipes
-still held its work (see the known issues of the README).
-
 Ordering
 --------
 

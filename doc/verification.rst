@@ -250,9 +250,7 @@ Test builds define ``VB_RAM_RANDOM_INIT``, and the RAM models then fill their
 contents at time zero from a generator of their own (splitmix64), seeded from
 ``+verilator+seed`` and the instance path. The testbench's random stream
 (delays, stalls, read return order) therefore does not move when a RAM is
-added to the design or resized. With the contents drawn by ``$urandom``, one
-added RAM in the inline unit moved the end of all five inline unit runs by up
-to 35 us, and with the generator the five runs are unchanged.
+added to the design or resized.
 
 ``tb_top`` takes ``NUM_QUEUES``, ``NUM_KEY_SLOTS`` and ``NUM_PIPES`` as
 parameters. ``make test-tb`` builds it once for each configuration of the
@@ -406,33 +404,23 @@ destinations of the dropped jobs are overwritten once the drop is seen done,
 so a late completion of a dropped job is logged and fails the log count, and
 a late payload write fails the byte compare.
 
-Three points differ from the first version of these sequences. The testbench
-has no command that waits for an AR, so the reset of A and C follows the
-doorbell after the drawn wait, which lies around the first payload read (the
-four descriptors of A were read 78 cycles after the doorbell at seed 1). A 4
-KiB job needs its descriptor read, 128 read beats and its writes, more than 230
-cycles, before it can complete, so no job of tenant 1 has a completion by then,
-and the checks above stay valid for every wait. Polling SQ_HEAD for the four
-descriptors instead took up to 263 cycles, because a ring of 4 KiB jobs fetches
-only one or two jobs ahead, which leaves too little margin. The first version
-wrote the FREE of B right after the doorbell and expected READ_SLVERR. The
-descriptor read then takes 20 to 50 cycles, so the job is admitted after the
-FREE and the interface requires KEY_ERROR, with no source read at all. The FREE
-is therefore written once the descriptor has been read, where the job has
-usually been admitted and runs into its read error. Since the interface leaves
+The testbench has no command that waits for an AR, so the reset of A and C
+follows the doorbell after the drawn wait, which lies around the first payload
+read. A 4 KiB job needs its descriptor read, 128 read beats and its writes,
+more than 230 cycles, before it can complete, so no job of tenant 1 has a
+completion by then, and the checks above hold for every wait. The FREE of B is
+written once the descriptor has been read, where the job has usually been
+admitted and runs into its read error. A FREE written before the admission
+gives KEY_ERROR with no source read at all, and since the interface leaves
 free which of the two outcomes a job fetched while the FREE is written meets,
-the test accepts either status. The rings of queue 0 move after every drop,
-which the first version did not ask for, so that a late completion is seen.
+the test accepts either status. The rings of queue 0 move after every drop, so
+that a late completion is seen.
 
-``tb_key_stale_tweak_s1`` to ``tb_key_stale_tweak_s3`` pass (``make test``),
-in 8,224, 8,609 and 8,525 cycles, of which 5,000 are the held inline input. A copy of each program
-that accepts only READ_SLVERR for B also passes, so at these seeds the job of B
-was admitted before the FREE and ended by its read error. The test cannot see
-whether a tweak key read was outstanding at a drop. A copy that expects a
+``tb_key_stale_tweak_s1`` to ``tb_key_stale_tweak_s3`` are registered in
+``dv/tb/test.mk`` and pass in the CI run. The test cannot see whether a tweak
+key read was outstanding at a drop. A copy of the program that expects a
 nonzero entry for one dropped job and one that expects KEY_ERROR for B fail,
-so those checks do compare. Outside the suite, seeds 4 to 10 pass on the
-small build, a copy of the case on the default build passes at seeds 1 and 2,
-and one on the ``min`` build passes at seed 1.
+so those checks do compare.
 
 The refused read itself cannot be made at the ports, so it is tested in the
 unit testbenches of the key store and the mode unit and by the proofs.
@@ -534,21 +522,30 @@ model in the tenant reset test, so a changed output fails it. A missed
 latency or fairness target fails the test at ``end``, after the other checks,
 so every figure of the program is printed.
 
-Results of these tests at seed 1:
+The figures of the CI run (``make coverage`` in ``.ci/run``) at seed 1:
 
 =============================  ============================================================  ======
 Test                           Figure                                                        Met
 =============================  ============================================================  ======
-tb_measure_fair_s1             19,391 windows, lowest and highest deviation: weight 1         no
-                               -86.5% and -40.8%, weight 2 +0.3% and +15.7%, weight 4
-                               -0.4% and +13.5%, weight 8 +0.2% and +7.1%
-tb_measure_latency_idle_s1     ECB 913 cycles, CTR 915 cycles                                (none)
-tb_measure_isolation_ecb_s1    ECB 1,202 cycles, CTR 1,228 cycles                            yes
-tb_measure_isolation_cbc_s1    ECB 942 cycles, CTR 1,021 cycles                              yes
-tb_measure_isolation_gcm_s1    1,266 cycles                                                  yes
-tb_measure_treset_s1           448 cycles, other tenants' output unchanged                   yes
-tb_measure_xts16_s1            128.7 Gb/s (138,930 cycles for 4 MiB)                         yes
+tb_measure_fair_s1             over the span weight 1 -44.7%, weight 2 +35.9%, weight 4       no
+                               +35.2%, weight 8 -21.0%, weight 1 between -48.5% and -38.2%
+                               in every window
+tb_measure_latency_idle_s1     ECB 921 cycles, CTR 921 cycles                                (none)
+tb_measure_isolation_ecb_s1    ECB 1,063 cycles, CTR 1,101 cycles                            yes
+tb_measure_isolation_cbc_s1    ECB 957 cycles, CTR 946 cycles                                yes
+tb_measure_isolation_gcm_s1    1,079 cycles                                                  yes
+tb_measure_treset_s1           704 cycles, other tenants' output unchanged                   yes
+tb_measure_xts16_s1            132.7 Gb/s                                                    yes
 =============================  ============================================================  ======
+
+tb_measure_isolation_ecb and tb_measure_isolation_gcm also run at seed 4,
+where the CTR job takes 1,711 cycles (missed, the ECB job 1,321) and the GCM
+job 1,418 cycles. The waits of a job's descriptor and payload reads set most
+of the spread between seeds. Up to 64 payload reads of 256 bytes and the
+descriptor reads are outstanding on the one R channel, more than its 32 bytes
+per cycle return in one memory latency of 267 cycles, and the memory picks the
+next ready read at random, so how long a read waits depends on the random
+stream. Other seeds have not been run on the current RTL.
 
 Further isolation scenarios
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -615,107 +612,34 @@ twice the throughput margin. A design in which the slow tenant holds a shared
 resource for its 5 us waits, such as an SGL lookup or a write slot, loses
 far more than either margin.
 
-Results of these tests at seed 1:
+The figures of the CI run at seed 1:
 
 =================================  ==============================================  ======
 Test                               Figure                                          Met
 =================================  ==============================================  ======
-tb_measure_fair_w8_s1              28,667 windows, lowest and highest deviation:   no
-                                   weight 8 -99.3% and -97.9% (0.7% of the bytes
-                                   over the span against 53.3%), weight 1 +204.7%
-                                   and +251.6%, weight 2 +201.0% and +215.7%,
-                                   weight 4 +31.3% and +43.6%
-tb_measure_isolation_gcm_cbc_s1    1,368 cycles                                    yes
-tb_measure_isolation_gcm_xts_s1    1,554 cycles                                    no
-tb_measure_isolation_gcm_gcm_s1    2,400 cycles                                    no
-tb_measure_slow_sgl_s1             alone 100.3 Gb/s and a mean latency of 10,008   no
-                                   cycles, beside the slow tables 80.1 Gb/s
-                                   (-20.1%) and 12,035 cycles (+20.3%)
-tb_measure_slow_write_s1           alone 110.5 Gb/s and 9,008 cycles, beside the   yes
-                                   slow writes 100.7 Gb/s (-8.9%) and 9,773
-                                   cycles (+8.5%)
-tb_measure_fair_writes_s1          13,291 windows, lowest and highest deviation:   no
-                                   weight 1 +65.5% and +109.5% (+103.3% over the
-                                   span of 687,424 bytes), weight 2 +71.4% and
-                                   +108.7%, weight 4 +15.7% and +23.4%, weight 8
-                                   -49.1% and -37.6%
-tb_treset_writes_s1                9,000 cycles, other tenants' output             no
-                                   unchanged
-tb_treset_writes_500ns_s1          371 cycles, other tenants' output unchanged     yes
+tb_measure_fair_w8_s1              over the span weight 8 -89.5%, weight 1         no
+                                   +98.9%, weight 2 +103.8%, weight 4 +102.4%,
+                                   weight 8 between -91.6% and -87.2% in every
+                                   window
+tb_measure_isolation_gcm_cbc_s1    1,023 cycles                                    yes
+tb_measure_isolation_gcm_xts_s1    1,079 cycles (seed 4: 1,418)                    yes
+tb_measure_isolation_gcm_gcm_s1    1,295 cycles (seed 6: 1,268)                    yes
+tb_measure_slow_sgl_s1             alone 90.0 Gb/s, beside the slow tables 75.9    no
+                                   Gb/s (-15.7%), mean latency +26.4%
+tb_measure_slow_write_s1           throughput +4.6%, mean latency +5.2%            yes
+tb_measure_fair_writes_s1          22,054 windows, lowest and highest deviation:   no
+                                   weight 1 +34.8% and +83.1%, weight 2 +35.5%
+                                   and +63.3%, weight 4 +32.9% and +39.9%,
+                                   weight 8 -43.2% and -29.9% (-36.3% over the
+                                   span)
+tb_treset_writes_s1                RESET still reads 1 after 3,000 cycles          no
+tb_treset_writes_500ns_s1          388 cycles, other tenants' output unchanged     yes
 =================================  ==============================================  ======
 
-The last four rows were taken with the build of ``make test`` on this tree,
-with the write flight budget of the take. The reset time of
-tb_treset_writes_s1 was read from a copy of its program that polls RESET for
-up to 60,000 cycles, because the test itself stops at 3,000. Before the
-budget the same copy took 13,509 cycles. A run of that copy with a monitor of
-the busy inputs of the reset, sampled every 250 cycles, found the write
-engine holding no chunk of tenant 7 in 34 of 36 samples, while the
-descriptor engine, the scheduler, the key cache and the pipes still held its
-work. In tb_measure_fair_writes_s1
-the budget moved the weight-8 tenant from -52.3% to -44.8% over the span.
-The jobs were doubled so that the span holds whole windows, because with the
-first counts the weight-1 tenant read its last source byte after 252,768
-bytes had been written. A run with a budget of four records and a monitor of
-the take found that over its first 10,000 cycles the weight-8 tenant had a
-listed record on 0.89 of its four queues on average, against 1.57 to 2.65
-for the other tenants, and that its deficit stood at its quantum. It waited
-for records in its output slots, not for its turn, so the rest of the
-deviation comes from the handovers of the pipes.
-
-The first runs of the two slow tenant tests differ in that half the jobs of
-``tb_measure_slow_sgl_s1`` have destination SGLs. The row of
-``tb_measure_slow_sgl_s1`` is from the CI test run of the merged tree, which
-took 125,304 cycles. With the cutter's rule for parked queues alone,
-``make test`` gave 108.8 and 107.2 Gb/s (-1.5%) and 9,060 and 9,286 cycles
-(+2.5%) in 124,075 cycles. Before that rule it took 264,857 cycles, and on a machine shared by
-several builds it and ``tb_measure_fair_w8_s1`` (236,072 cycles) each took
-about 30 minutes of wall time, beyond the 900-second limit of ``make test``.
-
-Isolation over seeds
-~~~~~~~~~~~~~~~~~~~~
-
-The isolation tests were run at seeds 1 to 6 with ``make test``, and seed 1
-gave the figures of the CI run. The seed changes the jobs of the other queues
-(direction, AAD and tag length for GCM) and the random stream of the
-testbench memory, which picks the next read to return at random among the
-reads whose latency has passed. The suite runs every test at seed 1, and a
-test that misses the target at another seed also at its worst seed.
-
-==============================  ===============================================  ============
-Test                            Cycles at seeds 1 to 6                           Missed at
-==============================  ===============================================  ============
-tb_measure_isolation_ecb        ECB 1,324, 1,081, 1,180, 2,577, 2,150, 1,178,    2, 4, 5, 6
-                                CTR 1,166, 1,648, 1,140, 1,383, 1,177, 1,551
-tb_measure_isolation_cbc        ECB 930, 959, 962, 936, 975, 987,                none
-                                CTR 986, 982, 941, 949, 965, 955
-tb_measure_isolation_gcm        1,404, 1,114, 1,244, 2,634, 2,237, 1,210         4, 5
-tb_measure_isolation_gcm_cbc    1,011, 988, 1,028, 995, 1,018, 1,025             none
-tb_measure_isolation_gcm_xts    1,404, 1,113, 1,245, 2,634, 2,237, 1,210         4, 5
-tb_measure_isolation_gcm_gcm    1,702, 1,381, 1,794, 1,559, 1,446, 2,544         1, 3, 4, 6
-==============================  ===============================================  ============
-
-The GCM job of tb_measure_isolation_gcm_gcm was traced at the top level at
-seeds 1, 2 and 6. Its two reads take most of the spread. Up to 64 payload
-reads of 256 bytes and the descriptor reads are outstanding on the one R
-channel, more than its 32 bytes per cycle return in one memory latency of 267
-cycles, so ready reads wait in the memory for a random time. CBC encryption
-runs at about a third of the rate of ECB (46.3 against 126.7 Gb/s in
-tb_measure_cbc32 and tb_measure_ecb16), so beside CBC load the channel is not
-full and every seed meets the target.
-
-=================================================  ======  ======  ======
-Stage (cycles)                                     Seed 1  Seed 2  Seed 6
-=================================================  ======  ======  ======
-doorbell to the descriptor read address            10      10      10
-descriptor read, address to last beat              337     381     1,668
-offer and express grant to the payload read        26      26      26
-payload read, address to last beat                 768     424     287
-mode unit, last beat to the output slot hand-over  206     139     204
-hand-over to retirement, with the payload write    318     360     322
-retirement to the completion entry written         37      41      27
-total                                              1,702   1,381   2,544
-=================================================  ======  ======  ======
+tb_treset_writes_s1 stops at its poll limit of 3,000 cycles, so its other
+checks do not run, and ``dv/known_issues.txt`` gives what a copy of its program
+that polls longer showed. The jobs of tb_measure_fair_writes_s1 are
+sized so that its span holds whole windows.
 
 Key slot reuse
 ~~~~~~~~~~~~~~
@@ -841,7 +765,6 @@ completion trails the last grant of its job by a payload read, the pipe and a
 payload write, so two jobs granted at the same time can complete up to about
 600 cycles apart with the latencies and stalls of the case. The PENDING reads
 therefore start 1,000 cycles after queue 63's last completion.
-``tb_queues64_one_pipe_s1`` passes this check in a coverage build.
 
 ``tb_queue_disable`` (case ``queue_disable`` with its script, small build,
 seeds 1 and 2) rings six jobs of 256 to 2,048 bytes on each of queues 0 and 1
@@ -853,12 +776,6 @@ read idle and disabled, and it is enabled again with its pointers at zero.
 The case runs three such rounds, and every destination and completion entry
 is compared with the model at the end.
 
-Both seeds pass with the scheduler granting the fetched jobs of a disabled
-queue. The runs of seed 1 of the same program on the default and ``min``
-builds were not repeated on that tree. Every seed of ``tb_key_stale_tweak``
-passes on the tree with the scheduler's registered readiness stage
-(``make test``).
-
 ``tb_queue_error_disable`` (case ``queue_error_disable`` with its script,
 small build, seeds 1 and 2) answers SLVERR on the 32-byte beat that holds the
 first two completion entries of queue 0, so the completion of its first job
@@ -869,7 +786,6 @@ new rings for three more jobs. The jobs fetched before the error run to their
 end without completions, and which of them were fetched depends on timing, so
 the model lets every job rung before the error write its destination and
 checks that each destination holds either its old bytes or the job's output.
-Both seeds pass.
 
 Random stress
 ~~~~~~~~~~~~~
@@ -912,80 +828,17 @@ hides it. A queue that is starved fails its CQ_TAIL poll, whose budget is
 hundred thousand to about 2,000,000 cycles for these batches), so it catches
 a queue that never runs rather than one that runs late.
 
-Results on the tree of this document, in wall time on a machine at a load of
-about 25 on 8 cores:
+``make test`` runs ``tb_stress_mix_s1``, ``tb_stress_events_s1``,
+``tb_stress_events_s2`` and ``tb_stress_bursts_s1``, which keeps the suite's
+time within the CI budget. ``tb_stress_mix_s1`` is the longest run of the
+suite (493 s in the CI run).
 
-==========================  =================  ===========  ==============
-Test                        Simulated cycles   Wall time    Result
-==========================  =================  ===========  ==============
-``tb_stress_mix_s1``        626,353            708 s        pass
-``tb_stress_mix_s2``        772,774            737 s        pass
-``tb_stress_events_s1``     245,823            238 s        pass
-``tb_stress_events_s2``     170,957            146 s        pass
-``tb_stress_events_s3``     245,813            229 s        pass
-``tb_stress_bursts_s1``     426,246            491 s        pass
-``tb_stress_bursts_s2``     777,624            649 s        pass
-==========================  =================  ===========  ==============
-
-These results were taken on the tree before the destination mapper, write
-engine and scheduler changes. ``make test`` runs ``tb_stress_mix_s1``,
-``tb_stress_events_s1``, ``tb_stress_events_s2`` and ``tb_stress_bursts_s1``,
-which keeps the suite's time within the CI budget.
-
-Seeds beyond those of ``make test`` are run outside the suite. The program is
-written with ``python3 -m vbmodel.generate <case>.toml --seed N`` (from
+Seeds beyond those of the suite can be run outside it. The program is written
+with ``python3 -m vbmodel.generate <case>.toml --seed N`` (from
 ``dv/model``) and run on the ``tb_default`` binary of ``make test`` with
-``+verilator+seed+N +verilator+rand+reset+2 +program=<file>``, as the Makefile
-runs a test. On the tree of this document every one of these runs passed:
-
-====================================================  ==================
-Cases                                                 Seeds
-====================================================  ==================
-``errors``, ``key_free``, ``gcm_corners``,            2, 3, 4 and 5
-``mode_lengths``, ``inline_back_to_back``,
-``inline_host``, ``abort_stress``, ``queues64``
-``stress_events``                                     3, 4 and 5
-``stress_mix``, ``stress_bursts``                     2 and 3
-====================================================  ==================
-
-On the tree that added ``tb_key_stale_tweak`` the seeds below were run the
-same way, on a machine at a load of 15 to 25 on 8 cores, with a wall-time
-limit of 2,400 s instead of the 900 s of ``make test``. Every run passed.
-
-==========================  =================  =============
-Test                        Simulated cycles   Wall time
-==========================  =================  =============
-``tb_stress_mix_s4``        479,911            about 1,100 s
-``tb_stress_mix_s5``        441,985            622 s
-``tb_stress_mix_s6``        487,920            1,342 s
-``tb_stress_mix_s7``        451,995            717 s
-``tb_stress_bursts_s4``     340,062            559 s
-``tb_stress_bursts_s5``     257,861            561 s
-``tb_stress_bursts_s6``     343,723            825 s
-``tb_stress_bursts_s7``     343,683            770 s
-``tb_stress_events_s6``     213,123            349 s
-``tb_stress_events_s7``     94,444             246 s
-==========================  =================  =============
-
-The first run of ``tb_stress_mix_s4`` was stopped by a limit of 900 s before
-its end. Its rerun with ``+trace``, which does not change the simulation,
-passed. ``tb_stress_mix_s4`` and ``tb_stress_mix_s6`` therefore need more than
-the 900 s that ``make test`` allows on a machine this loaded.
-
-The directed error and reset cases ran at a second seed on the same tree, and
-every run passed: ``abort_stress`` at seed 6, ``treset_stress`` at seed 3, and
-``errors_basic``, ``queue_errors``, ``reset_idle``, ``reset_key_first``,
-``treset_key_first``, ``treset_cbc``, ``treset_keys``,
-``treset_writes_500ns``, ``key_busy``, ``key_rewrite``, ``corners``,
-``inline_error_order``, ``inline_treset_errors``, ``inline_treset`` and
-``inline_free`` at seed 2. No new seed failed, so none was added to the
-suite.
-
-On the ``min`` build every program of the suite that runs there passed at a
-further seed: ``treset_min``, ``abort_min``, ``reset_idle_min``,
-``smoke_regs_min``, ``reset_traffic_min``, ``inline_min`` and
-``inline_smoke`` at seed 2, and ``key_free_min``, ``ecb_one``, ``treset_min``
-and ``abort_min`` at seed 3.
+``+verilator+seed+N +verilator+rand+reset+2 +program=<file>``, as the
+Makefile runs a test. No seed outside the suite has been run on the current
+RTL.
 
 Inline port
 ~~~~~~~~~~~
@@ -1078,35 +931,13 @@ cycle order, and its backlog ends when the source takes the last beat it was
 given. Windows, span and deviation follow the rule above, so the port and
 every tenant must stay within 5% of their shares in every 256 KiB window.
 
-The results below were taken at seed 1.
-
-=========================  ===================================================================
-Test                       Result
-=========================  ===================================================================
-tb_inline_basic            passes
-tb_inline_errors           passes
-tb_inline_back_to_back     passes, in a coverage build of this tree
-tb_inline_error_order      passes, in a coverage build of this tree
-tb_inline_treset           passes
-tb_inline_treset_errors    passes, in a coverage build of this tree
-tb_inline_free             passes
-tb_inline_reset            passes
-tb_inline_host             passes
-tb_inline_min              passes
-tb_measure_inline          passes, 10.69 bytes per cycle (24,513 cycles for 256 KiB), 66.8 %
-                           of pipe 0
-tb_measure_inline_fair     every sector and job matches the model, the share target is
-                           missed: 17,164 windows, lowest and highest deviation of the port
-                           (weight 4) -85.2% and -62.9%, weight 1 +18.8% and +65.1%, weight 2
-                           +18.8% and +48.4%, weight 4 +21.1% and +41.0%, weight 8 -5.4% and
-                           +23.6%
-=========================  ===================================================================
-
-At seed 2 on that tree every program,
-tb_smoke's included, stops while ``i_rst_n`` is low at the assertion
-``a_write_range`` of ``g_pipe[0].u_mode.u_tweak.u_next_ram``, so the second
-seeds of tb_inline_basic, tb_inline_errors and tb_inline_reset have no result
-there. tb_smoke_s2 passes on the tree of this document.
+Every inline test of the suite passes in the CI run except
+tb_measure_inline_fair, which misses its share target while every sector and
+job matches the model. tb_measure_inline moves 12.38 bytes per cycle (77.4% of
+pipe 0, 52.8 Gb/s). In tb_measure_inline_fair the port (weight 4) is 35.5%
+below its share over the span and between 48.1% and 25.8% below in the
+windows, and the tenants weighted 1, 2, 4 and 8 are +58.0%, +54.8%, +48.1% and
+-27.2% over the span.
 
 Coverage
 ~~~~~~~~
@@ -1240,39 +1071,16 @@ are equal in both copies and that the bypass valids differ only while
 run on a fault that is not equivalent (the bypass valid set in every cycle)
 and its induction step failed.
 
-M019 left the table when the GCM change rewrote its line, M020 when the
-tenant-checked key reads rewrote its line, and M037 when the inline port
-replaced the tie-off of ``o_out_tvalid`` in ``vb_top``. M013 was drawn again
-on the record table of the data mover when the reorder buffer was replaced.
-M032 to M037 were drawn for the units that had no row (ghash, common and top),
-M038 in place of M020, M039 to M041 for the inline unit and M042 for the top
-level in place of M037, each with ``scripts/mutants.py draw``. The top level
-and the inline unit offered no control line that was not taken, so their rows
-are datapath rows. The table holds 39 rows, 19 control and 20 datapath.
+M019, M020 and M037 left the table because their lines are gone, and M013
+was drawn again on the record table of the data mover when the reorder buffer
+it sat on was removed. The top level and the inline unit offered no control
+line that was not taken, so their rows are datapath rows. The table holds 39
+rows, 19 control and 20 datapath. M042 names tb_ecb_one_s1, a host job on the
+min build, because a test without host jobs never reads a landing slot
+through the data mover.
 
-``make mutants JOBS=3`` ran the whole table in one go in 69 min, three rows at
-a time, on 8 cores that other jobs kept at a load average of about 35. M016,
-M023 to M028 and M040 to M042 ran at the lines they moved to in the last
-change of the RTL. 36 rows were killed by their tests, and M006, M015 and M032
-were proved equivalent. Rows of unit tests took 16 s to 748 s each and M042
-took 976 s. An earlier run, eight rows at a time inside ``.ci/run``, took 16
-min 39 s with a layout running beside it. M042 survived
-its first test, tb_inline_smoke_s1, which runs no host job and so never reads a
-landing slot through the data mover. Its row now names tb_ecb_one_s1, a host
-job on the same min build, which ``make mutants IDS=M042`` ran afterwards.
-
-When the units were given their configuration fields instead of the whole
-arrays, M016, M023, M026, M027 and M042 moved to the lines in the table, and
-M027 and M040 were rewritten on the per-tenant job cap port with the same
-fault. M027 and M040 were then applied to a copy of the tree and killed by
-desc_smoke_s1 and inline_s1. The rows that only moved have not been run on
-their new lines, except those below.
-
-With the dispatcher's registered cap check, the fetch claim change and the
-scheduler's narrower ports, M021, M026 and M042 moved to the lines in the
-table, and M031 was rewritten on the dispatcher's new per-tenant slot taken
-term with the same fault. ``make mutants IDS='M021 M026 M031 M042'`` ran them
-on those lines.
+``make mutants`` on a clean clone of the current tree killed 36 rows by their
+tests and proved M006, M015 and M032 equivalent.
 
 Formal proofs
 -------------
@@ -1322,7 +1130,7 @@ Proof                   Property                            Size                
                         stay in range
 ``sched``               queue 0 waits at most 36 cycles     3 queues in 2 tenants,      bounded, 80 cycles from
                         while it has an offer, a landing    chunks of 128 to 256 bytes  reset (abc bmc3), fails
-                        slot and a read tag                                             at 51 cycles, listed as
+                        slot and a read tag                                             in frame 46, listed as
                                                                                         a known issue
 ``sched_share``         queues 0 and 1, ready over an       3 queues in 2 tenants,      bounded, 40 cycles from
                         interval, are granted source bytes  chunks of 128 to 256 bytes  reset (abc bmc3), passes
@@ -1372,48 +1180,37 @@ the first cycle in which either queue is not ready. A queue counts as ready
 while it has an offer, a landing slot and a read tag, and in the two cycles
 after each of its own grants. A pin refused for queue 0 or 1 also ends the
 interval, because the harness may refuse every pin of queue 1, which the
-bound does not allow for. Without that rule bmc found a difference above
-1,536 bytes 31 cycles after reset. The bound between tenants is not checked,
+bound does not allow for. The bound between tenants is not checked,
 because the two tenants of the harness have different numbers of queues.
-
-With that rule ``sched_share`` failed by one byte. Over cycles 4 to 34
-queue 0 was granted 1,955 bytes, two express chunks of 256 bytes among them,
-and queue 1 was granted 418 bytes in chunks of 128 to 162 bytes. Twice queue
-1 reported no backlog in the two cycles after one of its grants, which the
-specification counts as ready, and the scheduler dropped its remaining
-credit of 128 and 94 bytes. The scheduler now counts a client as backlogged
-in those two cycles, and ``sched_share`` passes at 40 cycles from reset.
+``sched_share`` passes at 40 cycles from reset. It depends on the scheduler
+counting a client as backlogged in the two cycles after each of its grants,
+as the specification counts it as ready, because a queue that reports no
+backlog there would otherwise lose its remaining credit.
 
 The scheduler's unit testbench checks the case at 64 queues in
 ``sched_q64_fair_gap`` and ``sched_q64_fair8_gap``: the fairness layouts of
 ``fair`` and ``fair8``, with the backlog of every 16-byte queue low from its
-grant until its next offer three cycles later. Before the change the
-weight-1 tenant got 4.07 % of the bytes against 6.67 % (64.5 % off its share
-in the worst window) in ``fair_gap``, and a queue of the weight-8 tenant was
-7.12 % off its share in ``fair8_gap``. With the change the worst tenant and
-queue errors are 3.56 % and 3.76 % in ``fair_gap`` and 2.54 % and 3.41 % in
+grant until its next offer three cycles later. The worst tenant and queue
+errors are 3.56 % and 3.76 % in ``fair_gap`` and 2.54 % and 3.41 % in
 ``fair8_gap``.
 
 The wait of 36 cycles in ``sched`` and ``sched_bound`` is the harness's own
 figure, taken for the express grants of two tenants and not derived from
-the specification. ``sched`` fails it with a wait of 37 cycles that ends 51
-cycles after reset. Queue 0 spends two express chunks early and then owes
-512 bytes. From cycle 14 on, queue 1 holds an express job whose pins the
-cache refuses four times, and after each refusal and retry period queue 1
-is picked again ahead of queue 0, while tenant 1 takes most of the other
-cycles. A refused pin spends no express budget, so nothing limits these
-picks. Queue 0 is granted in cycle 51. Whether this is a fault of the
-scheduler or only a low estimate is open, because the specification states
-no bound in cycles. Before the express rule a search found a wait of 23
-cycles against the bound of 24 cycles used then, and k-induction at depth 27
-and abc pdr (50 minutes) did not decide that bound for chunks of 128 to 256
-bytes. Neither was repeated.
+the specification. ``sched`` fails it. abc bmc3 reports a failing assertion
+in frame 46, and SymbiYosys ends in ERROR because yosys-witness cannot convert
+the trace, so that case has not been read. A scheduler without the registered
+readiness stage failed the same property with a wait of 37 cycles that ended
+51 cycles after reset. There queue 0 spent two express chunks early and then
+owed 512 bytes, and from cycle 14 on queue 1 held an express job whose pins
+the cache refused four times. After each refusal and retry period queue 1 was
+picked again ahead of queue 0, because a refused pin spends no express budget.
+Whether this is a fault of the scheduler or only a low estimate is open,
+because the specification states no bound in cycles.
 
 ``sched_bound`` checks the bound of 36 cycles from every reachable state
 when every chunk is 256 bytes long (``LEN_MIN=256``), so every grant charges
-a full chunk. abc pdr had not decided it after 32 minutes, when the
-run was stopped. Before the express rule it proved the bound of 24 cycles in
-about 8 minutes of processor time.
+a full chunk. abc pdr has not decided it within 32 minutes, and the proof
+stops at its time limit of 10 minutes.
 
 The order harness accepts ECB, CBC and CTR chunks and chunks of a mode the
 unit rejects, lands them in any order, and models the pipe as a 34-cycle delay
@@ -1426,7 +1223,7 @@ those the harness offers, keep the tweak front end and engines idle, bound
 every block count by one chunk's blocks so that no sum of counts wraps, and
 state how far the end of a queue's head must have travelled before the
 dispatcher loads, claims for and issues the next chunk. Each of these closed
-a counterexample of the induction step at depth 1. On this tree the step
+a counterexample of the induction step at depth 1. The step
 fails on ``a_lemma_queue`` after about 80 s of solving, and whether that
 state can be reached from reset was not traced, so the invariant set is not
 shown to be complete. Every invariant also runs as a concurrent assertion in the
@@ -1476,8 +1273,8 @@ The order checker follows every mode, but numbers data blocks only for
 ECB, CBC and CTR, as the proof does, because GCM and XTS chunks add J0, tag
 and stolen blocks. The service checker counts the cycles in which the
 scheduler's own eligibility holds (offer, backlog, room, caps, no pin retry
-and outside the hazard window after a grant). The 24-cycle bound of the
-proof holds only at the harness's size and weights, so the top-level check
+and outside the hazard window after a grant). The wait bound of the
+harness holds only at its size and weights, so the top-level check
 is a starvation bound, and the scheduler's unit testbench
 (``sched_*_service`` runs) checks a bound worked out from the weights and
 quanta. The key store checker takes the job table of the descriptor engine
@@ -1497,109 +1294,15 @@ its release or in the cycle of its release. Landed parts of inline sectors
 use the same ports on pipe 0 and are checked the same way. A zero-length
 chunk is never reported, so the checker does not require a report before a
 release, and a chunk whose landing never comes is found by the completion
-polls instead. It has run with tb_smoke_regs_min, tb_ecb_one, tb_inline_min,
-tb_key_free_min, tb_abort_min and tb_treset_min, all passing, and not yet
-with a test of the default or small build.
+polls instead. It runs in every top-level test.
 
 Gate-level checks
 -----------------
 
-The small whole build (8 queues, 64 key slots, one pipe, 64 jobs and 4 cache
-entries) is synthesized with its hierarchy kept, as under Layout in the
-README, and its netlist is checked in four ways. ``make gls`` synthesizes it
-and runs the four targets one after another. ``GLS_NETLIST`` names a netlist
-of the same build to check instead.
-
-==============  ==============================================================
-Target          Check
-==============  ==============================================================
-``gls-sim``     Verilator builds ``tb_top`` on the netlist, without the bound
-                checkers, and runs ``smoke_regs_small`` (registers, key port
-                and interrupts with no job). It passes on ``TEST PASSED``.
-``gls-reset``   Icarus starts every flip-flop and clock gate latch at X, holds
-                reset for 16 cycles with every input idle and checks that the
-                26 control outputs (every valid and ready of the host, key,
-                memory and stream ports, ``o_irq`` and ``o_err_irq``) are 0 or
-                1 in each of the 64 cycles after reset.
-``gls-random``  The same testbench with every flip-flop and clock gate latch
-                started from a random 0 or 1, for seeds 1 to 8. Every seed
-                must keep the control outputs known and give the same outputs
-                after reset as seed 1.
-``gls-proof``   Yosys proves on the mapped cells of ``vb_dma_wr_take`` and
-                their liberty functions that every register the take's RTL
-                resets is 0 one cycle after reset, from any state and with
-                any inputs, and reports whether the same holds from X.
-==============  ==============================================================
-
-A register that reset leaves unset fails ``gls-reset`` and the comparison of
-``gls-random``. A register whose reset logic an X simulation cannot resolve,
-such as a mapped cell fed by both a register's output and its inverse, fails
-only ``gls-reset``, so the two targets tell a reset fault from X pessimism,
-and ``gls-proof`` settles such a case for the take.
-
-Each simulation check was made to fail on a copy of the small build's
-netlist of the tree before the take, dispatcher and scheduler changes with
-one fault put in by hand, run in a build folder of its own with
-``GLS_INLINED=1`` so that the copy was not written over. With bit 8 of the
-read data of the host port's AXI-Lite slave inverted, ``gls-sim`` failed at
-the first register read (``56420000`` for ``56420100``). With the flip-flop of
-``b_valid_r`` in the same slave fed from its own output, so that reset leaves
-it unset, ``gls-reset`` found ``o_host_bvalid`` unknown in all 64 cycles with
-the other 25 outputs known, and ``gls-random`` (seeds 1 to 4) passed seeds 1,
-3 and 4 and failed seed 2, whose outputs differed from those of seed 1.
-
-Netlist as assignments
-~~~~~~~~~~~~~~~~~~~~~~
-
-Neither simulator reads the cells as instances. ``syn/gls/inline_cells.py``
-(target ``gls-inline``) writes every combinational cell of the netlist as one
-continuous assignment per output, built from the gate primitives of the cell's
-model in the flow's Verilog library. Every gate maps to a bitwise operator
-with the same truth table for 0, 1 and X, so a simulation from X sees the
-values it sees with the models. For Verilator the flip-flops are also written
-as clocked assignments of the flow's ``dff.v`` and of
-``syn/gls/DFFHQx4_ASAP7_75t_R.sv``, the flip-flop that ``make synth`` maps to.
-Icarus keeps the platform's flip-flop and clock gate models, and
-``gls-random`` the models in ``syn/gls/random``. The clock gates, RAM macros
-and tie cells stay instances. Before any simulation ``syn/gls/inline_check.tcl``
-proves every replaced cell type equal to its liberty function with a SAT
-miter, so a wrong gate model or a parsing fault stops the target. Changing
-one operator of one cell type by hand made the proof fail.
-
-On the ``vb_sm4_pipe`` netlist of ``make synth UNIT=vb_sm4_pipe`` (48,110
-cells, 7,796 flip-flops) Icarus gave the same outputs, X bits included, in each
-of 80 cycles with the cells as instances of the flow's models, with the
-combinational cells as assignments and with the flip-flops as assignments as
-well. The run held reset for 5 cycles and turned the inputs from X to known
-field by field. It was run by hand and is not a make target.
-
-The forms were measured on the same netlist. Verilator figures are the peak
-memory and CPU time that Verilator reports for verilating the netlist alone,
-and Icarus figures the peak memory and user time of the compile and the memory
-of loading the compiled design.
-
-=========================================  ==================  ==============  ===========
-Form of the netlist                        Verilator           Icarus compile  Icarus load
-=========================================  ==================  ==============  ===========
-cell instances with the flow's models      979 MB, 61.9 s      549 MB, 3.5 s   206 MB
-cells flattened by Yosys, a wire per gate  2,050 MB, 125.2 s   1,183 MB, 11 s  331 MB
-combinational cells as assignments         440 MB, 38.2 s      421 MB, 3.0 s   131 MB
-flip-flops as assignments as well          419 MB, 36.9 s
-=========================================  ==================  ==============  ===========
-
-Verilator's own ``-O0`` raised the peak resident memory of the instance form
-from 1,003 MB to 1,444 MB, and ``-fno-inline`` that of the assignment form
-from 450 MB to 485 MB. The 33 MB of C++ of the assignment form took 298 s of CPU
-time to compile at ``-Os`` and 58 s at ``-O0``, with 503 MB for the largest
-compiler in both, so ``gls-sim`` compiles at ``-O0`` (``GLS_CXX_OPT``). It
-compiles after Verilator has ended, in 32 files (``GLS_OUTPUT_GROUPS``),
-because with the two files that Verilator made for two build jobs each
-compiler of the small build took about 2 GB. Icarus used the same
-memory with ``-g2005-sv``, ``-g2009`` and ``-g2012`` and without the specify
-blocks of the models. With a clocked ``always`` block in each random-start
-flip-flop model, Icarus took 5.6 s instead of 3.4 s for the SM4 pipe and had
-not compiled the small build after 13 minutes, so these models load their
-start value through a table (``vb_gls_random_dff``).
+The synthesized netlist of the small whole build passes one top-level program
+and is checked for known control outputs after reset from X and from random
+starts. The checks and their results are described with the synthesis in
+``doc/implementation.rst``.
 
 Coverage measurement
 --------------------
@@ -1676,88 +1379,20 @@ are counted.
 Results
 ~~~~~~~
 
-The figures below are the last ones taken, and they are not from the current
-tree. A full run of ``make coverage`` on the current tree was started and
-stopped after 25 minutes, still compiling its three top-level builds on a
-machine at a load of about 30 on 8 cores, so the figures were not retaken.
-They were taken with the rules of ``make coverage``, run in parts on a shared
-machine, on the tree before the GCM mode was built, and that run did not reach
-its end. 132 of the 179 tests had written their data: every
-top-level test of the default and min builds (among them the known-issue
-cases, whose data counts although they fail), the unit tests of the scheduler,
-the mode unit, the GHASH unit and the common modules, and the concurrent twins
-of the order and ownership proofs. The unit tests of the register block, the
-error controller, the descriptor engine, the data mover, the key store and the
-SM4 pipeline, and the one test of the small build, had not run. Their own lines
-are in the table through the top-level tests, but lines that only they reach
-may be missing or counted as missed. A coverage build of ``vb_top`` took
-about 80 minutes there.
+In the CI run ``make coverage`` ran all 280 tests and hit 99.8% of the RTL's
+lines and 99.7% of its branch arms, against 90% each, and all 176 cover points.
+``uncovered.txt`` lists every missed line and branch arm.
 
-==========  ========================  ========================
-Unit        Lines hit                 Branch arms hit
-==========  ========================  ========================
-common      49 of 49 (100.0 %)        86 of 86 (100.0 %)
-csr         174 of 178 (97.8 %)       62 of 66 (93.9 %)
-desc        448 of 450 (99.6 %)       420 of 422 (99.5 %)
-dma         144 of 144 (100.0 %)      164 of 166 (98.8 %)
-err         43 of 45 (95.6 %)         22 of 24 (91.7 %)
-ghash       51 of 51 (100.0 %)        30 of 30 (100.0 %)
-keycache    133 of 133 (100.0 %)      89 of 90 (98.9 %)
-keystore    109 of 109 (100.0 %)      63 of 64 (98.4 %)
-mode        214 of 214 (100.0 %)      112 of 112 (100.0 %)
-sched       175 of 175 (100.0 %)      38 of 38 (100.0 %)
-sm4         96 of 96 (100.0 %)        16 of 16 (100.0 %)
-total       1,636 of 1,644 (99.5 %)   1,102 of 1,114 (98.9 %)
-==========  ========================  ========================
+Some behaviour cannot be produced by the testbench. An R or B beat whose ID
+has nothing outstanding, with its ``UNEXPECTED_R`` or ``UNEXPECTED_B`` log
+entry, needs a memory that answers an ID it was never given. A read is at most
+8 beats (256 bytes), so the burst covergroup has a bin of 9 or more beats for
+writes only. Because Verilator ignores ``binsof``, read and write burst
+lengths are counted in two coverpoints instead of a cross of length and
+direction.
 
-165 of the 181 cover points were hit. The missed bins are the
-crosses of mode and length for GCM and XTS jobs and for invalid modes, CBC jobs
-of 1 to 15 bytes, the AUTH_FAIL status, reads of 9 or more beats and the cover
-property ``c_merge_overflow`` of ``vb_err``. A read is at most 8 beats (256
-bytes), so the bin of long reads cannot be hit. The burst covergroup now counts
-read and write burst lengths in two coverpoints, and only the write one has
-the bin of 9 or more beats. This replaces the cross of length and direction,
-because the tool ignores ``binsof``.
-
-Apart from the GHASH unit, whose unit tests reach every counted line, the
-measured tree held no GCM or XTS logic, so no line is missed for them. The
-behaviour behind every missed line and branch arm:
-
-======================================================  =========  ===================================
-Behaviour not exercised                                 Unit       Lines
-======================================================  =========  ===================================
-An R or B beat whose ID has nothing outstanding, and    dma, csr   ``vb_dma.sv`` 467,
-its UNEXPECTED_R or UNEXPECTED_B log entry and                     ``vb_dma_rd.sv`` 392,
-interrupt. The testbench memory cannot send one.                   ``vb_csr.sv`` 239
-More log events in one cycle than the merge queue can   err, csr   ``vb_err.sv`` 164 to 198,
-take, so that events are dropped and a drop count is               ``vb_csr.sv`` 241
-sent
-IRQ_COAL timer written to zero while the timer runs,    csr        ``vb_csr_queue.sv`` 159, 209
-and a PENDING clear in the cycle a coalescing event
-sets it
-RING_SIZE written with a zero field, and a write to     csr        ``vb_csr_queue.sv`` 181, 182,
-offset 0x1C of a tenant block. The interface does not              ``vb_csr_tenant.sv`` 60
-say what either does.
-A chunk that needs the next SGL element while no        desc       ``vb_desc_cut.sv`` 369, 370
-element pair is buffered or in flight, so the element
-is fetched on demand rather than prefetched
-A control read or completion write request held for a   desc       ``vb_desc_ctrl_rd.sv`` 193,
-cycle by the data mover                                            ``vb_desc_cmpl.sv`` 250
-======================================================  =========  ===================================
-
-Three missed items are not behaviour. The log-source case of ``vb_csr`` has a
-CFG_IGNORED arm (``vb_csr.sv`` 240) that no unit drives, because the register
-block raises CFG_IGNORED itself. Its default arm (line 241) is reached only by
-the drop count above. The FREE drain of ``vb_keystore`` lasts one cycle with
-the key RAM latency in use, so its wait arm (line 378) cannot run. The first arm of ``is_older`` in
-``vb_keycache_lru.sv`` (line 38) counts zero although the function compares
-entries both ways, most likely because Verilator folds the calls with constant
-arguments.
-
-Three top-level cases were added for behaviours that no earlier case
-reached: ``queue_errors`` and ``queue_completions`` for descriptor read and
+``queue_errors`` and ``queue_completions`` cover descriptor read and
 completion write errors with their recovery, error log overflow, interrupt
 coalescing by count and timer, a full completion ring and the phase after a
-wrap, and ``ring_pages`` for descriptor fetches that meet a 4 KiB page inside
-a ring of 128 or 256 entries. ``queue_errors`` fails on the error log and is
-listed as a known issue.
+wrap. ``ring_pages`` covers descriptor fetches that meet a 4 KiB page inside
+a ring of 128 or 256 entries.

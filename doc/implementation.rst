@@ -1,0 +1,397 @@
+Implementation
+==============
+
+The design is synthesized with Yosys through read_slang and timed with
+OpenSTA at the ASAP7 slow corner (RVT SS) with a clock of 1,875 ps (533 MHz).
+Layout uses the stock OpenROAD flow for ASAP7. The default build is too large
+to lay out whole, so ``make pnr`` lays out the units one at a time, at their
+default size up to 40,000 cells and at the sizes of the small whole build
+above that, and then the small whole build itself (8 queues, 64 key slots,
+one pipe, 64 jobs and 4 cache entries). The synthesized netlist of the small
+build is also simulated at gate level.
+
+Targets
+-------
+
+==========================================  ==============================================
+Target                                      Action
+==========================================  ==============================================
+``make synth UNIT=<module>``                synthesis and slow-corner timing of one module
+                                            in ``build/synth/<module>``
+``make synth ... HIERARCHY=1``              the same with the hierarchy kept, so that every
+                                            unit can be counted
+``make synth ... PARAMS="..."``             the same at other parameter values
+``make pnr UNIT=<module>``                  layout of one unit in ``build/pnr/<module>``
+``make pnr``                                layout of every unit in turn, then the small
+                                            whole build
+``make pnr-report``                         table of the layout runs with their results
+``make gls``                                synthesis of the small whole build and the
+                                            four gate-level checks
+==========================================  ==============================================
+
+Constraints
+-----------
+
+Every run reads ``syn/pnr/constraint.sdc``. The clock period is 1,875 ps.
+Every input with a load, other than the clock, has a maximum input delay of
+375 ps and a minimum of 94 ps, and every output has the same two output
+delays. Unloaded inputs get no delay, because they have no path and because
+OpenSTA keeps a separate tag for the delay of every input port and finds them
+all in one hash bucket. On a vb_err netlist one timing update took 349 s with
+delays on all 11,919 inputs and 4 s with delays on the 526 loaded ones, with
+the same worst slack.
+
+Before placement only data pins are timed, because resets are not yet
+buffered. The synthesis figures below are therefore before placement. Without
+flattening nothing is optimized across a unit boundary and the netlist is not
+buffered between units, so the counts with the hierarchy kept are above those
+of a flat run and a net that fans out to many units can look slower than it
+will be after placement.
+
+Synthesis of units
+------------------
+
+=================================  ======  =========  ====  ==============================================
+Unit                               Cells   Slack, ps  Met   Arguments of ``make synth``
+=================================  ======  =========  ====  ==============================================
+vb_sm4_round                       1,816   +518       yes   ``UNIT=vb_sm4_round``
+vb_sm4_pipe                        46,916  +447       yes   ``UNIT=vb_sm4_pipe``
+vb_keycache, 16 entries \*         98,381  +129       yes   ``UNIT=vb_keycache FILELIST=...``
+vb_ghash \*                        39,395  +677       yes   ``UNIT=vb_ghash``
+vb_csr, 64 queues, flat            66,510  +449.3     yes   ``UNIT=vb_csr PARAMS="NUM_QUEUES=64"``
+vb_csr, 64 queues, hierarchy kept  79,214  +466.2     yes   the same and ``HIERARCHY=1``
+vb_dma_wr_take, two pipes, flat    59,648  +416.3     yes   ``UNIT=vb_dma_wr_take``
+vb_dma_wr_take, hierarchy kept     61,020  +362.8     yes   the same and ``HIERARCHY=1``
+vb_dma_wr_take, one pipe,          41,517  +252.5     yes   the same and ``PARAMS="NUM_PIPES=1"``
+hierarchy kept
+vb_dma_records, 160 entries        53,784  +525.2     yes   ``UNIT=vb_dma_records``
+vb_sched, 8 queues, one pipe,      22,692  -65.7      no    ``UNIT=vb_sched HIERARCHY=1``
+hierarchy kept \*                                           ``PARAMS="NUM_QUEUES=8 NUM_PIPES=1"``
+vb_sched, 64 queues, two pipes,    87,379  -434.8     no    ``UNIT=vb_sched HIERARCHY=1``
+hierarchy kept \*
+=================================  ======  =========  ====  ==============================================
+
+A row marked \* was synthesized before the last change of the unit's RTL and
+has not been run again. The worst path of vb_sched at both sizes starts at the
+landing slot input and runs through both picks and the tenant round end into
+the queue credit (8 queues) or through the chunk mux into ``cand_slot_r`` (64
+queues). The key cache is above the 60,000 cells planned for it.
+
+``make synth`` also writes, for every instance of a netlist, the worst setup
+slack among the endpoints inside it, the number of those endpoints and of the
+failing ones and the register of the worst endpoint (``units.txt`` in the
+synthesis folder), and the worst path into each unit and part
+(``unit_paths.txt``).
+
+Synthesis of the small whole build
+----------------------------------
+
+The small build is synthesized with its hierarchy kept by
+``make synth UNIT=vb_top HIERARCHY=1 SYNTH_NAME=vb_top_small
+PARAMS="NUM_QUEUES=8 NUM_KEY_SLOTS=64 NUM_PIPES=1 NUM_JOBS=64
+CACHE_ENTRIES=4"``, which ``make gls`` also runs. It took 30 minutes with a
+peak of 2.1 GB. The netlist has 682,922 cells (102,325 flip-flops, 460 clock
+gates and 58 RAM macros) and a worst setup slack of -61.4 ps, and 278 of its
+108,523 endpoints fail. vb_desc_fetch and vb_desc_ctrl_rd in this netlist are
+those before their last change (the fetch claim), which was not synthesized.
+
+=========================================  ====================  ==================
+Unit in the small build                    Worst setup slack,    Failing endpoints
+                                           ps
+=========================================  ====================  ==================
+vb_desc destination mapper (fetch FIFO)    -61.4                 6 of 5,724
+vb_desc control reads                      -32.7                 262 of 4,918
+vb_mode dispatcher                         -5.4                  10 of 1,669
+vb_desc fetch, cutter, jobs, completions   +61.4, +156.4,        0
+                                           +337.7, +700.2
+vb_sched                                   +63.5                 0
+vb_dma (take +391.1)                       +146.4                0
+vb_keycache                                +331.8                0
+vb_inline                                  +372.9                0
+vb_mode chunks                             +482.2                0
+vb_sm4_pipe                                +736.8                0
+vb_err                                     +887.9                0
+vb_csr                                     +896.5                0
+vb_keystore                                +1,079.2              0
+=========================================  ====================  ==================
+
+The failing path into the destination mapper and the dispatcher starts at a
+register of vb_inline and runs through the head chunk lookup of
+vb_mode_chunks and the dispatcher's issue pick, then out through the pop of
+the picked head into the fetch FIFO of vb_desc_dst, so it crosses four units
+in one cycle. The path into the control reads starts at the SQ tail register
+of vb_csr and runs through the ring compare and the priority fetch pick of
+vb_desc_fetch into the prediction registers of vb_desc_ctrl_rd. Both need a
+register on a unit boundary, which moves when a pop or a doorbell is seen.
+
+The default build (64 queues, 1,024 key slots, two pipes) has not been
+synthesized whole on the current RTL. Its units whose picks span 64 queues or
+streams are expected to miss the clock: the mode dispatchers, vb_desc_fetch,
+vb_desc_ctrl_rd and vb_sched (-434.8 ps alone, above).
+
+Layout flow
+-----------
+
+Every unit is built from ``syn/pnr/unit/config.mk`` and
+``syn/pnr/constraint.sdc``. The flow repairs setup at the slow corner (WC)
+and hold at both the slow and the fast corner (BC). Hold is repaired to a
+margin of 20 ps (``HOLD_SLACK_MARGIN`` in ``syn/pnr/common.mk``), because
+detailed routing can take back part of the slack that the repairs before it
+left. ``syn/pnr/hold.tcl`` lifts the flow's limit of hold buffers (20% of the
+instances) in the repairs after the clock tree. The inputs of some units drive
+the data pins of RAM macros directly, and the minimum input delay is taken
+from the ideal clock while the macros' clock comes through the tree, so every
+such bit needs a hold buffer. vb_dma_out_buf needs 1,907 of them and vb_dma_rd
+2,488.
+
+After routing, ``syn/pnr/corners.tcl`` writes the worst setup and hold slack
+of each corner and the number of signal nets without a wire to
+``reports/asap7/<module>/base/6_corners.rpt``. ``make pnr-report`` reads these
+reports and the router's DRC count (``scripts/pnr_report.py``) and passes a
+run that reached the end of the flow with no DRC violation, no unrouted net
+and no negative slack.
+
+Dies and pins
+~~~~~~~~~~~~~
+
+The per-queue buses give several units and parts far more pins than their
+logic needs room for. These have a fixed square die in which the pins sit
+four tracks apart on M4 or M5 with at most about 80% of the slots taken, and
+the core leaves room for the cells and RAM macros at about 35% utilization.
+vb_err keeps its pins two tracks apart. The other units take their die from
+40% utilization. The dies of every part are in ``syn/pnr/unit/config.mk``,
+and the largest are listed here. Pins are counted at the size each unit is
+laid out at.
+
+======================  =====  ==============
+Unit                    Pins   Die
+======================  =====  ==============
+vb_err                  734    60 by 60 µm
+vb_csr at 8 queues      2,895  180 by 180 µm
+vb_sched at 8 queues    2,723  170 by 170 µm
+vb_inline               1,523  140 by 140 µm
+vb_desc_cmpl            2,602  160 by 160 µm
+vb_desc_fetch           1,396  90 by 90 µm
+vb_desc_jobs            2,710  170 by 170 µm
+vb_desc_cut             2,474  150 by 150 µm
+======================  =====  ==============
+
+With its pins two tracks apart (104 pins in every 10 µm of edge) on a 120 by
+120 µm die, vb_csr did not finish detailed routing, although global routing
+had no overflow and the cells took 27% of the core. The 180 µm die with the
+pins four tracks apart and a placement density of 0.45 is set for that
+reason.
+
+Sizes
+~~~~~
+
+A unit of up to 40,000 cells is laid out whole at its default size. The
+larger units are laid out at the sizes of the small whole build or by their
+parts at those sizes. The small-build counts are from ``make synth`` with the
+hierarchy kept, which are above those of a flat synthesis.
+
+=============  ======================  ==============================  =================
+Unit           Cells at the default    Laid out as                     Cells in the
+               size                                                    small build
+=============  ======================  ==============================  =================
+vb_csr         66,510                  NUM_QUEUES 8                    33,041
+vb_keycache    98,381                  CACHE_ENTRIES 4                 28,765
+vb_sched       87,379 (hierarchy       NUM_QUEUES 8, NUM_PIPES 1       13,921
+               kept)
+vb_inline      22,793                  whole (no size parameter)       22,793
+vb_desc        not measured            its parts at NUM_QUEUES 8 and   140,678
+                                       NUM_JOBS 64
+vb_dma         not measured            its parts at NUM_PIPES 1        156,365
+vb_mode        not measured            its parts at 9 streams and 4    187,364
+                                       cache entries
+vb_sm4_pipe    46,916                  its round stage vb_sm4_round,   49,175
+                                       of which the pipe holds 32
+vb_keystore    67,569 (flow            whole                           not measured
+               synthesis)
+vb_top         not measured            small build                     682,922
+=============  ======================  ==============================  =================
+
+================================================  ================================
+Parts                                             Cells in the small build
+================================================  ================================
+vb_desc_admit, vb_desc_store, vb_desc_fetch       216, 3,032, 6,688
+vb_desc_ctrl_rd, vb_desc_offer, vb_desc_cmpl      12,733, 14,620, 18,643
+vb_desc_dst, vb_desc_cut, vb_desc_jobs            22,853, 29,495, 31,834
+vb_dma_out_buf, vb_dma_axi_wr, vb_dma_land_buf    3,885, 5,022, 6,701
+vb_dma_wr_data, vb_dma_rd                         9,590, 10,043
+vb_dma_wr_take, vb_dma_records                    33,546, 49,310
+vb_mode_post, vb_mode_dispatch, vb_mode_chunks    3,115, 13,485, 19,942
+vb_mode_tweak, vb_mode_pre, vb_mode_gcm           24,679, 40,599, 83,231
+================================================  ================================
+
+vb_dma_records, vb_mode_pre and vb_mode_gcm stay above 40,000 cells and are
+laid out last. Most of vb_mode_gcm is its GHASH unit (65,834 cells), which is
+also laid out alone at its default size. The write control vb_dma_wr_ctrl
+(116,644 cells) is laid out through its take and its records, and its
+remaining 33,788 cells (free lists and FIFOs) are not laid out. The key store
+has no reduced size in ``syn/pnr/unit/config.mk`` and is laid out at its
+default 1,024 slots, above the 40,000 cells of a whole-unit layout.
+
+Layout results
+--------------
+
+Each row is from ``make pnr-report`` after ``make pnr UNIT=<unit>``. Slacks
+are in ps and cells are the count after the flow's synthesis. The flow time
+is the sum of the stage times with ``NUM_CORES`` of 2 to 6 on a machine
+shared with other jobs.
+
+===================  ======  =========  =======  =========  =======  ===  ========  =========  ======
+Unit                 Cells   WC setup   WC hold  BC setup   BC hold  DRC  Unrouted  Flow time  Result
+===================  ======  =========  =======  =========  =======  ===  ========  =========  ======
+vb_sm4_round         1,784   +475.2     +5.3     +1,045.2   +46.9    0    0         23 min     pass
+vb_sm4_iter          4,997   +584.9     +8.6     +1,242.8   +47.9    0    0         97 min     pass
+vb_err               6,956   +767.2     +21.7    +943.4     +47.7    0    0         43 min     pass
+vb_desc_admit        1,225   +811.7     +22.5    +1,026.9   +33.6    0    0         8 min      pass
+vb_desc_store        3,093   +725.7     +14.6    +961.8     +16.4    0    0         129 min    pass
+vb_dma_axi_wr        4,748   +751.2     +33.8    +956.1     +48.8    0    0         33 min     pass
+vb_dma_land_buf      6,300   +671.7     +77.8    +1,107.0   +51.5    0    0         73 min     pass
+vb_dma_wr_data       8,307   +478.0     +31.9    +984.9     +48.3    0    0         31 min     pass
+vb_mode_post         2,391   +929.7     +12.9    +1,076.3   +41.8    0    0         15 min     pass
+vb_dma_out_buf       4,192   +425.3     +85.6    +927.7     +41.1    0    0         25 min     pass
+vb_dma_rd            10,380  +404.0     +49.2    +967.7     +11.8    0    0         11 min     pass
+vb_keycache          28,765                                                         3 h 13     stopped
+                                                                                    min
+vb_keystore          67,569                                                         30 min     stopped
+===================  ======  =========  =======  =========  =======  ===  ========  =========  ======
+
+Only vb_dma_rd was run with the hold margin of 20 ps. The other passing runs
+were made without it and have not been repeated. vb_err has gained one input
+since its run (the inline port's busy vector of the tenant reset), and the
+other passing units have not changed since theirs.
+
+vb_keycache (4 cache entries) spent 62 minutes in global routing and was
+stopped in detailed routing at 30% of a later pass with 9,736 violations and
+14 GB resident, to free the memory. vb_keystore at 1,024 slots was stopped in
+detailed routing at half of its first pass with 4,992 violations and 17.9 GB
+resident. Neither result is a pass.
+
+Not laid out on the current RTL are vb_csr (on its 180 µm die), vb_sched,
+vb_inline, vb_ghash, the other parts of vb_desc, vb_dma and vb_mode, the rest
+of vb_dma_wr_ctrl and the small whole build. The small build, at about
+690,000 cells, needs more memory than the machine had free beside the other
+runs.
+
+Gate-level checks
+-----------------
+
+``make gls`` (outside CI) synthesizes the small whole build as above and runs
+four checks on its netlist one after another. ``GLS_NETLIST`` names a netlist
+of the same build to check instead.
+
+==============  ==============================================================
+Target          Check
+==============  ==============================================================
+``gls-sim``     Verilator builds ``tb_top`` on the netlist, without the bound
+                checkers, and runs ``smoke_regs_small`` (registers, key port
+                and interrupts with no job). It passes on ``TEST PASSED``.
+``gls-reset``   Icarus starts every flip-flop and clock gate latch at X, holds
+                reset for 16 cycles with every input idle and checks that the
+                26 control outputs (every valid and ready of the host, key,
+                memory and stream ports, ``o_irq`` and ``o_err_irq``) are 0 or
+                1 in each of the 64 cycles after reset.
+``gls-random``  The same testbench with every flip-flop and clock gate latch
+                started from a random 0 or 1, for seeds 1 to 8. Every seed
+                must keep the control outputs known and give the same outputs
+                after reset as seed 1.
+``gls-proof``   Yosys proves on the mapped cells of ``vb_dma_wr_take`` and
+                their liberty functions that every register the take's RTL
+                resets is 0 one cycle after reset, from any state and with
+                any inputs, and reports whether the same holds from X.
+==============  ==============================================================
+
+A register that reset leaves unset fails ``gls-reset`` and the comparison of
+``gls-random``. A register whose reset logic an X simulation cannot resolve,
+such as a mapped cell fed by both a register's output and its inverse, fails
+only ``gls-reset``, so the two targets tell a reset fault from X pessimism,
+and ``gls-proof`` settles such a case for the take. The proof passes on the
+deficits of the two credit units of a vb_sched netlist and fails when reset is
+left high in its first cycle.
+
+Each simulation check fails on a copy of a small-build netlist with one fault
+put in by hand, run in a build folder of its own with ``GLS_INLINED=1``. With
+bit 8 of the read data of the host port's AXI-Lite slave inverted,
+``gls-sim`` fails at the first register read (``56420000`` for
+``56420100``). With the flip-flop of ``b_valid_r`` in the same slave fed from
+its own output, so that reset leaves it unset, ``gls-reset`` finds
+``o_host_bvalid`` unknown in all 64 cycles with the other 25 outputs known,
+and ``gls-random`` (seeds 1 to 4) fails seed 2, whose outputs differ from
+those of seed 1.
+
+Results
+~~~~~~~
+
+The figures are from one run of ``make gls JOBS=2`` on the netlist above,
+which took 17 minutes on a shared machine. Peak memory is that of the largest
+process of each step, and ``times.txt`` in the gate-level build folder lists
+every step.
+
+=====================================  ================================  ====================  =================
+Check                                  Result                            Time                  Peak memory
+=====================================  ================================  ====================  =================
+``gls-inline``, cells written as       580,001 cells replaced for        5 s per netlist,      15 MB, 93 MB for
+assignments and every replaced cell    Icarus and 682,326 for            2 s for the proof     the proof
+type proved equal to its liberty       Verilator, all 70 cell types
+function                               proved
+``gls-sim``                            passes, 686 cycles                verilating 393 s,     5.3 GB verilating,
+                                                                         C++ 195 s, run 3 s    1.3 GB C++
+``gls-reset``                          all 26 outputs known in each of   compile 43 s,         4.7 GB compile,
+                                       the 64 cycles after reset         run 27 s              1.5 GB run
+``gls-random``                         all 26 outputs known, every seed  compile 32 s,         4.4 GB compile,
+                                       the same outputs as seed 1 and    26 to 28 s per seed   1.6 GB run
+                                       as the run from X
+``gls-proof``                          all 1,010 bits 0 one cycle after  106 s                 6.1 GB
+                                       reset from any state and with
+                                       any inputs, not every bit known
+                                       from X
+=====================================  ================================  ====================  =================
+
+The proof finds bits of the take that are not known from X, but no unknown
+value reaches a control output in the Icarus run.
+
+Netlist as assignments
+~~~~~~~~~~~~~~~~~~~~~~
+
+Neither simulator reads the cells as instances, which took Verilator about
+20 kB and Icarus about 11 kB per cell, too much for the small build.
+``syn/gls/inline_cells.py`` (target ``gls-inline``) writes every
+combinational cell of the netlist as one continuous assignment per output,
+built from the gate primitives of the cell's model in the flow's Verilog
+library. Every gate maps to a bitwise operator with the same truth table for
+0, 1 and X, so a simulation from X sees the values it sees with the models.
+For Verilator the flip-flops are also written as clocked assignments of the
+flow's ``dff.v`` and of ``syn/gls/DFFHQx4_ASAP7_75t_R.sv``, the flip-flop
+that ``make synth`` maps to. Icarus keeps the platform's flip-flop and clock
+gate models, and ``gls-random`` the models in ``syn/gls/random``, which load
+their start value through a table (``vb_gls_random_dff``) because a clocked
+``always`` block in each of them made Icarus too slow for the small build.
+The clock gates, RAM macros and tie cells stay instances. Before any
+simulation ``syn/gls/inline_check.tcl`` proves every replaced cell type equal
+to its liberty function with a SAT miter, so a wrong gate model or a parsing
+fault stops the target.
+
+On the ``vb_sm4_pipe`` netlist of ``make synth UNIT=vb_sm4_pipe`` (48,110
+cells, 7,796 flip-flops) Icarus gives the same outputs, X bits included, in
+each of 80 cycles with the cells as instances of the flow's models, with the
+combinational cells as assignments and with the flip-flops as assignments as
+well. That comparison is not a make target. The forms were measured on the
+same netlist:
+
+=========================================  ==================  ==============  ===========
+Form of the netlist                        Verilator           Icarus compile  Icarus load
+=========================================  ==================  ==============  ===========
+cell instances with the flow's models      979 MB, 61.9 s      549 MB, 3.5 s   206 MB
+cells flattened by Yosys, a wire per gate  2,050 MB, 125.2 s   1,183 MB, 11 s  331 MB
+combinational cells as assignments         440 MB, 38.2 s      421 MB, 3.0 s   131 MB
+flip-flops as assignments as well          419 MB, 36.9 s
+=========================================  ==================  ==============  ===========
+
+The C++ of the assignment form compiles in 58 s of CPU time at ``-O0``
+against 298 s at ``-Os`` with the same peak memory, so ``gls-sim`` compiles
+at ``-O0`` (``GLS_CXX_OPT``). It compiles after Verilator has ended, in 32
+files (``GLS_OUTPUT_GROUPS``), because with two files each compiler of the
+small build took about 2 GB.
