@@ -56,8 +56,8 @@ Unit                               Cells   Slack, ps  Met   Arguments of ``make 
 =================================  ======  =========  ====  ==============================================
 vb_sm4_round                       1,816   +518       yes   ``UNIT=vb_sm4_round``
 vb_sm4_pipe                        46,916  +447       yes   ``UNIT=vb_sm4_pipe``
-vb_keycache, 16 entries \*         98,381  +129       yes   ``UNIT=vb_keycache FILELIST=...``
-vb_ghash \*                        39,395  +677       yes   ``UNIT=vb_ghash``
+vb_keycache, 16 entries            99,403  +86.4      yes   ``UNIT=vb_keycache FILELIST=...``
+vb_ghash                           37,320  +709.2     yes   ``UNIT=vb_ghash``
 vb_csr, 64 queues, flat            66,510  +449.3     yes   ``UNIT=vb_csr PARAMS="NUM_QUEUES=64"``
 vb_csr, 64 queues, hierarchy kept  79,214  +466.2     yes   the same and ``HIERARCHY=1``
 vb_dma_wr_take, two pipes, flat    59,648  +416.3     yes   ``UNIT=vb_dma_wr_take``
@@ -195,7 +195,7 @@ Unit           Cells at the default    Laid out as                     Cells in 
                size                                                    small build
 =============  ======================  ==============================  =================
 vb_csr         66,510                  NUM_QUEUES 8                    33,041
-vb_keycache    98,381                  CACHE_ENTRIES 4                 28,765
+vb_keycache    99,403                  CACHE_ENTRIES 4                 28,765
 vb_sched       87,379 (hierarchy       NUM_QUEUES 8, NUM_PIPES 1       13,921
                kept)
 vb_inline      22,793                  whole (no size parameter)       22,793

@@ -174,9 +174,9 @@ Each line is explained in `dv/known_issues.txt`, `doc/verification.rst` or
 | A tenant with slow destination SGL tables costs the other tenants 15.7% of their throughput and 26.4% of latency. | tb_measure_slow_sgl |
 | A tenant reset behind a W channel stalled in 30% of the cycles takes longer than 3,000 cycles. | tb_treset_writes |
 | The order proof's induction step fails on `a_lemma_queue`. | formal:order/order |
-| The scheduler's wait proof finds a wait of 37 cycles against the harness's 36. | formal:sched/sched |
+| The scheduler's wait proof fails against the harness's bound of 36 cycles. | formal:sched/sched |
 | The scheduler's unbounded wait proof is undecided within its time limit. | formal:sched/sched_bound |
 | The small whole build misses the clock by 61.4 ps, and the default build is not synthesized whole. | `doc/implementation.rst` |
 | `make pnr` has laid out 11 units and parts. vb_keycache and vb_keystore were stopped in detailed routing, and the other units and the small whole build have not been run. | `doc/implementation.rst` |
-| The CI run takes 52 minutes against 10 minutes for lint, elab and test and 30 minutes for all six targets. | `.ci/run` |
+| `.ci/run` takes 52 minutes on 8 cores against 10 minutes for lint, elab and test and 30 minutes for all six targets. | `.ci/run` |
 | Caps left at their reset values keep a quarter of each pool from any one tenant. Software writes 0 to a cap to lift it. | `doc/interface.rst` |
