@@ -694,7 +694,9 @@ tenant          ``reset_idle`` (new rings written at once)  ``reset_first`` (new
                                                             write), ``treset_key_first`` (FREE of the
                                                             tenant's slot at once, then the slot loaded for
                                                             another tenant), ``inline_treset`` (the input
-                                                            waits through the reset)
+                                                            waits through the reset), ``treset_stages``
+                                                            (work in every stage, new rings written at
+                                                            once)
 queue abort     ``reset_idle`` (new rings written at once)  ``reset_first`` (new rings written at once)
 ==============  ==========================================  ===============================================
 
@@ -705,6 +707,23 @@ reset, so no R or B beat of an earlier transaction can arrive. After a tenant
 reset the memory port keeps serving the other tenants, and ``reset_first``
 checks that a read of the reset tenant issued before the RESET write was
 still outstanding after it.
+
+``treset_stages`` (seeds 1 and 2) resets tenant 5 while its work is in every
+stage at once. Sixteen queues of eight tenants, two each, run four ECB, CBC,
+CTR or XTS jobs of 4 to 8 KiB, 30 % of them with a destination SGL, and
+tenant 5 has weight 8. Reads answer after 10 to 40 cycles, writes after 250
+cycles, and W is stalled in 30 % of the cycles, so payload writes are the
+bottleneck and finished chunks back up into the output slots, the landed
+chunks and the pipes behind them, with writes of the tenant outstanding. The
+RESET write comes 3,000 to 4,000 cycles after the doorbells and must read 0
+within 3,000 cycles. In the first cycle after the read that finds it done,
+SQ_BASE_LO of queue 5 is written, then the rest of the new rings of queues 5
+and 13 and their enables, and three new jobs run on each. Every other
+tenant's destinations and completions are compared with the model. The test
+cannot see which stages hold the tenant's work at the RESET write, only that
+the traffic is set up to keep them full. Both seeds pass (``make test``),
+with resets of 442 and 348 cycles, and a copy of the seed 1 program with a
+limit of 300 cycles fails at its poll.
 
 ``treset_key_first`` expects the FREE written right after the reset to
 complete with OK within 1,000 cycles, because nothing of the tenant is left
