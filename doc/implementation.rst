@@ -32,10 +32,11 @@ Target                                      Action
 Constraints
 -----------
 
-Every run reads ``syn/pnr/constraint.sdc``. The clock period is 1,875 ps.
-Every input with a load, other than the clock, has a maximum input delay of
-375 ps and a minimum of 94 ps, and every output has the same two output
-delays. Unloaded inputs get no delay, because they have no path and because
+Every layout run reads ``syn/pnr/constraint.sdc``. The clock period is
+1,875 ps. Every input with a load, other than the clock, has a maximum input
+delay of 375 ps and a minimum of 94 ps, and every output has the same two
+output delays. ``make synth`` times with ``syn/sta.tcl``, which sets the same
+maximum delays. Unloaded inputs get no delay, because they have no path and because
 OpenSTA keeps a separate tag for the delay of every input port and finds them
 all in one hash bucket. On a vb_err netlist one timing update took 349 s with
 delays on all 11,919 inputs and 4 s with delays on the 526 loaded ones, with
