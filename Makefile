@@ -38,10 +38,10 @@ ASAP7_CELLS := $(basename $(notdir $(ASAP7_MODELS)))
 comma := ,
 
 FORCE:
-.PHONY: FORCE help all lint elab test coverage coverage-report formal synth pnr pnr-report gls gls-inline gls-sim gls-reset gls-random gls-proof mutants mutants-prove clean
+.PHONY: FORCE help all lint elab test sweep list-tests list-sweep coverage coverage-report formal synth pnr pnr-report gls gls-inline gls-sim gls-reset gls-random gls-proof mutants mutants-prove clean
 
 help:
-	@echo "make lint | elab | test [JOBS=n] | test-<unit> | coverage | coverage-report | formal"
+	@echo "make lint | elab | test [JOBS=n] | test-<unit> | sweep | coverage | coverage-report | formal"
 	@echo "make synth UNIT=<module> [FILELIST=<.f files>] [PARAMS='NAME=VALUE ...']"
 	@echo "make pnr [UNIT=<module>] [PNR_STAGE=<flow target>]   make pnr-report   make gls | gls-sim | gls-reset | gls-random | gls-proof"
 	@echo "make clean"
@@ -153,6 +153,10 @@ COVERAGE_FLAGS := --coverage-line --coverage-user
 TEST_BUILD_FLAGS := $(VERILATOR_SIM_FLAGS) --main --exe
 OUTPUT_GROUPS ?= 4
 
+# Functions past SPLIT_CFUNCS statements are split, because the compiler takes
+# far longer on a few very large functions than on many small ones.
+SPLIT_CFUNCS ?= 1000
+
 # wall, user and system seconds of a command, and what it belongs to
 TIMED = /usr/bin/time -f "%e %U %S $(2)" -a -o $(1)
 
@@ -175,11 +179,26 @@ GROUP_TESTS_$(TEST_GROUP) += $(foreach s,$(6),$(1)_s$(s))
 $(foreach s,$(6),$(eval TEST_BUILD_$(1)_s$(s) := $(1))$(eval TEST_SEED_$(1)_s$(s) := $(s))$(eval TEST_ARGS_$(1)_s$(s) := $(7)))
 endef
 
+# a run of a build that vb_test declared: name, build, seed, plusargs
+define vb_run
+TESTS += $(1)_s$(3)
+GROUP_TESTS_$(TEST_GROUP) += $(1)_s$(3)
+TEST_BUILD_$(1)_s$(3) := $(2)
+TEST_SEED_$(1)_s$(3) := $(3)
+TEST_ARGS_$(1)_s$(3) := $(4)
+endef
+
 # the top-level builds are the longest, so they are started first
 TEST_MAKEFILES := $(wildcard dv/tb/test.mk) $(sort $(wildcard dv/unit/*/test.mk) $(wildcard dv/formal/*/test.mk))
 test_group = $(if $(filter dv/tb/test.mk,$(1)),tb,$(word 3,$(subst /, ,$(1))))
 $(foreach f,$(TEST_MAKEFILES),$(eval TEST_GROUP := $(call test_group,$(f)))$(eval include $(f)))
 TEST_GROUPS := $(foreach f,$(TEST_MAKEFILES),$(call test_group,$(f)))
+
+# Tests named in SWEEP_ONLY by the test makefiles run in make sweep and not in
+# make test, with those named in SWEEP_ALSO, which run in both.
+SWEEP_TESTS := $(filter $(SWEEP_ONLY) $(SWEEP_ALSO),$(TESTS))
+TESTS := $(filter-out $(SWEEP_ONLY),$(TESTS))
+$(foreach g,$(TEST_GROUPS),$(eval GROUP_TESTS_$(g) := $(filter-out $(SWEEP_ONLY),$(GROUP_TESTS_$(g)))))
 
 # a bound watchdog ends a simulation that runs past its time limit
 define watchdog_source
@@ -210,7 +229,7 @@ $(SIM)/%/build.rc: $(RUNTIME)/build.rc FORCE
 	@$(file >$(@D)/watchdog.sv,$(call watchdog_source,$(BUILD_TOP_$*)))
 	@start=$$(date +%s); rm -f $(@D)/build.time $(@D)/obj/sim; \
 	if $(call TIMED,$(@D)/build.time,$*) $(VERILATOR) $(TEST_BUILD_FLAGS) $(if $(COVERAGE),$(COVERAGE_FLAGS)) \
-	    --output-groups $(or $(BUILD_GROUPS_$*),$(OUTPUT_GROUPS)) \
+	    --output-groups $(or $(BUILD_GROUPS_$*),$(OUTPUT_GROUPS)) --output-split-cfuncs $(SPLIT_CFUNCS) \
 	    --top-module $(BUILD_TOP_$*) --Mdir $(@D)/obj -o sim $(WAIVERS) \
 	    $(addprefix -f ,$(BUILD_FILELISTS_$*)) $(BUILD_SOURCES_$*) $(@D)/watchdog.sv \
 	    $(BUILD_FLAGS_$*) > $(@D)/build.log 2>&1 && \
@@ -275,6 +294,16 @@ test:
 list-tests:
 	@echo $(if $(GROUP),$(GROUP_TESTS_$(GROUP)),$(TESTS))
 
+list-sweep:
+	@echo $(SWEEP_TESTS)
+
+# seeds and long variants outside CI, see doc/verification.rst
+sweep:
+	@rm -f $(foreach t,$(SWEEP_TESTS),$(RESULTS)/$(t).result $(RESULTS)/$(t).dat)
+	@$(MAKE) -j$(JOBS) -k test-results SELECTED="$(call ordered,$(SWEEP_TESTS))" || true
+	@$(PYTHON) scripts/report.py test --results $(RESULTS) --known $(KNOWN_ISSUES) \
+	  $(SWEEP_TESTS)
+
 $(addprefix test-,$(TEST_GROUPS)): test-%:
 	@rm -f $(foreach t,$(GROUP_TESTS_$*),$(RESULTS)/$(t).result $(RESULTS)/$(t).dat)
 	@$(MAKE) -j$(JOBS) -k test-results SELECTED="$(call ordered,$(GROUP_TESTS_$*))" || true
@@ -310,8 +339,9 @@ coverage-report:
 SBY_FILES := $(sort $(shell find dv/formal -name '*.sby' 2>/dev/null))
 
 # A proof listed as formal:<folder>/<name> in the known issues is reported,
-# never passed.
-FORMAL_TIMEOUT ?= 3600
+# never passed. Each proof is stopped after FORMAL_TIMEOUT seconds and then
+# fails, which bounds the target's share of the CI time budget.
+FORMAL_TIMEOUT ?= 900
 
 # The proofs run at once in the JOBS slots, longest first by the times of the
 # last run, so that the target takes about as long as its longest proof.

@@ -679,8 +679,8 @@ The isolation tests were run at seeds 1 to 6 with ``make test``, and seed 1
 gave the figures of the CI run. The seed changes the jobs of the other queues
 (direction, AAD and tag length for GCM) and the random stream of the
 testbench memory, which picks the next read to return at random among the
-reads whose latency has passed. The suite runs every test at seed 1, and a
-test that misses the target at another seed also at its worst seed.
+reads whose latency has passed. ``make test`` runs every isolation case at
+two seeds, and ``make sweep`` at seeds 1 to 8 (see Tests outside CI).
 
 ==============================  ===============================================  ============
 Test                            Cycles at seeds 1 to 6                           Missed at
@@ -928,11 +928,11 @@ Test                        Simulated cycles   Wall time    Result
 ==========================  =================  ===========  ==============
 
 These results were taken on the tree before the destination mapper, write
-engine and scheduler changes. ``make test`` runs ``tb_stress_mix_s1``,
-``tb_stress_events_s1``, ``tb_stress_events_s2`` and ``tb_stress_bursts_s1``,
-which keeps the suite's time within the CI budget.
+engine and scheduler changes. ``make test`` runs ``tb_stress_events_s1``, and
+``make sweep`` runs ``tb_stress_mix_s1``, ``tb_stress_bursts_s1`` and
+``tb_stress_events_s2`` (see Tests outside CI).
 
-Seeds beyond those of ``make test`` are run outside the suite. The program is
+Seeds beyond those of ``make sweep`` are run outside the suite. The program is
 written with ``python3 -m vbmodel.generate <case>.toml --seed N`` (from
 ``dv/model``) and run on the ``tb_default`` binary of ``make test`` with
 ``+verilator+seed+N +verilator+rand+reset+2 +program=<file>``, as the Makefile
@@ -1282,7 +1282,7 @@ the SM4 pipe, from free inputs that keep only the rules of the unit's
 interfaces. Each states its property as immediate assertions and asserts the
 helper invariants of its proof in the same run, so the invariants are proved
 as well. ``make formal`` runs every ``.sby`` file under ``dv/formal``, each
-under a time limit of one hour (``FORMAL_TIMEOUT``), and prints every proof
+under a time limit of 15 minutes (``FORMAL_TIMEOUT``), and prints every proof
 with its method and depth. The proofs run at once in ``JOBS`` slots, which
 SymbiYosys shares with the solver processes it starts. They start longest
 first, by their times in the build folder from the last run. Without
@@ -1600,6 +1600,49 @@ blocks of the models. With a clocked ``always`` block in each random-start
 flip-flop model, Icarus took 5.6 s instead of 3.4 s for the SM4 pipe and had
 not compiled the small build after 13 minutes, so these models load their
 start value through a table (``vb_gls_random_dff``).
+
+Tests outside CI
+----------------
+
+``make sweep`` runs the tests below in the build folder of ``make test`` and
+reports them in the same way. ``make test`` and ``make coverage``, and so CI,
+leave them out to keep the CI run within its time budget. Apart from
+``tb_stress_mix`` and ``tb_stress_bursts``, every case among them keeps its
+first seed in ``make test``, and ``tb_stress_events_s1`` keeps random traffic
+of every mode with mid-run events there.
+
+* ``tb_stress_mix_s1`` and ``tb_stress_bursts_s1`` are the two longest runs
+  of the suite. In a full ``.ci/run`` of 41 minutes on an idle 8-core machine
+  they took 441 s and 334 s, and the first of them after the 249 s build of
+  ``tb_default`` was the longest chain of ``make coverage``.
+* ``tb_stress_events_s2`` is the second seed of a stress case whose first
+  seed took 208 s in the same run.
+* ``tb_smoke_regs_s2``, ``tb_reset_traffic_s2``, ``tb_smoke_s2``,
+  ``tb_ecb_one_s2``, ``tb_basic_modes_s2``, ``tb_gcm_s2``,
+  ``tb_first_access_s2``, ``tb_abort_s2``, ``tb_treset_s2``,
+  ``tb_key_free_s2``, ``tb_treset_stress_s2``, ``tb_treset_early_s2``,
+  ``tb_abort_stress_s2``, ``tb_key_free_min_s2``, ``tb_tweak_window_s2``,
+  ``tb_queue_disable_s2``, ``tb_queue_error_disable_s2``,
+  ``tb_reset_first_s2``, ``tb_inline_basic_s2``, ``tb_inline_errors_s2`` and
+  ``tb_inline_reset_s2`` are second seeds, which change only the random draws
+  of the program, the testbench and its memory.
+* ``tb_key_stale_tweak_s2`` and ``tb_key_stale_tweak_s3`` are further seeds,
+  which move the drop of the jobs against their tweak key reads.
+* The isolation cases (``tb_measure_isolation_ecb``, ``_cbc``, ``_gcm``,
+  ``_gcm_xts``, ``_gcm_gcm`` and ``_gcm_cbc``) run at seeds 1 to 8 to show the
+  spread of the idle job's latency. ``make test`` runs each at the two seeds
+  below, and ``make sweep`` runs these again with the others.
+
+=================================  ==============
+Isolation case                     Seeds in CI
+=================================  ==============
+``tb_measure_isolation_ecb``       1 and 4
+``tb_measure_isolation_cbc``       1 and 2
+``tb_measure_isolation_gcm``       1 and 4
+``tb_measure_isolation_gcm_xts``   1 and 4
+``tb_measure_isolation_gcm_gcm``   1 and 6
+``tb_measure_isolation_gcm_cbc``   1 and 2
+=================================  ==============
 
 Coverage measurement
 --------------------

@@ -94,15 +94,15 @@ $(eval $(call tb_generated,measure_cbc32,default,1))
 # measurements of the stated targets
 $(eval $(call tb_generated,measure_fair,default,1))
 $(eval $(call tb_generated,measure_latency_idle,default,1))
-$(eval $(call tb_generated,measure_isolation_ecb,default,1 4))
-$(eval $(call tb_generated,measure_isolation_cbc,default,1))
-$(eval $(call tb_generated,measure_isolation_gcm,default,1 4))
+$(eval $(call tb_generated,measure_isolation_ecb,default,1 2 3 4 5 6 7 8))
+$(eval $(call tb_generated,measure_isolation_cbc,default,1 2 3 4 5 6 7 8))
+$(eval $(call tb_generated,measure_isolation_gcm,default,1 2 3 4 5 6 7 8))
 $(eval $(call tb_generated,measure_treset,default,1))
 $(eval $(call tb_generated,measure_xts16,default,1))
 $(eval $(call tb_generated,measure_fair_w8,default,1))
-$(eval $(call tb_generated,measure_isolation_gcm_cbc,default,1))
-$(eval $(call tb_generated,measure_isolation_gcm_xts,default,1 4))
-$(eval $(call tb_generated,measure_isolation_gcm_gcm,default,1 6))
+$(eval $(call tb_generated,measure_isolation_gcm_cbc,default,1 2 3 4 5 6 7 8))
+$(eval $(call tb_generated,measure_isolation_gcm_xts,default,1 2 3 4 5 6 7 8))
+$(eval $(call tb_generated,measure_isolation_gcm_gcm,default,1 2 3 4 5 6 7 8))
 
 # other tenants beside one whose destination tables or writes answer after 5 us
 $(eval $(call tb_generated,measure_slow_sgl,default,1))
@@ -167,3 +167,20 @@ $(eval $(call tb_generated,inline_error_order,default,1))
 $(eval $(call tb_generated,inline_treset_errors,default,1))
 $(eval $(call tb_generated,measure_inline,default,1))
 $(eval $(call tb_generated,measure_inline_fair,default,1))
+
+# Isolation cases run at seeds 1 to 8 in make sweep, and at the two seeds
+# below in make test as well.
+ISOLATION_CI := ecb:1 ecb:4 cbc:1 cbc:2 gcm:1 gcm:4 gcm_xts:1 gcm_xts:4 gcm_gcm:1 gcm_gcm:6 \
+  gcm_cbc:1 gcm_cbc:2
+ISOLATION_SEEDS := $(foreach c,ecb cbc gcm gcm_xts gcm_gcm gcm_cbc,$(foreach s,1 2 3 4 5 6 7 8,$(c):$(s)))
+isolation_test = tb_measure_isolation_$(word 1,$(subst :, ,$(1)))_s$(word 2,$(subst :, ,$(1)))
+SWEEP_ALSO += $(foreach c,$(ISOLATION_CI),$(call isolation_test,$(c)))
+SWEEP_ONLY += $(foreach c,$(filter-out $(ISOLATION_CI),$(ISOLATION_SEEDS)),$(call isolation_test,$(c)))
+
+# second seeds and the two longest stress runs, outside CI (doc/verification.rst)
+SWEEP_ONLY += tb_smoke_regs_s2 tb_reset_traffic_s2 tb_smoke_s2 tb_ecb_one_s2 tb_basic_modes_s2 \
+  tb_gcm_s2 tb_first_access_s2 tb_abort_s2 tb_treset_s2 tb_key_free_s2 tb_treset_stress_s2 \
+  tb_treset_early_s2 tb_abort_stress_s2 tb_key_free_min_s2 tb_tweak_window_s2 \
+  tb_key_stale_tweak_s2 tb_key_stale_tweak_s3 tb_queue_disable_s2 tb_queue_error_disable_s2 \
+  tb_stress_events_s2 tb_reset_first_s2 tb_inline_basic_s2 tb_inline_errors_s2 \
+  tb_inline_reset_s2 tb_stress_mix_s1 tb_stress_bursts_s1

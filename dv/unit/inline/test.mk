@@ -3,4 +3,4 @@ INLINE_FILES := rtl/common/common.f rtl/inline/inline.f
 INLINE_TB := dv/unit/inline/tb_vb_inline.sv
 
 $(eval $(call vb_test,inline,$(INLINE_FILES),$(INLINE_TB),tb_vb_inline,,1 2 3))
-$(eval $(call vb_test,inline_treset,$(INLINE_FILES),$(INLINE_TB),tb_vb_inline,,1 2,+treset))
+$(foreach s,1 2,$(eval $(call vb_run,inline_treset,inline,$(s),+treset)))

@@ -88,6 +88,8 @@ a time budget of 110 minutes (`CI_BUDGET_MINUTES`). A target still running
 when it is spent is stopped and fails, and the targets after it fail without
 running.
 
+`make sweep` runs, outside CI, the further seeds and long stress runs listed in `doc/verification.rst` under Tests outside CI, among them every isolation case at seeds 1 to 8.
+
 `make formal` runs the SymbiYosys proofs at once in the `JOBS` slots, longest
 first, and states the method and depth of each. A proof that does not pass fails the target unless it is listed in
 `dv/known_issues.txt` as `formal:<folder>/<name>` with its reason, and a
