@@ -279,7 +279,14 @@ $(MODEL_RESULT): FORCE
 	  echo "model: $(MODEL_DIR) does not exist, no model tests"; rm -f $(RESULTS)/model.rc; \
 	fi
 
-test-results: $(foreach t,$(SELECTED),$(RESULTS)/$(t).result) $(if $(WITH_MODEL),$(MODEL_RESULT))
+# The builds are named ahead of the results, in the order of their first
+# selected test, because make otherwise starts them in an order of its own and
+# may leave the longest build until late.
+uniq = $(if $(1),$(firstword $(1)) $(call uniq,$(filter-out $(firstword $(1)),$(1))))
+selected_builds = $(call uniq,$(foreach t,$(SELECTED),$(TEST_BUILD_$(t))))
+
+test-results: $(foreach b,$(selected_builds),$(SIM)/$(b)/build.rc) \
+  $(foreach t,$(SELECTED),$(RESULTS)/$(t).result) $(if $(WITH_MODEL),$(MODEL_RESULT))
 
 # The times of the last run are kept, so that the longest build and run is
 # started first.
