@@ -384,6 +384,12 @@ victim whose fill starts at once. When no entry can be taken the cache marks
 its least recently used candidate as draining and reserves it for the key,
 and acknowledges that key once the entry is free.
 
+vb_keycache holds the entry state, the pin decision and the invalidation.
+vb_keycache_tenant counts the entries of each tenant against its cap and
+answers the tenant busy vector, vb_keycache_fill runs the fill sequence with
+the key expansion (vb_sm4_iter) and holds the round-key store
+(vb_keycache_store), and vb_keycache_lru keeps the replacement order.
+
 Mode unit, pipeline and cache
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -467,6 +473,10 @@ carry descriptors' completions. Control IDs on the bus are 64 plus the tag,
 
 Key store
 ~~~~~~~~~
+
+vb_keystore_regs holds the key-port slave, the key-port registers and the
+command check stage. vb_keystore holds the free sequence, the slot valid bits
+and owners, the admission lookups and the key SRAM (vb_keystore_sram).
 
 Admission (``i_adm_valid``, ``i_adm_slot``, ``i_adm_tenant``) is answered two
 cycles later with ``o_adm_rsp_valid`` and ``o_adm_rsp_ok`` (slot in range,

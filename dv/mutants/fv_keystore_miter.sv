@@ -227,38 +227,38 @@ module fv_keystore_miter
       assume (u_original.inline_stage_slot_r == u_mutant.inline_stage_slot_r);
       assume (u_original.inline_stage_tenant_r == u_mutant.inline_stage_tenant_r);
       assume (u_original.inline_stage_valid_r == u_mutant.inline_stage_valid_r);
-      assume (u_original.busy_r == u_mutant.busy_r);
-      assume (u_original.check_cmd_r == u_mutant.check_cmd_r);
-      assume (u_original.check_in_range_r == u_mutant.check_in_range_r);
-      assume (u_original.check_owner_r == u_mutant.check_owner_r);
-      assume (u_original.check_slot_r == u_mutant.check_slot_r);
-      assume (u_original.check_slot_valid_r == u_mutant.check_slot_valid_r);
-      assume (u_original.check_valid_r == u_mutant.check_valid_r);
-      assume (u_original.free_active_r == u_mutant.free_active_r);
-      assume (u_original.free_slot_r == u_mutant.free_slot_r);
+      assume (u_original.u_regs.busy_r == u_mutant.u_regs.busy_r);
+      assume (u_original.u_regs.check_cmd_r == u_mutant.u_regs.check_cmd_r);
+      assume (u_original.u_regs.check_in_range_r == u_mutant.u_regs.check_in_range_r);
+      assume (u_original.u_regs.check_owner_r == u_mutant.u_regs.check_owner_r);
+      assume (u_original.u_regs.check_slot_r == u_mutant.u_regs.check_slot_r);
+      assume (u_original.u_regs.check_slot_valid_r == u_mutant.u_regs.check_slot_valid_r);
+      assume (u_original.u_regs.check_valid_r == u_mutant.u_regs.check_valid_r);
+      assume (u_original.u_regs.free_active_r == u_mutant.u_regs.free_active_r);
+      assume (u_original.u_regs.free_slot_r == u_mutant.u_regs.free_slot_r);
       assume (u_original.free_state_r == u_mutant.free_state_r);
-      assume (u_original.key_owner_r == u_mutant.key_owner_r);
-      assume (u_original.key_slot_r == u_mutant.key_slot_r);
+      assume (u_original.u_regs.key_owner_r == u_mutant.u_regs.key_owner_r);
+      assume (u_original.u_regs.key_slot_r == u_mutant.u_regs.key_slot_r);
       assume (u_original.quiet_r == u_mutant.quiet_r);
       assume (u_original.settle_count_r == u_mutant.settle_count_r);
       assume (u_original.u_sram.stage_tenant_r == u_mutant.u_sram.stage_tenant_r);
       assume (u_original.u_sram.error_r == u_mutant.u_sram.error_r);
-      assume (u_original.result_r == u_mutant.result_r);
+      assume (u_original.u_regs.result_r == u_mutant.u_regs.result_r);
       assume (u_original.slot_owner_r == u_mutant.slot_owner_r);
       assume (u_original.slot_valid_r == u_mutant.slot_valid_r);
-      assume (u_original.staging_r == u_mutant.staging_r);
-      assume (u_original.u_slave.ar_addr_r == u_mutant.u_slave.ar_addr_r);
-      assume (u_original.u_slave.ar_full_r == u_mutant.u_slave.ar_full_r);
-      assume (u_original.u_slave.aw_addr_r == u_mutant.u_slave.aw_addr_r);
-      assume (u_original.u_slave.aw_full_r == u_mutant.u_slave.aw_full_r);
-      assume (u_original.u_slave.b_resp_r == u_mutant.u_slave.b_resp_r);
-      assume (u_original.u_slave.b_valid_r == u_mutant.u_slave.b_valid_r);
-      assume (u_original.u_slave.r_data_r == u_mutant.u_slave.r_data_r);
-      assume (u_original.u_slave.r_resp_r == u_mutant.u_slave.r_resp_r);
-      assume (u_original.u_slave.r_valid_r == u_mutant.u_slave.r_valid_r);
-      assume (u_original.u_slave.w_data_r == u_mutant.u_slave.w_data_r);
-      assume (u_original.u_slave.w_full_r == u_mutant.u_slave.w_full_r);
-      assume (u_original.u_slave.w_strb_r == u_mutant.u_slave.w_strb_r);
+      assume (u_original.u_regs.staging_r == u_mutant.u_regs.staging_r);
+      assume (u_original.u_regs.u_slave.ar_addr_r == u_mutant.u_regs.u_slave.ar_addr_r);
+      assume (u_original.u_regs.u_slave.ar_full_r == u_mutant.u_regs.u_slave.ar_full_r);
+      assume (u_original.u_regs.u_slave.aw_addr_r == u_mutant.u_regs.u_slave.aw_addr_r);
+      assume (u_original.u_regs.u_slave.aw_full_r == u_mutant.u_regs.u_slave.aw_full_r);
+      assume (u_original.u_regs.u_slave.b_resp_r == u_mutant.u_regs.u_slave.b_resp_r);
+      assume (u_original.u_regs.u_slave.b_valid_r == u_mutant.u_regs.u_slave.b_valid_r);
+      assume (u_original.u_regs.u_slave.r_data_r == u_mutant.u_regs.u_slave.r_data_r);
+      assume (u_original.u_regs.u_slave.r_resp_r == u_mutant.u_regs.u_slave.r_resp_r);
+      assume (u_original.u_regs.u_slave.r_valid_r == u_mutant.u_regs.u_slave.r_valid_r);
+      assume (u_original.u_regs.u_slave.w_data_r == u_mutant.u_regs.u_slave.w_data_r);
+      assume (u_original.u_regs.u_slave.w_full_r == u_mutant.u_regs.u_slave.w_full_r);
+      assume (u_original.u_regs.u_slave.w_strb_r == u_mutant.u_regs.u_slave.w_strb_r);
       assume (u_original.u_sram.data_r == u_mutant.u_sram.data_r);
       assume (u_original.u_sram.data_valid_r == u_mutant.u_sram.data_valid_r);
       assume (u_original.u_sram.stage_in_range_r == u_mutant.u_sram.stage_in_range_r);
@@ -287,38 +287,38 @@ module fv_keystore_miter
       (u_original.inline_stage_slot_r == u_mutant.inline_stage_slot_r) &&
       (u_original.inline_stage_tenant_r == u_mutant.inline_stage_tenant_r) &&
       (u_original.inline_stage_valid_r == u_mutant.inline_stage_valid_r) &&
-      (u_original.busy_r == u_mutant.busy_r) &&
-      (u_original.check_cmd_r == u_mutant.check_cmd_r) &&
-      (u_original.check_in_range_r == u_mutant.check_in_range_r) &&
-      (u_original.check_owner_r == u_mutant.check_owner_r) &&
-      (u_original.check_slot_r == u_mutant.check_slot_r) &&
-      (u_original.check_slot_valid_r == u_mutant.check_slot_valid_r) &&
-      (u_original.check_valid_r == u_mutant.check_valid_r) &&
-      (u_original.free_active_r == u_mutant.free_active_r) &&
-      (u_original.free_slot_r == u_mutant.free_slot_r) &&
+      (u_original.u_regs.busy_r == u_mutant.u_regs.busy_r) &&
+      (u_original.u_regs.check_cmd_r == u_mutant.u_regs.check_cmd_r) &&
+      (u_original.u_regs.check_in_range_r == u_mutant.u_regs.check_in_range_r) &&
+      (u_original.u_regs.check_owner_r == u_mutant.u_regs.check_owner_r) &&
+      (u_original.u_regs.check_slot_r == u_mutant.u_regs.check_slot_r) &&
+      (u_original.u_regs.check_slot_valid_r == u_mutant.u_regs.check_slot_valid_r) &&
+      (u_original.u_regs.check_valid_r == u_mutant.u_regs.check_valid_r) &&
+      (u_original.u_regs.free_active_r == u_mutant.u_regs.free_active_r) &&
+      (u_original.u_regs.free_slot_r == u_mutant.u_regs.free_slot_r) &&
       (u_original.free_state_r == u_mutant.free_state_r) &&
-      (u_original.key_owner_r == u_mutant.key_owner_r) &&
-      (u_original.key_slot_r == u_mutant.key_slot_r) &&
+      (u_original.u_regs.key_owner_r == u_mutant.u_regs.key_owner_r) &&
+      (u_original.u_regs.key_slot_r == u_mutant.u_regs.key_slot_r) &&
       (u_original.quiet_r == u_mutant.quiet_r) &&
       (u_original.settle_count_r == u_mutant.settle_count_r) &&
       (u_original.u_sram.stage_tenant_r == u_mutant.u_sram.stage_tenant_r) &&
       (u_original.u_sram.error_r == u_mutant.u_sram.error_r) &&
-      (u_original.result_r == u_mutant.result_r) &&
+      (u_original.u_regs.result_r == u_mutant.u_regs.result_r) &&
       (u_original.slot_owner_r == u_mutant.slot_owner_r) &&
       (u_original.slot_valid_r == u_mutant.slot_valid_r) &&
-      (u_original.staging_r == u_mutant.staging_r) &&
-      (u_original.u_slave.ar_addr_r == u_mutant.u_slave.ar_addr_r) &&
-      (u_original.u_slave.ar_full_r == u_mutant.u_slave.ar_full_r) &&
-      (u_original.u_slave.aw_addr_r == u_mutant.u_slave.aw_addr_r) &&
-      (u_original.u_slave.aw_full_r == u_mutant.u_slave.aw_full_r) &&
-      (u_original.u_slave.b_resp_r == u_mutant.u_slave.b_resp_r) &&
-      (u_original.u_slave.b_valid_r == u_mutant.u_slave.b_valid_r) &&
-      (u_original.u_slave.r_data_r == u_mutant.u_slave.r_data_r) &&
-      (u_original.u_slave.r_resp_r == u_mutant.u_slave.r_resp_r) &&
-      (u_original.u_slave.r_valid_r == u_mutant.u_slave.r_valid_r) &&
-      (u_original.u_slave.w_data_r == u_mutant.u_slave.w_data_r) &&
-      (u_original.u_slave.w_full_r == u_mutant.u_slave.w_full_r) &&
-      (u_original.u_slave.w_strb_r == u_mutant.u_slave.w_strb_r) &&
+      (u_original.u_regs.staging_r == u_mutant.u_regs.staging_r) &&
+      (u_original.u_regs.u_slave.ar_addr_r == u_mutant.u_regs.u_slave.ar_addr_r) &&
+      (u_original.u_regs.u_slave.ar_full_r == u_mutant.u_regs.u_slave.ar_full_r) &&
+      (u_original.u_regs.u_slave.aw_addr_r == u_mutant.u_regs.u_slave.aw_addr_r) &&
+      (u_original.u_regs.u_slave.aw_full_r == u_mutant.u_regs.u_slave.aw_full_r) &&
+      (u_original.u_regs.u_slave.b_resp_r == u_mutant.u_regs.u_slave.b_resp_r) &&
+      (u_original.u_regs.u_slave.b_valid_r == u_mutant.u_regs.u_slave.b_valid_r) &&
+      (u_original.u_regs.u_slave.r_data_r == u_mutant.u_regs.u_slave.r_data_r) &&
+      (u_original.u_regs.u_slave.r_resp_r == u_mutant.u_regs.u_slave.r_resp_r) &&
+      (u_original.u_regs.u_slave.r_valid_r == u_mutant.u_regs.u_slave.r_valid_r) &&
+      (u_original.u_regs.u_slave.w_data_r == u_mutant.u_regs.u_slave.w_data_r) &&
+      (u_original.u_regs.u_slave.w_full_r == u_mutant.u_regs.u_slave.w_full_r) &&
+      (u_original.u_regs.u_slave.w_strb_r == u_mutant.u_regs.u_slave.w_strb_r) &&
       (u_original.u_sram.data_r == u_mutant.u_sram.data_r) &&
       (u_original.u_sram.data_valid_r == u_mutant.u_sram.data_valid_r) &&
       (u_original.u_sram.stage_in_range_r == u_mutant.u_sram.stage_in_range_r) &&

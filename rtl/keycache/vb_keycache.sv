@@ -35,10 +35,7 @@ module vb_keycache
     output tenant_t                                        o_key_rd_tenant,
     input  logic                                           i_key_rd_data_valid,
     input  logic                                           i_key_rd_error,
-    // the tweak key half of the slot is not cached
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic      [        KEY_W-1:0]                  i_key_rd_data,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                           i_inval_valid,
     input  key_slot_t                                      i_inval_slot,
     output logic                                           o_inval_done,
@@ -49,16 +46,8 @@ module vb_keycache
 
   localparam int unsigned PIN_W = 8;
   localparam logic [PIN_W-1:0] PIN_MAX = '1;
-  localparam int unsigned COUNT_W = CAP_CACHE_W;
   localparam int unsigned HOLD_W = $clog2(HOLD_CYCLES);
   localparam int unsigned INDEX_W = (CACHE_ENTRIES > 1) ? $clog2(CACHE_ENTRIES) : 1;
-
-  typedef enum logic [1:0] {
-    FILL_IDLE,
-    FILL_READ,
-    FILL_WAIT,
-    FILL_RUN
-  } fill_state_e;
 
   function automatic entry_t encode(input logic [CACHE_ENTRIES-1:0] onehot);
     entry_t result;
@@ -78,11 +67,6 @@ module vb_keycache
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic logic cap_reached(input logic [COUNT_W-1:0] count,
-                                       input logic [CAP_CACHE_W-1:0] cap);
-    return (cap != '0) && (count >= cap);
-  endfunction
-
   function automatic logic [CACHE_ENTRIES-1:0] decode(input entry_t entry);
     logic [CACHE_ENTRIES-1:0] result;
     for (int unsigned e = 0; e < CACHE_ENTRIES; e++) begin
@@ -92,128 +76,115 @@ module vb_keycache
   endfunction
 
   // entry state
-  logic        [CACHE_ENTRIES-1:0] valid_r;
-  logic        [CACHE_ENTRIES-1:0] filled_r;
-  logic        [CACHE_ENTRIES-1:0] pending_r;
-  logic        [CACHE_ENTRIES-1:0] filling_r;
-  logic        [CACHE_ENTRIES-1:0] draining_r;
-  logic        [CACHE_ENTRIES-1:0] protect_r;
-  logic        [CACHE_ENTRIES-1:0] aged_r;
-  logic        [CACHE_ENTRIES-1:0] zero_r;
-  logic        [CACHE_ENTRIES-1:0] refused_r;
-  key_slot_t                       tag_r             [CACHE_ENTRIES];
-  tenant_t                         owner_r           [CACHE_ENTRIES];
-  key_slot_t                       reserve_slot_r    [CACHE_ENTRIES];
-  tenant_t                         reserve_tenant_r  [CACHE_ENTRIES];
-  logic        [        PIN_W-1:0] pins_r            [CACHE_ENTRIES];
-  logic        [CACHE_ENTRIES-1:0] valid_nxt;
-  logic        [CACHE_ENTRIES-1:0] filled_nxt;
-  logic        [CACHE_ENTRIES-1:0] pending_nxt;
-  logic        [CACHE_ENTRIES-1:0] filling_nxt;
-  logic        [CACHE_ENTRIES-1:0] draining_nxt;
-  logic        [CACHE_ENTRIES-1:0] protect_nxt;
-  logic        [CACHE_ENTRIES-1:0] aged_nxt;
-  logic        [CACHE_ENTRIES-1:0] zero_nxt;
-  logic        [CACHE_ENTRIES-1:0] refused_nxt;
-  key_slot_t                       tag_nxt           [CACHE_ENTRIES];
-  tenant_t                         owner_nxt         [CACHE_ENTRIES];
-  key_slot_t                       reserve_slot_nxt  [CACHE_ENTRIES];
-  tenant_t                         reserve_tenant_nxt[CACHE_ENTRIES];
-  logic        [        PIN_W-1:0] pins_nxt          [CACHE_ENTRIES];
+  logic      [CACHE_ENTRIES-1:0] valid_r;
+  logic      [CACHE_ENTRIES-1:0] filled_r;
+  logic      [CACHE_ENTRIES-1:0] pending_r;
+  logic      [CACHE_ENTRIES-1:0] filling_r;
+  logic      [CACHE_ENTRIES-1:0] draining_r;
+  logic      [CACHE_ENTRIES-1:0] protect_r;
+  logic      [CACHE_ENTRIES-1:0] aged_r;
+  logic      [CACHE_ENTRIES-1:0] zero_r;
+  logic      [CACHE_ENTRIES-1:0] refused_r;
+  key_slot_t                     tag_r             [CACHE_ENTRIES];
+  tenant_t                       owner_r           [CACHE_ENTRIES];
+  key_slot_t                     reserve_slot_r    [CACHE_ENTRIES];
+  tenant_t                       reserve_tenant_r  [CACHE_ENTRIES];
+  logic      [        PIN_W-1:0] pins_r            [CACHE_ENTRIES];
+  logic      [CACHE_ENTRIES-1:0] valid_nxt;
+  logic      [CACHE_ENTRIES-1:0] filled_nxt;
+  logic      [CACHE_ENTRIES-1:0] pending_nxt;
+  logic      [CACHE_ENTRIES-1:0] filling_nxt;
+  logic      [CACHE_ENTRIES-1:0] draining_nxt;
+  logic      [CACHE_ENTRIES-1:0] protect_nxt;
+  logic      [CACHE_ENTRIES-1:0] aged_nxt;
+  logic      [CACHE_ENTRIES-1:0] zero_nxt;
+  logic      [CACHE_ENTRIES-1:0] refused_nxt;
+  key_slot_t                     tag_nxt           [CACHE_ENTRIES];
+  tenant_t                       owner_nxt         [CACHE_ENTRIES];
+  key_slot_t                     reserve_slot_nxt  [CACHE_ENTRIES];
+  tenant_t                       reserve_tenant_nxt[CACHE_ENTRIES];
+  logic      [        PIN_W-1:0] pins_nxt          [CACHE_ENTRIES];
 
   // tenant and control state
-  logic        [      COUNT_W-1:0] count_r           [  NUM_TENANTS];
-  logic        [      COUNT_W-1:0] count_nxt         [  NUM_TENANTS];
-  logic        [  NUM_TENANTS-1:0] at_cap_r;
-  logic        [  NUM_TENANTS-1:0] at_cap_nxt;
-  logic        [  NUM_TENANTS-1:0] tenant_busy_r;
-  logic        [  NUM_TENANTS-1:0] tenant_busy_nxt;
-  logic                            free_busy_r;
-  logic                            free_busy_nxt;
-  logic                            inval_pending_r;
-  logic                            inval_done_r;
-  logic                            inval_start;
-  logic        [       HOLD_W-1:0] hold_count_r;
-  fill_state_e                     fill_state_r;
-  fill_state_e                     fill_state_nxt;
-  entry_t                          fill_entry_r;
-  key_slot_t                       fill_slot_r;
-  tenant_t                         fill_tenant_r;
-  logic                            fill_refused_r;
+  // only the assertions look at the entry counts
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [  CAP_CACHE_W-1:0] count             [  NUM_TENANTS];
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [  NUM_TENANTS-1:0] tenant_at_cap;
+  logic      [  NUM_TENANTS-1:0] tenant_busy;
+  logic                          free_busy_r;
+  logic                          free_busy_nxt;
+  logic                          inval_pending_r;
+  logic                          inval_done_r;
+  logic                          inval_start;
+  logic      [       HOLD_W-1:0] hold_count_r;
 
   // per-entry views of the state and the requests
-  logic        [CACHE_ENTRIES-1:0] pins_zero;
-  logic        [CACHE_ENTRIES-1:0] pins_full;
-  logic        [CACHE_ENTRIES-1:0] request_match;
-  logic        [CACHE_ENTRIES-1:0] request_reserved;
-  logic        [CACHE_ENTRIES-1:0] request_owner;
-  logic        [CACHE_ENTRIES-1:0] query_match;
-  logic        [CACHE_ENTRIES-1:0] query_reserved;
-  logic        [CACHE_ENTRIES-1:0] inval_match;
-  logic        [CACHE_ENTRIES-1:0] victim_eligible;
-  logic        [CACHE_ENTRIES-1:0] drain_eligible;
-  logic        [CACHE_ENTRIES-1:0] drain_ready;
+  logic      [CACHE_ENTRIES-1:0] pins_zero;
+  logic      [CACHE_ENTRIES-1:0] pins_full;
+  logic      [CACHE_ENTRIES-1:0] request_match;
+  logic      [CACHE_ENTRIES-1:0] request_reserved;
+  logic      [CACHE_ENTRIES-1:0] request_owner;
+  logic      [CACHE_ENTRIES-1:0] query_match;
+  logic      [CACHE_ENTRIES-1:0] query_reserved;
+  logic      [CACHE_ENTRIES-1:0] inval_match;
+  logic      [CACHE_ENTRIES-1:0] victim_eligible;
+  logic      [CACHE_ENTRIES-1:0] drain_eligible;
+  logic      [CACHE_ENTRIES-1:0] drain_ready;
 
   // pin decision
-  logic                            hit;
-  entry_t                          hit_entry;
-  logic                            hit_open;
-  logic                            waiting;
-  logic                            at_cap;
-  logic        [CACHE_ENTRIES-1:0] own_victims;
-  logic        [CACHE_ENTRIES-1:0] own_drains;
-  logic                            victim_found;
-  entry_t                          victim_entry;
-  logic                            no_victim;
-  logic                            drain_found;
-  entry_t                          drain_entry;
-  logic                            commit;
-  logic                            commit_miss;
-  logic                            reserve;
+  logic                          hit;
+  entry_t                        hit_entry;
+  logic                          hit_open;
+  logic                          waiting;
+  logic                          at_cap;
+  logic      [CACHE_ENTRIES-1:0] own_victims;
+  logic      [CACHE_ENTRIES-1:0] own_drains;
+  logic                          victim_found;
+  entry_t                        victim_entry;
+  logic                          no_victim;
+  logic                          drain_found;
+  entry_t                        drain_entry;
+  logic                          commit;
+  logic                          commit_miss;
+  logic                          reserve;
 
   // events of this cycle, one bit per entry
-  logic        [CACHE_ENTRIES-1:0] commit_vec;
-  logic        [CACHE_ENTRIES-1:0] reserve_vec;
-  logic        [CACHE_ENTRIES-1:0] retag_vec;
-  logic        [CACHE_ENTRIES-1:0] fill_start_vec;
-  logic        [CACHE_ENTRIES-1:0] fill_done_vec;
-  logic        [CACHE_ENTRIES-1:0] refused_done_vec;
-  logic        [CACHE_ENTRIES-1:0] zero_vec;
-  logic        [CACHE_ENTRIES-1:0] invalidate_vec;
-  logic        [CACHE_ENTRIES-1:0] protect_release;
-  logic        [        PIN_W-1:0] unpin_count       [CACHE_ENTRIES];
-  logic        [        PIN_W-1:0] pins_left         [CACHE_ENTRIES];
-  logic                            count_up;
-  logic                            count_down;
-  logic                            retag;
-  entry_t                          retag_entry;
-  logic                            zero_now;
-  logic                            hold_tick;
+  logic      [CACHE_ENTRIES-1:0] commit_vec;
+  logic      [CACHE_ENTRIES-1:0] reserve_vec;
+  logic      [CACHE_ENTRIES-1:0] retag_vec;
+  logic      [CACHE_ENTRIES-1:0] fill_start_vec;
+  logic      [CACHE_ENTRIES-1:0] fill_done_vec;
+  logic      [CACHE_ENTRIES-1:0] refused_done_vec;
+  logic      [CACHE_ENTRIES-1:0] zero_vec;
+  logic      [CACHE_ENTRIES-1:0] invalidate_vec;
+  logic      [CACHE_ENTRIES-1:0] protect_release;
+  logic      [        PIN_W-1:0] unpin_count       [CACHE_ENTRIES];
+  logic      [        PIN_W-1:0] pins_left         [CACHE_ENTRIES];
+  logic                          count_up;
+  logic                          count_down;
+  logic                          retag;
+  entry_t                        retag_entry;
+  logic                          zero_now;
+  logic                          hold_tick;
 
   // picks from the order module
-  logic                            victim_valid_r;
-  entry_t                          victim_r;
-  logic        [CACHE_ENTRIES-1:0] victim_group_r;
-  logic                            drain_valid_r;
-  entry_t                          drain_r;
-  logic        [CACHE_ENTRIES-1:0] drain_group_r;
+  logic                          victim_valid_r;
+  entry_t                        victim_r;
+  logic      [CACHE_ENTRIES-1:0] victim_group_r;
+  logic                          drain_valid_r;
+  entry_t                        drain_r;
+  logic      [CACHE_ENTRIES-1:0] drain_group_r;
 
   // fill engine
-  logic        [CACHE_ENTRIES-1:0] fill_grant;
-  logic        [      INDEX_W-1:0] fill_grant_index;
-  logic                            fill_grant_valid;
-  logic                            fill_idle;
-  logic                            iter_start;
-  // only the assertions look at the engine's busy flag
+  entry_t                        fill_entry;
+  logic                          fill_refused;
+  logic                          fill_done;
+  logic                          fill_writing;
+  // only the assertions look at the idle flag
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                            iter_busy;
+  logic                          fill_idle;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                            iter_rk_valid;
-  logic        [      ROUND_W-1:0] iter_rk_index;
-  word_t                           iter_rk;
-  logic                            iter_done;
-  block_t                          iter_block;
-  logic                            fill_writing;
 
   // lookups
   for (genvar e = 0; e < CACHE_ENTRIES; e++) begin : g_lookup
@@ -241,7 +212,7 @@ module vb_keycache
   assign hit_entry = encode(request_match);
   assign hit_open = |(request_match & ~(draining_r | zero_r | pins_full));
   assign waiting = |request_reserved;
-  assign at_cap = at_cap_r[i_pin_req_tenant];
+  assign at_cap = tenant_at_cap[i_pin_req_tenant];
   assign own_victims = victim_group_r & request_owner & victim_eligible;
   assign own_drains = drain_group_r & request_owner & drain_eligible;
 
@@ -273,10 +244,8 @@ module vb_keycache
   assign retag_vec = drain_ready & ~(drain_ready - 1'b1);
   assign retag = |drain_ready;
   assign retag_entry = encode(retag_vec);
-  assign fill_start_vec = fill_grant;
-  assign fill_done_vec = iter_done ? decode(fill_entry_r) : '0;
-  assign refused_done_vec = fill_refused_r ? fill_done_vec : '0;
-  assign fill_writing = iter_rk_valid || iter_done;
+  assign fill_done_vec = fill_done ? decode(fill_entry) : '0;
+  assign refused_done_vec = fill_refused ? fill_done_vec : '0;
   assign zero_now = inval_pending_r && !fill_writing;
   assign zero_vec = zero_now ? zero_r : '0;
 
@@ -395,62 +364,38 @@ module vb_keycache
     end
   end
 
-  // Entries per tenant. A reservation counts for the reserving tenant at once and for the old
-  // owner until the entry is retagged, so a cap holds across drains. A tenant at its cap
-  // replaces one of its own entries and keeps its count. The request settles late in the
-  // cycle, so it only selects between counts computed without it.
+  // entry counts and busy answers per tenant
   assign count_up   = reserve || (commit_miss && !at_cap);
   assign count_down = commit_miss && !at_cap && valid_r[position(victim_r)];
 
-  always_comb begin
-    logic [COUNT_W-1:0] lost;
-    logic [COUNT_W-1:0] base;
-    logic               up;
-    logic               down;
-    for (int unsigned t = 0; t < NUM_TENANTS; t++) begin
-      lost = '0;
-      if (retag && valid_r[position(
-              retag_entry
-          )] && owner_r[position(
-              retag_entry
-          )] == tenant_t'(t)) begin
-        lost = lost + 1'b1;
-      end
-      if (fill_refused_r && iter_done && owner_r[position(fill_entry_r)] == tenant_t'(t)) begin
-        lost = lost + 1'b1;
-      end
-      for (int unsigned e = 0; e < CACHE_ENTRIES; e++) begin
-        if (invalidate_vec[e] && valid_r[e] && owner_r[e] == tenant_t'(t)) begin
-          lost = lost + 1'b1;
-        end
-      end
-      base = count_r[t] - lost;
-      up   = count_up && (i_pin_req_tenant == tenant_t'(t));
-      down = count_down && (owner_r[position(victim_r)] == tenant_t'(t));
-      if (up && !down) begin
-        count_nxt[t]  = base + 1'b1;
-        at_cap_nxt[t] = cap_reached(base + 1'b1, i_tenant_cap_cache[t]);
-      end else if (down && !up) begin
-        count_nxt[t]  = base - 1'b1;
-        at_cap_nxt[t] = cap_reached(base - 1'b1, i_tenant_cap_cache[t]);
-      end else begin
-        count_nxt[t]  = base;
-        at_cap_nxt[t] = cap_reached(base, i_tenant_cap_cache[t]);
-      end
-    end
-  end
+  vb_keycache_tenant #(
+      .CACHE_ENTRIES(CACHE_ENTRIES),
+      .PIN_W        (PIN_W)
+  ) u_tenant (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_tenant_cap_cache(i_tenant_cap_cache),
+      .i_valid           (valid_r),
+      .i_owner           (owner_r),
+      .i_pins_left       (pins_left),
+      .i_pin_req_tenant  (i_pin_req_tenant),
+      .i_commit          (commit),
+      .i_count_up        (count_up),
+      .i_count_down      (count_down),
+      .i_victim          (victim_r),
+      .i_retag           (retag),
+      .i_retag_entry     (retag_entry),
+      .i_fill_refused    (fill_refused),
+      .i_fill_done       (fill_done),
+      .i_fill_entry      (fill_entry),
+      .i_invalidate      (invalidate_vec),
+      .o_count           (count),
+      .o_at_cap          (tenant_at_cap),
+      .o_tenant_busy     (tenant_busy)
+  );
 
-  // Busy answers. Every pin committed now belongs to the requesting tenant.
+  // busy answer to a free query
   always_comb begin
-    tenant_busy_nxt = '0;
-    for (int unsigned e = 0; e < CACHE_ENTRIES; e++) begin
-      if (pins_left[e] != '0) begin
-        tenant_busy_nxt[owner_r[e]] = 1'b1;
-      end
-    end
-    if (commit) begin
-      tenant_busy_nxt[i_pin_req_tenant] = 1'b1;
-    end
     free_busy_nxt = |(query_match & (~pins_zero | filling_r | pending_r | protect_r)) ||
         |query_reserved;
   end
@@ -483,16 +428,10 @@ module vb_keycache
       for (int unsigned e = 0; e < CACHE_ENTRIES; e++) begin
         pins_r[e] <= '0;
       end
-      for (int unsigned t = 0; t < NUM_TENANTS; t++) begin
-        count_r[t] <= '0;
-      end
-      at_cap_r <= '0;
-      tenant_busy_r <= '0;
       free_busy_r <= 1'b0;
       inval_pending_r <= 1'b0;
       inval_done_r <= 1'b0;
       hold_count_r <= '0;
-      fill_state_r <= FILL_IDLE;
     end else begin
       valid_r <= valid_nxt;
       filled_r <= filled_nxt;
@@ -504,14 +443,10 @@ module vb_keycache
       zero_r <= zero_nxt;
       refused_r <= refused_nxt;
       pins_r <= pins_nxt;
-      count_r <= count_nxt;
-      at_cap_r <= at_cap_nxt;
-      tenant_busy_r <= tenant_busy_nxt;
       free_busy_r <= free_busy_nxt;
       inval_pending_r <= inval_start || (inval_pending_r && !zero_now);
       inval_done_r <= zero_now;
       hold_count_r <= hold_count_r + 1'b1;
-      fill_state_r <= fill_state_nxt;
     end
   end
 
@@ -547,111 +482,42 @@ module vb_keycache
       .o_drain_group       (drain_group_r)
   );
 
-  // fill sequence
-  assign fill_idle = (fill_state_r == FILL_IDLE);
-
-  vb_rr_arb #(
-      .N(CACHE_ENTRIES)
-  ) u_fill_arb (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_req        (fill_idle ? (pending_r & ~zero_r) : '0),
-      .i_advance    (fill_idle),
-      .o_grant      (fill_grant),
-      .o_grant_index(fill_grant_index),
-      .o_valid      (fill_grant_valid)
-  );
-
-  always_comb begin
-    fill_state_nxt = fill_state_r;
-    iter_start = 1'b0;
-    case (fill_state_r)
-      FILL_IDLE: begin
-        if (fill_grant_valid) begin
-          fill_state_nxt = FILL_READ;
-        end
-      end
-      FILL_READ: begin
-        if (i_key_rd_ready) begin
-          fill_state_nxt = FILL_WAIT;
-        end
-      end
-      FILL_WAIT: begin
-        if (i_key_rd_data_valid) begin
-          iter_start = 1'b1;
-          fill_state_nxt = FILL_RUN;
-        end
-      end
-      default: begin
-        if (iter_done) begin
-          fill_state_nxt = FILL_IDLE;
-        end
-      end
-    endcase
-  end
-
-  // the fill reads the key for the entry's owner
-  always_ff @(posedge i_clk) begin
-    if (fill_idle && fill_grant_valid) begin
-      fill_entry_r  <= entry_t'(fill_grant_index);
-      fill_slot_r   <= tag_r[fill_grant_index];
-      fill_tenant_r <= owner_r[fill_grant_index];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fill_refused_r <= 1'b0;
-    end else if (fill_state_r == FILL_WAIT && i_key_rd_data_valid) begin
-      fill_refused_r <= i_key_rd_error;
-    end
-  end
-
-  assign o_key_rd_valid  = (fill_state_r == FILL_READ);
-  assign o_key_rd_slot   = fill_slot_r;
-  assign o_key_rd_tenant = fill_tenant_r;
-
-  // Key rounds and the encryption of the zero block run together, so H is ready with the
-  // schedule.
-  vb_sm4_iter u_iter (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_start   (iter_start),
-      .i_key     (i_key_rd_data[BLOCK_W-1:0]),
-      .i_block   ('0),
-      .o_busy    (iter_busy),
-      .o_rk_valid(iter_rk_valid),
-      .o_rk_index(iter_rk_index),
-      .o_rk      (iter_rk),
-      .o_done    (iter_done),
-      .o_block   (iter_block)
-  );
-
-  vb_keycache_store #(
+  // fill sequence and round-key store
+  vb_keycache_fill #(
       .NUM_PIPES    (NUM_PIPES),
       .CACHE_ENTRIES(CACHE_ENTRIES)
-  ) u_store (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_word_we   (iter_rk_valid),
-      .i_word_round(iter_rk_index),
-      .i_word_entry(fill_entry_r),
-      .i_word_data (iter_rk),
-      .i_h_we      (iter_done),
-      .i_h_entry   (fill_entry_r),
-      .i_h_data    (iter_block),
-      .i_zero      (zero_vec),
-      .i_rk_entry  (i_rk_entry),
-      .i_rk_decrypt(i_rk_decrypt),
-      .o_rk        (o_rk),
-      .i_h_rd_entry(i_h_rd_entry),
-      .o_h         (o_h)
+  ) u_fill (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_pending          (pending_r),
+      .i_zero             (zero_r),
+      .i_tag              (tag_r),
+      .i_owner            (owner_r),
+      .o_start            (fill_start_vec),
+      .o_entry            (fill_entry),
+      .o_refused          (fill_refused),
+      .o_done             (fill_done),
+      .o_writing          (fill_writing),
+      .o_idle             (fill_idle),
+      .o_key_rd_valid     (o_key_rd_valid),
+      .i_key_rd_ready     (i_key_rd_ready),
+      .o_key_rd_slot      (o_key_rd_slot),
+      .o_key_rd_tenant    (o_key_rd_tenant),
+      .i_key_rd_data_valid(i_key_rd_data_valid),
+      .i_key_rd_error     (i_key_rd_error),
+      .i_key_rd_data      (i_key_rd_data),
+      .i_zero_vec         (zero_vec),
+      .i_rk_entry         (i_rk_entry),
+      .i_rk_decrypt       (i_rk_decrypt),
+      .o_rk               (o_rk),
+      .i_h_rd_entry       (i_h_rd_entry),
+      .o_h                (o_h)
   );
 
   // outputs
   assign o_entry_ready = filled_r;
   assign o_entry_refused = refused_r;
-  assign o_tenant_busy = tenant_busy_r;
+  assign o_tenant_busy = tenant_busy;
   assign o_free_busy = free_busy_r;
   assign o_inval_done = inval_done_r;
 
@@ -683,7 +549,7 @@ module vb_keycache
         if (valid_r[e] && owner_r[e] == tenant_t'(t)) entries++;
         if (draining_r[e] && reserve_tenant_r[e] == tenant_t'(t)) entries++;
       end
-      count_mismatch[t] = (entries != 32'(count_r[t]));
+      count_mismatch[t] = (entries != 32'(count[t]));
     end
     for (int unsigned e = 0; e < CACHE_ENTRIES; e++) begin
       unpin_underflow[e] = (unpin_count[e] > pins_r[e]);
@@ -696,17 +562,7 @@ module vb_keycache
 
   a_state_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {
-        valid_r,
-        filled_r,
-        pending_r,
-        filling_r,
-        draining_r,
-        protect_r,
-        zero_r,
-        refused_r,
-        fill_state_r
-      }
+      {valid_r, filled_r, pending_r, filling_r, draining_r, protect_r, zero_r, refused_r}
   ));
   a_inputs_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
@@ -768,28 +624,15 @@ module vb_keycache
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_mismatch == '0);
   a_fill_entry_filling :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !fill_idle |-> filling_r[position(
-      fill_entry_r
+      fill_entry
   )] && !zero_r[position(
-      fill_entry_r
+      fill_entry
   )]);
   a_filling_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(filling_r));
-  a_iter_with_fill :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) iter_busy |-> fill_state_r == FILL_RUN);
-  a_key_data_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_key_rd_data_valid |-> fill_state_r == FILL_WAIT);
-  a_fill_tenant_owner :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !fill_idle |-> fill_tenant_r == owner_r[position(
-      fill_entry_r
-  )]);
   a_refused_untagged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (refused_r & (valid_r | filled_r | pending_r | filling_r)) == '0);
-  a_refused_zero_key :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      iter_start && i_key_rd_error |-> i_key_rd_data == '0);
   a_invalidate_one_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(invalidate_vec & valid_r));
   a_zero_before_fill :

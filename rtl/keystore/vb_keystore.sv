@@ -48,13 +48,13 @@ module vb_keystore
     // tweak key reads
     input  logic       [    NUM_PIPES-1:0] i_tk_rd_valid,
     output logic       [    NUM_PIPES-1:0] o_tk_rd_ready,
-    input  key_slot_t                      i_tk_rd_slot       [NUM_PIPES],
-    input  tenant_t                        i_tk_rd_tenant     [NUM_PIPES],
+    input  key_slot_t                      i_tk_rd_slot          [NUM_PIPES],
+    input  tenant_t                        i_tk_rd_tenant        [NUM_PIPES],
     output logic       [    NUM_PIPES-1:0] o_tk_rd_data_valid,
-    output block_t                         o_tk_rd_data       [NUM_PIPES],
+    output block_t                         o_tk_rd_data          [NUM_PIPES],
     output logic       [    NUM_PIPES-1:0] o_tk_rd_error,
     // tweak requests outstanding and answered, per pipe
-    input  tk_count_t                      i_tk_pending       [NUM_PIPES],
+    input  tk_count_t                      i_tk_pending          [NUM_PIPES],
     input  logic       [    NUM_PIPES-1:0] i_tk_answer,
     // free interlock
     output logic                           o_free_query_valid,
@@ -70,7 +70,6 @@ module vb_keystore
     output log_event_t                     o_log
 );
 
-  import vb_axil_pkg::*;
   import vb_keystore_pkg::*;
 
   localparam int unsigned READERS = NUM_PIPES + 1;
@@ -78,68 +77,34 @@ module vb_keystore
   localparam int unsigned WAIT_CYCLES = 2;
   localparam int unsigned DRAIN_CYCLES = KEY_READ_LATENCY - 1;
   localparam int unsigned COUNT_W = 2;
-  localparam int unsigned RESULT_LSB = 8;
   localparam int unsigned INDEX_W = (NUM_KEY_SLOTS > 1) ? $clog2(NUM_KEY_SLOTS) : 1;
 
-  // register side of the slave
-  logic                            wr_valid;
-  logic        [   KEY_ADDR_W-1:0] wr_addr;
-  word_t                           wr_data;
-  logic        [  LITE_STRB_W-1:0] wr_strb;
-  logic                            wr_error;
-  // Key-port reads have no side effect, so only the assertions use the
-  // read strobe.
+  // key-port registers and command check stage
+  logic                            check_valid;
+  key_cmd_e                        check_cmd;
+  key_slot_t                       check_slot;
+  tenant_t                         check_owner;
+  logic                            check_in_range;
+  logic                            check_slot_valid;
+  word_t                           staging               [STAGING_WORDS];
+  // only the assertions look at the busy flag
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                            rd_valid;
+  logic                            busy;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [   KEY_ADDR_W-1:0] rd_addr;
-  word_t                           rd_data;
-  logic                            rd_error;
-  key_reg_e                        wr_reg;
-  key_reg_e                        rd_reg;
-  logic                            wr_hit;
-  logic                            rd_hit;
-
-  // key-port registers
-  word_t                           staging_r             [STAGING_WORDS];
-  word_t                           staging_nxt           [STAGING_WORDS];
-  key_slot_t                       key_slot_r;
-  key_slot_t                       key_slot_nxt;
-  tenant_t                         key_owner_r;
-  tenant_t                         key_owner_nxt;
-  logic                            busy_r;
-  logic                            busy_nxt;
-  key_result_e                     result_r;
-  key_result_e                     result_nxt;
-  logic                            cmd_write;
-  logic                            key_slot_in_range;
-  logic                            key_slot_valid;
-  tenant_t                         key_slot_owner;
-  slot_state_e                     key_slot_state;
-
-  // command check stage
-  logic                            check_valid_r;
-  logic                            check_valid_nxt;
-  key_cmd_e                        check_cmd_r;
-  key_slot_t                       check_slot_r;
-  tenant_t                         check_owner_r;
-  logic                            check_in_range_r;
-  logic                            check_slot_valid_r;
+  logic                            free_active;
+  key_slot_t                       free_slot;
+  logic                            free_end;
 
   // free sequence
   free_state_e                     free_state_r;
   free_state_e                     free_state_nxt;
-  logic                            free_active_r;
-  logic                            free_active_nxt;
-  key_slot_t                       free_slot_r;
-  key_slot_t                       free_slot_nxt;
   logic        [      COUNT_W-1:0] free_count_r;
   logic        [      COUNT_W-1:0] free_count_nxt;
   logic                            quiet_r;
   logic                            quiet_nxt;
   logic                            free_busy;
-  tk_count_t                       settle_count_r     [    NUM_PIPES];
-  tk_count_t                       settle_count_nxt   [    NUM_PIPES];
+  tk_count_t                       settle_count_r        [    NUM_PIPES];
+  tk_count_t                       settle_count_nxt      [    NUM_PIPES];
   logic                            settled;
   logic                            scrub_valid;
 
@@ -171,8 +136,8 @@ module vb_keystore
   logic        [        KEY_W-1:0] sram_wr_data;
   logic        [      READERS-1:0] sram_rd_valid;
   logic        [      READERS-1:0] sram_rd_ready;
-  key_slot_t                       sram_rd_slot       [      READERS];
-  tenant_t                         sram_rd_tenant     [      READERS];
+  key_slot_t                       sram_rd_slot          [      READERS];
+  tenant_t                         sram_rd_tenant        [      READERS];
   logic        [      READERS-1:0] sram_rd_data_valid;
   logic        [        KEY_W-1:0] sram_rd_data;
   logic                            sram_rd_error;
@@ -180,192 +145,48 @@ module vb_keystore
   key_slot_t                       refused_slot;
   tenant_t                         refused_tenant;
 
-  // key port
-  vb_axil_slave #(
-      .ADDR_WIDTH(KEY_ADDR_W)
-  ) u_slave (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_awvalid (i_key_awvalid),
-      .o_awready (o_key_awready),
-      .i_awaddr  (i_key_awaddr),
-      .i_wvalid  (i_key_wvalid),
-      .o_wready  (o_key_wready),
-      .i_wdata   (i_key_wdata),
-      .i_wstrb   (i_key_wstrb),
-      .o_bvalid  (o_key_bvalid),
-      .i_bready  (i_key_bready),
-      .o_bresp   (o_key_bresp),
-      .i_arvalid (i_key_arvalid),
-      .o_arready (o_key_arready),
-      .i_araddr  (i_key_araddr),
-      .o_rvalid  (o_key_rvalid),
-      .i_rready  (i_key_rready),
-      .o_rdata   (o_key_rdata),
-      .o_rresp   (o_key_rresp),
-      .o_wr_valid(wr_valid),
-      .o_wr_addr (wr_addr),
-      .o_wr_data (wr_data),
-      .o_wr_strb (wr_strb),
-      .i_wr_error(wr_error),
-      .o_rd_valid(rd_valid),
-      .o_rd_addr (rd_addr),
-      .i_rd_data (rd_data),
-      .i_rd_error(rd_error)
+
+  // key port, registers and commands
+  vb_keystore_regs #(
+      .NUM_KEY_SLOTS(NUM_KEY_SLOTS)
+  ) u_regs (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_key_awvalid     (i_key_awvalid),
+      .o_key_awready     (o_key_awready),
+      .i_key_awaddr      (i_key_awaddr),
+      .i_key_awprot      (i_key_awprot),
+      .i_key_wvalid      (i_key_wvalid),
+      .o_key_wready      (o_key_wready),
+      .i_key_wdata       (i_key_wdata),
+      .i_key_wstrb       (i_key_wstrb),
+      .o_key_bvalid      (o_key_bvalid),
+      .i_key_bready      (i_key_bready),
+      .o_key_bresp       (o_key_bresp),
+      .i_key_arvalid     (i_key_arvalid),
+      .o_key_arready     (o_key_arready),
+      .i_key_araddr      (i_key_araddr),
+      .i_key_arprot      (i_key_arprot),
+      .o_key_rvalid      (o_key_rvalid),
+      .i_key_rready      (i_key_rready),
+      .o_key_rdata       (o_key_rdata),
+      .o_key_rresp       (o_key_rresp),
+      .i_slot_valid      (slot_valid_r),
+      .i_slot_owner      (slot_owner_r),
+      .o_check_valid     (check_valid),
+      .o_check_cmd       (check_cmd),
+      .o_check_slot      (check_slot),
+      .o_check_owner     (check_owner),
+      .o_check_in_range  (check_in_range),
+      .o_check_slot_valid(check_slot_valid),
+      .o_staging         (staging),
+      .o_busy            (busy),
+      .o_free_active     (free_active),
+      .o_free_slot       (free_slot),
+      .i_free_end        (free_end)
   );
 
-  // protection bits carry no meaning for this block, and the two low address
-  // bits are ignored
-  logic unused_bits;
-  assign unused_bits = ^{i_key_awprot, i_key_arprot, wr_addr[1:0], rd_addr[1:0]};
-
-  // decode
-  assign wr_reg = key_reg_e'(wr_addr[5:2]);
-  assign rd_reg = key_reg_e'(rd_addr[5:2]);
-  assign wr_hit = (wr_addr[7:6] == '0) && (32'(wr_addr[5:2]) < KEY_WORDS);
-  assign rd_hit = (rd_addr[7:6] == '0) && (32'(rd_addr[5:2]) < KEY_WORDS);
-  assign wr_error = !wr_hit;
-  assign rd_error = !rd_hit;
-
-  // A command write without its low byte strobe writes no command.
-  assign cmd_write = wr_valid && wr_hit && (wr_reg == KREG_CMD) && wr_strb[0];
-
-  // slot selected by KEY_SLOT, state indexed by the low slot bits after a range check
-  assign key_slot_in_range = 32'(key_slot_r) < NUM_KEY_SLOTS;
-
-  always_comb begin
-    key_slot_valid = key_slot_in_range && slot_valid_r[INDEX_W'(key_slot_r)];
-    key_slot_owner = slot_owner_r[INDEX_W'(key_slot_r)];
-    if (!key_slot_valid) begin
-      key_slot_state = SLOT_EMPTY;
-    end else if (free_active_r && free_slot_r == key_slot_r) begin
-      key_slot_state = SLOT_FREEING;
-    end else begin
-      key_slot_state = SLOT_VALID;
-    end
-  end
-
-  // register writes and commands
-  always_comb begin
-    for (int w = 0; w < STAGING_WORDS; w++) begin
-      staging_nxt[w] = staging_r[w];
-    end
-    key_slot_nxt = key_slot_r;
-    key_owner_nxt = key_owner_r;
-    busy_nxt = busy_r;
-    result_nxt = result_r;
-    check_valid_nxt = 1'b0;
-    free_active_nxt = free_active_r;
-    free_slot_nxt = free_slot_r;
-
-    if (wr_valid && wr_hit) begin
-      for (int w = 0; w < STAGING_WORDS; w++) begin
-        if (wr_reg == key_reg_e'(w)) begin
-          staging_nxt[w] = apply_strobe(staging_r[w], wr_data, wr_strb);
-        end
-      end
-      if (wr_reg == KREG_SLOT) begin
-        key_slot_nxt = SLOT_W'(apply_strobe(word_t'(key_slot_r), wr_data, wr_strb));
-      end
-      if (wr_reg == KREG_OWNER) begin
-        key_owner_nxt = TENANT_W'(apply_strobe(word_t'(key_owner_r), wr_data, wr_strb));
-      end
-    end
-
-    // A FREE marks its slot at once, so every admission that looks the slot
-    // up from the next cycle on is refused.
-    if (cmd_write) begin
-      if (busy_r) begin
-        result_nxt = KEY_RES_BUSY;
-        for (int w = 0; w < STAGING_WORDS; w++) begin
-          staging_nxt[w] = '0;
-        end
-      end else begin
-        busy_nxt = 1'b1;
-        check_valid_nxt = 1'b1;
-        if (key_cmd_e'(wr_data[1:0]) == KEY_CMD_FREE) begin
-          free_active_nxt = 1'b1;
-          free_slot_nxt   = key_slot_r;
-        end
-      end
-    end
-
-    // check stage, no register write can meet it
-    if (check_valid_r) begin
-      for (int w = 0; w < STAGING_WORDS; w++) begin
-        staging_nxt[w] = '0;
-      end
-      busy_nxt = 1'b0;
-      unique case (check_cmd_r)
-        KEY_CMD_LOAD: begin
-          if (!check_in_range_r) begin
-            result_nxt = KEY_RES_RANGE;
-          end else if (check_slot_valid_r) begin
-            result_nxt = KEY_RES_OCCUPIED;
-          end else begin
-            result_nxt = KEY_RES_OK;
-          end
-        end
-        KEY_CMD_FREE: begin
-          if (!check_in_range_r) begin
-            result_nxt = KEY_RES_RANGE;
-            free_active_nxt = 1'b0;
-          end else if (!check_slot_valid_r) begin
-            result_nxt = KEY_RES_EMPTY;
-            free_active_nxt = 1'b0;
-          end else begin
-            result_nxt = KEY_RES_OK;
-            busy_nxt   = 1'b1;
-          end
-        end
-        default: begin
-          result_nxt = KEY_RES_BAD_CMD;
-        end
-      endcase
-    end
-
-    // end of a free
-    if (free_state_r == FREE_INVAL && i_inval_done) begin
-      busy_nxt = 1'b0;
-      free_active_nxt = 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int w = 0; w < STAGING_WORDS; w++) begin
-        staging_r[w] <= '0;
-      end
-      key_slot_r <= '0;
-      key_owner_r <= '0;
-      busy_r <= 1'b0;
-      result_r <= KEY_RES_OK;
-      check_valid_r <= 1'b0;
-      free_active_r <= 1'b0;
-      free_slot_r <= '0;
-    end else begin
-      for (int w = 0; w < STAGING_WORDS; w++) begin
-        staging_r[w] <= staging_nxt[w];
-      end
-      key_slot_r <= key_slot_nxt;
-      key_owner_r <= key_owner_nxt;
-      busy_r <= busy_nxt;
-      result_r <= result_nxt;
-      check_valid_r <= check_valid_nxt;
-      free_active_r <= free_active_nxt;
-      free_slot_r <= free_slot_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (check_valid_nxt) begin
-      check_cmd_r <= key_cmd_e'(wr_data[1:0]);
-      check_slot_r <= key_slot_r;
-      check_owner_r <= key_owner_r;
-      check_in_range_r <= key_slot_in_range;
-      check_slot_valid_r <= key_slot_valid;
-    end
-  end
+  assign free_end  = (free_state_r == FREE_INVAL) && i_inval_done;
 
   // free sequence
   assign free_busy = i_free_busy_desc || i_free_busy_cache || i_free_busy_inline;
@@ -392,8 +213,7 @@ module vb_keystore
     end
     unique case (free_state_r)
       FREE_IDLE: begin
-        if (check_valid_r && check_cmd_r == KEY_CMD_FREE && check_in_range_r &&
-            check_slot_valid_r) begin
+        if (check_valid && check_cmd == KEY_CMD_FREE && check_in_range && check_slot_valid) begin
           free_state_nxt = FREE_WAIT;
           free_count_nxt = '0;
         end
@@ -457,43 +277,42 @@ module vb_keystore
   end
 
   assign o_free_query_valid = (free_state_r == FREE_QUERY) && i_rst_n;
-  assign o_free_query_slot = free_slot_r;
+  assign o_free_query_slot = free_slot;
   assign o_inval_valid = (free_state_r == FREE_INVAL) && i_rst_n;
-  assign o_inval_slot = free_slot_r;
+  assign o_inval_slot = free_slot;
   assign scrub_valid = free_state_r inside {FREE_ZERO, FREE_DRAIN, FREE_INVAL};
 
   // slot writes from the check stage and the free sequence
   always_comb begin
     sram_wr_valid = 1'b0;
-    sram_wr_slot = check_slot_r;
+    sram_wr_slot = check_slot;
     sram_wr_data = '0;
     slot_valid_nxt = slot_valid_r;
     owner_write = 1'b0;
-    owner_write_index = INDEX_W'(check_slot_r);
-    owner_write_value = check_owner_r;
+    owner_write_index = INDEX_W'(check_slot);
+    owner_write_value = check_owner;
 
-    if (check_valid_r && check_cmd_r == KEY_CMD_LOAD && check_in_range_r &&
-        !check_slot_valid_r) begin
+    if (check_valid && check_cmd == KEY_CMD_LOAD && check_in_range && !check_slot_valid) begin
       sram_wr_valid = 1'b1;
       // data key in the low half and tweak key in the high half, first word on top
       for (int w = 0; w < STAGING_WORDS / 2; w++) begin
-        sram_wr_data[BLOCK_W-1-LITE_DATA_W*w-:LITE_DATA_W] = staging_r[w];
-        sram_wr_data[KEY_W-1-LITE_DATA_W*w-:LITE_DATA_W]   = staging_r[STAGING_WORDS/2+w];
+        sram_wr_data[BLOCK_W-1-LITE_DATA_W*w-:LITE_DATA_W] = staging[w];
+        sram_wr_data[KEY_W-1-LITE_DATA_W*w-:LITE_DATA_W]   = staging[STAGING_WORDS/2+w];
       end
-      slot_valid_nxt[INDEX_W'(check_slot_r)] = 1'b1;
+      slot_valid_nxt[INDEX_W'(check_slot)] = 1'b1;
       owner_write = 1'b1;
     end
 
     if (free_state_r == FREE_ZERO) begin
       sram_wr_valid = 1'b1;
-      sram_wr_slot = free_slot_r;
+      sram_wr_slot = free_slot;
       owner_write = 1'b1;
-      owner_write_index = INDEX_W'(free_slot_r);
+      owner_write_index = INDEX_W'(free_slot);
       owner_write_value = '0;
     end
 
     if (free_state_r == FREE_INVAL && i_inval_done) begin
-      slot_valid_nxt[INDEX_W'(free_slot_r)] = 1'b0;
+      slot_valid_nxt[INDEX_W'(free_slot)] = 1'b0;
     end
   end
 
@@ -518,7 +337,7 @@ module vb_keystore
     valid = (32'(adm_stage_slot_r) < NUM_KEY_SLOTS) && slot_valid_r[INDEX_W'(adm_stage_slot_r)];
     owner = slot_owner_r[INDEX_W'(adm_stage_slot_r)];
     adm_ok = valid && (owner == adm_stage_tenant_r) &&
-        !(free_active_r && free_slot_r == adm_stage_slot_r);
+        !(free_active && free_slot == adm_stage_slot_r);
   end
 
   always_ff @(posedge i_clk) begin
@@ -551,7 +370,7 @@ module vb_keystore
         slot_valid_r[INDEX_W'(inline_stage_slot_r)];
     owner = slot_owner_r[INDEX_W'(inline_stage_slot_r)];
     inline_ok = valid && (owner == inline_stage_tenant_r) &&
-        !(free_active_r && free_slot_r == inline_stage_slot_r);
+        !(free_active && free_slot == inline_stage_slot_r);
   end
 
   always_ff @(posedge i_clk) begin
@@ -594,7 +413,7 @@ module vb_keystore
       .i_slot_valid    (slot_valid_r),
       .i_slot_owner    (slot_owner_r),
       .i_scrub_valid   (scrub_valid),
-      .i_scrub_slot    (free_slot_r),
+      .i_scrub_slot    (free_slot),
       .i_wr_valid      (sram_wr_valid),
       .i_wr_slot       (sram_wr_slot),
       .i_wr_data       (sram_wr_data),
@@ -630,29 +449,6 @@ module vb_keystore
     o_log.detail[15-:TENANT_W] = refused_tenant;
   end
 
-  // Key-port reads only see these registers, never the staging words or the
-  // key SRAM.
-  always_comb begin
-    rd_data = '0;
-    unique case (rd_reg)
-      KREG_SLOT:   rd_data[SLOT_W-1:0] = key_slot_r;
-      KREG_OWNER:  rd_data[TENANT_W-1:0] = key_owner_r;
-      KREG_STATUS: begin
-        rd_data[0] = busy_r;
-        rd_data[RESULT_LSB+:4] = result_r;
-      end
-      KREG_SLOT_STATE: begin
-        if (key_slot_in_range) begin
-          rd_data[1:0] = key_slot_state;
-          rd_data[7:4] = key_slot_owner;
-        end
-      end
-      KREG_PARAMS: rd_data[10:0] = 11'(NUM_KEY_SLOTS);
-      default: begin
-      end
-    endcase
-  end
-
   function automatic logic slot_is_valid(input key_slot_t slot);
     return (32'(slot) < NUM_KEY_SLOTS) && slot_valid_r[INDEX_W'(slot)];
   endfunction
@@ -660,20 +456,13 @@ module vb_keystore
   function automatic logic read_owned(input logic [READER_W-1:0] reader);
     return slot_is_valid(sram_rd_slot[reader]) &&
         (slot_owner_r[INDEX_W'(sram_rd_slot[reader])] == sram_rd_tenant[reader]) &&
-        !(scrub_valid && free_slot_r == sram_rd_slot[reader]);
+        !(scrub_valid && free_slot == sram_rd_slot[reader]);
   endfunction
 
 `ifndef SYNTHESIS
   logic load_write;
   logic zero_write;
-  logic staging_empty;
 
-  always_comb begin
-    staging_empty = 1'b1;
-    for (int w = 0; w < STAGING_WORDS; w++) begin
-      staging_empty = staging_empty && (staging_r[w] == '0);
-    end
-  end
   assign load_write = sram_wr_valid && free_state_r != FREE_ZERO;
   assign zero_write = sram_wr_valid && free_state_r == FREE_ZERO;
 
@@ -685,7 +474,7 @@ module vb_keystore
       i_inline_adm_valid |-> ##2 o_inline_adm_rsp_valid);
   a_inline_adm_freeing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      inline_stage_valid_r && free_active_r && inline_stage_slot_r == free_slot_r |=>
+      inline_stage_valid_r && free_active && inline_stage_slot_r == free_slot |=>
       !o_inline_adm_rsp_ok);
   a_adm_response_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_adm_rsp_valid |-> $past(
@@ -699,7 +488,7 @@ module vb_keystore
   a_load_to_empty_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load_write |-> !slot_is_valid(
       sram_wr_slot
-  ) && check_in_range_r);
+  ) && check_in_range);
   a_settle_after_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free_state_r == FREE_SETTLE && $past(
       free_state_r != FREE_SETTLE
@@ -711,42 +500,23 @@ module vb_keystore
   a_zero_after_settle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) zero_write |-> $past(
       free_state_r == FREE_SETTLE && settled
-  ) && sram_wr_slot == free_slot_r);
+  ) && sram_wr_slot == free_slot);
   a_zero_no_admission :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      zero_write |-> free_active_r && slot_is_valid(
+      zero_write |-> free_active && slot_is_valid(
       sram_wr_slot
   ));
   a_freeing_slot_refused :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      adm_stage_valid_r && free_active_r && adm_stage_slot_r == free_slot_r |=> !o_adm_rsp_ok);
+      adm_stage_valid_r && free_active && adm_stage_slot_r == free_slot |=> !o_adm_rsp_ok);
 
-  // command handling
-  a_no_write_at_check :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_valid_r |-> !wr_valid);
-  a_staging_cleared :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      check_valid_r || (cmd_write && busy_r) |=> staging_empty);
-  a_busy_refused :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cmd_write && busy_r |=> result_r == KEY_RES_BUSY);
-  a_load_done_quickly :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cmd_write && !busy_r && key_cmd_e'(wr_data[1:0]) != KEY_CMD_FREE |=> ##1 !busy_r);
+  // a free holds the command port
   a_free_holds_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      free_state_r != FREE_IDLE |-> busy_r && free_active_r);
+      free_state_r != FREE_IDLE |-> busy && free_active);
   a_inval_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_inval_done |-> free_state_r == FREE_INVAL);
-
-  // nothing on the key port carries key material
-  a_read_fields_only :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rd_valid |-> rd_data[LITE_DATA_W-1:RESULT_LSB+4] == '0);
-  a_staging_reads_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rd_valid && (rd_reg <= KREG_DATA7 || rd_reg == KREG_CMD) |-> rd_data == '0);
 
   // key material only for the owner of a slot that is not being zeroed
   for (genvar k = 0; k < READERS; k++) begin : g_read_checks
@@ -797,13 +567,13 @@ module vb_keystore
   assert property (@(posedge i_clk) !i_rst_n || !sram_wr_valid || free_state_r == FREE_ZERO ||
                    (!slot_is_valid(
       sram_wr_slot
-  ) && check_in_range_r));
+  ) && check_in_range));
   f_settle_after_quiet :
   assert property (@(posedge i_clk) !i_rst_n || free_state_r != FREE_SETTLE || f_settle_r ||
                    (f_quiet_r && f_quiet_2_r));
   f_zero_after_settle :
   assert property (@(posedge i_clk) !i_rst_n || !sram_wr_valid || free_state_r != FREE_ZERO ||
-                   (f_settled_r && sram_wr_slot == free_slot_r));
+                   (f_settled_r && sram_wr_slot == free_slot));
   f_read_owned :
   assert property (@(posedge i_clk) !i_rst_n || (sram_rd_data_valid & ~f_owned_2_r) == '0 ||
                    sram_rd_error);
@@ -811,21 +581,14 @@ module vb_keystore
   assert property (@(posedge i_clk) !i_rst_n || !sram_rd_error || sram_rd_data == '0);
   f_zero_no_admission :
   assert property (@(posedge i_clk) !i_rst_n || !sram_wr_valid || free_state_r != FREE_ZERO ||
-                   (free_active_r && slot_is_valid(
+                   (free_active && slot_is_valid(
       sram_wr_slot
   )));
   f_freeing_slot_refused :
-  assert property (@(posedge i_clk) !i_rst_n || !adm_stage_valid_r || !free_active_r ||
-                   adm_stage_slot_r != free_slot_r || !adm_ok);
+  assert property (@(posedge i_clk) !i_rst_n || !adm_stage_valid_r || !free_active ||
+                   adm_stage_slot_r != free_slot || !adm_ok);
   f_free_holds_busy :
-  assert property (@(posedge i_clk) !i_rst_n || free_state_r == FREE_IDLE ||
-                   (busy_r && free_active_r));
-  f_read_fields_only :
-  assert property (@(posedge i_clk) !i_rst_n || !rd_valid ||
-                   rd_data[LITE_DATA_W-1:RESULT_LSB+4] == '0);
-  f_staging_reads_zero :
-  assert property (@(posedge i_clk) !i_rst_n || !rd_valid ||
-                   !(rd_reg <= KREG_DATA7 || rd_reg == KREG_CMD) || rd_data == '0);
+  assert property (@(posedge i_clk) !i_rst_n || free_state_r == FREE_IDLE || (busy && free_active));
 `endif
 
 endmodule

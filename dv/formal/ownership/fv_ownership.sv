@@ -589,14 +589,14 @@ module fv_ownership
   assign cache_inval_pending = u_cache.inval_pending_r;
   assign cache_inval_done = u_cache.inval_done_r;
   // fill states in the cache's encoding
-  assign cache_fill_idle = (2'(u_cache.fill_state_r) == 2'd0);
-  assign cache_fill_run = (2'(u_cache.fill_state_r) == 2'd3);
-  assign cache_fill_entry = u_cache.fill_entry_r;
-  assign cache_fill_slot = u_cache.fill_slot_r;
-  assign cache_fill_tenant = u_cache.fill_tenant_r;
-  assign cache_fill_refused = u_cache.fill_refused_r;
-  assign iter_running = u_cache.u_iter.running_r;
-  assign iter_step = 32'(u_cache.u_iter.step_r);
+  assign cache_fill_idle = (2'(u_cache.u_fill.fill_state_r) == 2'd0);
+  assign cache_fill_run = (2'(u_cache.u_fill.fill_state_r) == 2'd3);
+  assign cache_fill_entry = u_cache.u_fill.fill_entry_r;
+  assign cache_fill_slot = u_cache.u_fill.fill_slot_r;
+  assign cache_fill_tenant = u_cache.u_fill.fill_tenant_r;
+  assign cache_fill_refused = u_cache.u_fill.fill_refused_r;
+  assign iter_running = u_cache.u_fill.u_iter.running_r;
+  assign iter_step = 32'(u_cache.u_fill.u_iter.step_r);
   assign order = u_cache.u_lru.order_r;
 
   function automatic logic entry_holds(input slot_t slot);

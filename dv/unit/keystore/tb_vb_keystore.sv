@@ -329,24 +329,27 @@ module tb_vb_keystore #(
 
   // register-side events, seen in the cycle the key store handles them
   task automatic observe_register_side();
-    if (u_dut.rd_valid) begin
-      master.read_expected.push_back(expected_read(u_dut.rd_addr[7:2]));
+    if (u_dut.u_regs.rd_valid) begin
+      master.read_expected.push_back(expected_read(u_dut.u_regs.rd_addr[7:2]));
     end
-    if (u_dut.wr_valid) begin
+    if (u_dut.u_regs.wr_valid) begin
       int word;
-      word = int'(u_dut.wr_addr[7:2]);
+      word = int'(u_dut.u_regs.wr_addr[7:2]);
       master.write_expected.push_back('{data: '0, resp: (word > 13) ? RESP_SLVERR : RESP_OKAY,
                                       check_data: 1'b0});
       if (word < 8) begin
-        staging_model[word] = apply_strobe(staging_model[word], u_dut.wr_data, u_dut.wr_strb);
+        staging_model[word] = apply_strobe(staging_model[word], u_dut.u_regs.wr_data,
+                                           u_dut.u_regs.wr_strb);
       end else if (word == 8) begin
         key_slot_model =
-            SLOT_W'(apply_strobe(word_t'(key_slot_model), u_dut.wr_data, u_dut.wr_strb));
+            SLOT_W'(apply_strobe(word_t'(key_slot_model), u_dut.u_regs.wr_data,
+                                 u_dut.u_regs.wr_strb));
       end else if (word == 9) begin
         key_owner_model =
-            TENANT_W'(apply_strobe(word_t'(key_owner_model), u_dut.wr_data, u_dut.wr_strb));
-      end else if (word == 10 && u_dut.wr_strb[0]) begin
-        command(u_dut.wr_data[1:0]);
+            TENANT_W'(apply_strobe(word_t'(key_owner_model), u_dut.u_regs.wr_data,
+                                   u_dut.u_regs.wr_strb));
+      end else if (word == 10 && u_dut.u_regs.wr_strb[0]) begin
+        command(u_dut.u_regs.wr_data[1:0]);
       end
     end
   endtask
