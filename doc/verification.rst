@@ -1176,12 +1176,12 @@ Row    Line                          Fault                           Target and 
 =====  ============================  ==============================  ====================================
 M001   vb_sm4_pipe.sv:62             reset condition inverted        killed by sm4_pipe2_s1
 M002   vb_sm4_iter.sv:46             step compare inverted           killed by sm4_pipe2_s1
-M003   vb_keycache.sv:256            victim check AND to OR          killed by sm4_pipe2_s1
-M004   vb_keycache.sv:294            unpin match AND to OR           killed by sm4_pipe2_s1
-M005   vb_keycache.sv:329            fill flag cleared to set        killed by sm4_pipe2_s1
-M006   vb_keystore.sv:427            drain count step 1 to 0         equivalent, ``M006.sby``
-M007   vb_keystore.sv:518            admission check AND to OR       killed by keystore_k16_s1
-M008   vb_keystore.sv:371            inline busy term dropped        killed by keystore_k16_s1
+M003   vb_keycache.sv:227            victim check AND to OR          killed by sm4_pipe2_s1
+M004   vb_keycache.sv:263            unpin match AND to OR           killed by sm4_pipe2_s1
+M005   vb_keycache.sv:298            fill flag cleared to set        killed by sm4_pipe2_s1
+M006   vb_keystore.sv:247            drain count step 1 to 0         equivalent, ``M006.sby``
+M007   vb_keystore.sv:337            admission check AND to OR       killed by keystore_k16_s1
+M008   vb_keystore.sv:192            inline busy term dropped        killed by keystore_k16_s1
 M009   vb_csr_log.sv:45              reset condition inverted        killed by csr_q64_s1
 M010   vb_csr_queue.sv:264           timer stop to start             killed by csr_q64_s1
 M011   vb_err.sv:197                 log valid OR to AND             killed by err_q64_s1
@@ -1670,6 +1670,27 @@ about 170 files is then compiled alone. The Verilator runtime
 copied into every build whose model sets the same ``VM_`` flags, which saves
 about 14 s of CPU per build.
 
+Verilator splits every generated function past 1,000 statements
+(``--output-split-cfuncs``, ``SPLIT_CFUNCS``), because the compiler takes far
+longer on a few very large functions than on many small ones. Both builds
+below were made with ``make test-results COVERAGE=1`` on a loaded machine,
+and the times are CPU seconds of verilating, compiling and running.
+
+======================================  ===========  ===========  ================
+Build                                   Build        Runs         Runs measured
+======================================  ===========  ===========  ================
+``desc_smoke_256``, not split           457 s        12.4 s       2 seeds
+``desc_smoke_256``, split               142 s        12.7 s       2 seeds
+``desc_smoke_256``, not split, ``-O1``  150 s        14.5 s       2 seeds
+``tb_min``, not split                   417 s        34.8 s       4 programs
+``tb_min``, split                       205 s        38.5 s       4 programs
+======================================  ===========  ===========  ================
+
+The runs of ``tb_min`` were not made at the same time as each other, so part
+of their difference is the load of the machine. Compiling at ``-O1`` instead
+of Verilator's ``-Os`` saves about as much as splitting but slows every run,
+so the builds keep ``-Os``.
+
 Every build and run writes its wall, user and system seconds to a ``.time``
 file beside its log. The report of ``make test`` ends with the CPU minutes of
 the builds and runs, the longest chain of one build and one of its runs, which
@@ -1677,7 +1698,11 @@ bounds the wall time of the target on any number of cores, and the longest
 runs and builds. The next ``make test`` or ``make coverage`` in the same folder
 starts the tests in the order of that chain, longest first. Tests without a
 time, as in a fresh folder, start first, the top-level measurements ahead of
-the other top-level tests and those ahead of the units. The coverage points make the generated
+the other top-level tests and those ahead of the units. The builds are named
+to make ahead of the runs, in the order of their first test, because make
+otherwise chose its own order and in a fresh folder started ``tb_default``
+after the builds of the GHASH, inline, key store, mode, scheduler and SM4
+units. The coverage points make the generated
 C++ of a top-level build about 30 % larger (38 MB against 29 MB for the min
 build). ``make coverage-report`` merges and reports the data of
 the last run again. The build folder then holds the merged data
