@@ -91,6 +91,7 @@ make mutants
 | `make formal` | the SymbiYosys proofs in the `JOBS` slots, longest first, each with its method and depth |
 | `make mutants` | every row of `dv/mutants.tsv` applied to its own copy of the tree and run against its test |
 | `make test TESTS="name_s1 ..."` | the named tests only (`make list-tests` lists them) |
+| `make sweep` | further seeds, the two longest stress runs and every isolation case at seeds 1 to 8, outside CI (`doc/verification.rst`, Tests outside CI) |
 | `make synth UNIT=<module>` | synthesis and slow-corner timing of one module |
 | `make pnr`, `make pnr UNIT=<module>` | OpenROAD layout unit by unit and of the small whole build, outside CI |
 | `make gls` | gate-level checks of the small whole build, outside CI |
