@@ -416,8 +416,9 @@ free which of the two outcomes a job fetched while the FREE is written meets,
 the test accepts either status. The rings of queue 0 move after every drop, so
 that a late completion is seen.
 
-``tb_key_stale_tweak_s1`` to ``tb_key_stale_tweak_s3`` are registered in
-``dv/tb/test.mk`` and pass in the CI run. The test cannot see whether a tweak
+``tb_key_stale_tweak`` is registered in ``dv/tb/test.mk`` at seeds 1 to 3.
+Seed 1 runs in ``make test`` and seeds 2 and 3 in ``make sweep``, and all
+three pass in the CI run. The test cannot see whether a tweak
 key read was outstanding at a drop. A copy of the program that expects a
 nonzero entry for one dropped job and one that expects KEY_ERROR for B fail,
 so those checks do compare.
@@ -721,7 +722,8 @@ SQ_BASE_LO of queue 5 is written, then the rest of the new rings of queues 5
 and 13 and their enables, and three new jobs run on each. Every other
 tenant's destinations and completions are compared with the model. The test
 cannot see which stages hold the tenant's work at the RESET write, only that
-the traffic is set up to keep them full. Both seeds pass (``make test``),
+the traffic is set up to keep them full. Seed 1 runs in ``make test`` and
+seed 2 in ``make sweep``. Both pass (``make test``),
 with resets of 442 and 348 cycles, and a copy of the seed 1 program with a
 limit of 300 cycles fails at its poll.
 
@@ -1345,8 +1347,8 @@ of every mode with mid-run events there.
   ``tb_key_free_s2``, ``tb_treset_stress_s2``, ``tb_treset_early_s2``,
   ``tb_abort_stress_s2``, ``tb_key_free_min_s2``, ``tb_tweak_window_s2``,
   ``tb_queue_disable_s2``, ``tb_queue_error_disable_s2``,
-  ``tb_reset_first_s2``, ``tb_inline_basic_s2``, ``tb_inline_errors_s2`` and
-  ``tb_inline_reset_s2`` are second seeds, which change only the random draws
+  ``tb_reset_first_s2``, ``tb_treset_stages_s2``, ``tb_inline_basic_s2``,
+  ``tb_inline_errors_s2`` and ``tb_inline_reset_s2`` are second seeds, which change only the random draws
   of the program, the testbench and its memory.
 * ``tb_key_stale_tweak_s2`` and ``tb_key_stale_tweak_s3`` are further seeds,
   which move the drop of the jobs against their tweak key reads.

@@ -183,5 +183,5 @@ SWEEP_ONLY += tb_smoke_regs_s2 tb_reset_traffic_s2 tb_smoke_s2 tb_ecb_one_s2 tb_
   tb_gcm_s2 tb_first_access_s2 tb_abort_s2 tb_treset_s2 tb_key_free_s2 tb_treset_stress_s2 \
   tb_treset_early_s2 tb_abort_stress_s2 tb_key_free_min_s2 tb_tweak_window_s2 \
   tb_key_stale_tweak_s2 tb_key_stale_tweak_s3 tb_queue_disable_s2 tb_queue_error_disable_s2 \
-  tb_stress_events_s2 tb_reset_first_s2 tb_inline_basic_s2 tb_inline_errors_s2 \
+  tb_stress_events_s2 tb_reset_first_s2 tb_treset_stages_s2 tb_inline_basic_s2 tb_inline_errors_s2 \
   tb_inline_reset_s2 tb_stress_mix_s1 tb_stress_bursts_s1
