@@ -1109,7 +1109,7 @@ Formal proofs
 The harnesses in ``dv/formal`` drive one unit, or the round-key cache with
 the SM4 pipe, from free inputs that keep only the rules of the unit's
 interfaces. Each states its property as immediate assertions and asserts the
-helper invariants of its proof in the same run, so the invariants are proved
+auxiliary invariants of its proof in the same run, so the invariants are proved
 as well. ``make formal`` runs every ``.sby`` file under ``dv/formal``, each
 under a time limit of 15 minutes (``FORMAL_TIMEOUT``), and prints every proof
 with its method and depth. The proofs run at once in ``JOBS`` slots, which
