@@ -57,7 +57,7 @@ Unit                               Cells   Slack, ps  Met   Arguments of ``make 
 =================================  ======  =========  ====  ==============================================
 vb_sm4_round                       1,816   +518       yes   ``UNIT=vb_sm4_round``
 vb_sm4_pipe                        46,916  +447       yes   ``UNIT=vb_sm4_pipe``
-vb_keycache, 16 entries            99,403  +86.4      yes   ``UNIT=vb_keycache FILELIST=...``
+vb_keycache, 16 entries            99,019  +119.6     yes   ``UNIT=vb_keycache FILELIST=...``
 vb_ghash                           37,320  +709.2     yes   ``UNIT=vb_ghash``
 vb_csr, 64 queues, flat            66,510  +449.3     yes   ``UNIT=vb_csr PARAMS="NUM_QUEUES=64"``
 vb_csr, 64 queues, hierarchy kept  79,214  +466.2     yes   the same and ``HIERARCHY=1``
@@ -95,7 +95,9 @@ CACHE_ENTRIES=4"``, which ``make gls`` also runs. It took 30 minutes with a
 peak of 2.1 GB. The netlist has 682,922 cells (102,325 flip-flops, 460 clock
 gates and 58 RAM macros) and a worst setup slack of -61.4 ps, and 278 of its
 108,523 endpoints fail. vb_desc_fetch and vb_desc_ctrl_rd in this netlist are
-those before their last change (the fetch claim), which was not synthesized.
+those before their last change (the fetch claim), and vb_keystore and
+vb_keycache those before their split into several modules of the same
+behaviour. The small build has not been synthesized again since.
 
 =========================================  ====================  ==================
 Unit in the small build                    Worst setup slack,    Failing endpoints
@@ -197,7 +199,7 @@ Unit           Cells at the default    Laid out as                     Cells in 
                size                                                    small build
 =============  ======================  ==============================  =================
 vb_csr         66,510                  NUM_QUEUES 8                    33,041
-vb_keycache    99,403                  CACHE_ENTRIES 4                 28,765
+vb_keycache    99,019                  CACHE_ENTRIES 4                 28,765
 vb_sched       87,870 (hierarchy       NUM_QUEUES 8, NUM_PIPES 1       13,921
                kept)
 vb_inline      22,793                  whole (no size parameter)       22,793
