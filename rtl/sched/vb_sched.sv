@@ -457,6 +457,9 @@ module vb_sched
   // express job also needs the tenant to owe less than a chunk. The tenant
   // being committed sits out, because its charge is not known yet, and an
   // express chunk being committed is not yet in the budget.
+  // An express candidate spends the budget also when its commit fails. A
+  // refused pin would otherwise let the queue take the commit slot ahead of
+  // its siblings and the other tenants on every retry.
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
       express_room[t] = express_bytes_r[t] <= EXPRESS_W'(CHUNK_MAX_BYTES) &&
@@ -476,7 +479,7 @@ module vb_sched
       for (int t = 0; t < NUM_TENANTS; t++) begin
         if (tenant_round_end || i_tenant_clear[t]) begin
           express_bytes_r[t] <= '0;
-        end else if (queue_grant && cand_queue_express_r && cand_tenant_oh_r[t]) begin
+        end else if (cand_valid_r && cand_queue_express_r && cand_tenant_oh_r[t]) begin
           express_bytes_r[t] <= express_bytes_r[t] + EXPRESS_W'(cand_charge_r);
         end
       end
