@@ -1002,7 +1002,9 @@ express budget, while an idle queue that receives a doorbell always qualifies.
 Express grants are limited by a budget per tenant and tenant round. A tenant
 may take an express grant while it has spent at most 256 bytes of express
 grants in the round, so a round holds at most 512 bytes of them per tenant,
-both levels together. At level one a tenant is an express client if one of
+both levels together. An express chunk whose commit fails, such as for a
+refused pin, is charged to the budget as well, because it has taken the
+commit slot ahead of the round. At level one a tenant is an express client if one of
 its queues is express and, for a new express job, its own deficit is above
 -256. The tenant being committed sits out a cycle, because its charge is not
 yet known. Express grants are charged to both deficits like any other. They
@@ -1038,6 +1040,44 @@ lets run to their end.
 The deficit stays above -768 (one chunk for the start of an express job and
 the 512-byte budget), which is the floor the credit registers are sized and
 asserted for.
+
+Service bound
+~~~~~~~~~~~~~
+
+The wait bound of the interface specification (Scheduling) follows from the
+credit rules above. It counts from the first cycle in which queue ``x`` is
+ready with its own pins acknowledged, and it is the sum of worst cases that
+cannot all occur in one wait, so real waits are much shorter.
+
+A turn starts with at most two quanta and lasts while the deficit is
+positive, so a queue turn holds at most ``ceil(512 * w / L)`` grants and a
+tenant turn at most ``ceil(1024 * W / L)``. Ahead of ``x`` each sibling takes
+at most the rest of a turn under way and one turn in the next queue round
+(``G2``). At level one every other tenant and the inline port take at most
+one turn in each tenant round, and every tenant at most ``X`` express picks,
+granted or not. Tenant ``t`` is charged at least ``512 * W_t`` bytes in each
+tenant round in which it is ready. It starts above -768 and must pay for its
+siblings' turns (``B2``) and the chunk of ``x``, which takes the ``R`` rounds
+of the table, and the round under way adds one. Together these give ``G``.
+
+In a cycle of the wait without a grant the select picks a client whose
+commit then fails, or it picks none, because every ready client has spent its
+turn. The round holds count the second kind. Each level keeps a round open
+for at most ``H`` such cycles after its last grant and ends it in the next
+one, and after both levels have ended a round, ``x`` is first in its tenant
+or its tenant first at level one. A queue refused a pin sits out until the
+retry counter wraps, so every queue and the inline port are refused at most
+once per retry period, and a tenant picked for a refused sibling of ``x``
+may sit out the next cycle. A period therefore holds at least ``P - F``
+cycles that the holds count, and ``E`` follows, with the express picks, their
+sit-outs and the pick delay ``D`` added. The bound needs ``P > F``, which
+``PIN_RETRY_CYCLES = 2 * NUM_QUEUES`` meets for every tenant layout. The
+wait ``T`` is at most ``G + 1`` such gaps after the pick delay.
+
+At the scheduler harness's size (three queues in two tenants, every weight
+1, ``L = 128``, ``H = 3``, ``P = 6``, ``x`` queue 0 beside one sibling) the
+terms are ``X = 3``, ``G2 = 8``, ``R = 7``, ``G = 106``, ``F = 4``,
+``E = 38`` and ``T = 4,068`` cycles.
 
 vb_sched_count keeps the read tags, buffer slots and chunks each tenant holds.
 The cap room flags are registered from the next counts, so the count adders

@@ -10,7 +10,9 @@ scheduler's registered room flags, made after their RTL was written, which
 found no fault in the inline port. A review of the rule that cuts no chunk
 of a queue whose destination request is parked found no fault. Rows W1 and W2 come from a review of the
 write flight budget of the take, made before its RTL. Rows P1 to P3 come from a review of the scheduler's
-registered readiness stage, made before its RTL. Each finding below was worked as a concrete case
+registered readiness stage, made before its RTL. Row F1 comes from a
+counterexample of the scheduler's wait bound proof, traced against the
+bound's derivation. Each finding below was worked as a concrete case
 and the plan was changed. The last column names the test or run that covers
 the case, or says that none does yet.
 
@@ -407,3 +409,21 @@ Findings
      - vb_sched takes no enable, because a queue without fetched jobs offers
        nothing and the interface lets fetched jobs run to their end.
      - tb_queue_disable and tb_queue_error_disable at seeds 1 and 2.
+   * - F1
+     - Queue 1 of the scheduler harness holds an express job whose pins the
+       round-key cache refuses. After each refusal and retry period the queue
+       is picked again as express, ahead of its sibling queue 0 at level two
+       and ahead of tenant 1 at level one. A refused pick spent no express
+       budget, so in one tenant round queue 1 took six express picks, four of
+       them refused, where the budget allows three of 128 bytes, and queue 0
+       waited 37 cycles without a grant (abc bmc3, 46 cycles after reset).
+       The number of such picks was limited only by the length of the round,
+       so the scheduler was at fault and the bound had no term for it.
+     - minor
+     - An express candidate is charged to its tenant's express budget whether
+       or not its commit succeeds, so a tenant takes at most
+       ``256 / L + 1`` express picks per tenant round. The wait bound of the
+       interface specification counts these picks and the refused picks of
+       the other clients.
+     - sched proof (no wait over 36 cycles within 52 cycles of reset with the
+       old harness bound, bmc), sched and sched_bound with the derived bound.

@@ -228,7 +228,32 @@ weight ``w``, ``n`` ready queues in each        ``+ 2 * (256 * w + 1280)``
 ==============================================  ===============================
 
 With every weight 1 and four ready queues per tenant the second bound is 3,520
-bytes. A queue whose ring holds descriptors while it holds fewer than
+bytes.
+
+A queue ``x`` of tenant ``t`` that stays ready, with every pin request of its
+own acknowledged, is granted after at most ``G`` grants to other clients and
+within ``T`` cycles. ``L`` is the smallest charge among the queues, ``C`` is
+256, ``H`` is ``ROUND_HOLD_CYCLES`` (8), ``P`` is ``PIN_RETRY_CYCLES``
+(``2 * NUM_QUEUES``), ``N`` is ``NUM_QUEUES``, ``S`` holds the other queues of
+``t`` with weights ``w_k``, and ``U`` holds the other tenants with queues and
+the inline port, with weights ``W_u``. A weight of 0 counts as 1.
+
+======  ==========================================================================
+Term    Value
+======  ==========================================================================
+``X``   ``C / L + 1``, express picks per tenant and tenant round
+``G2``  sum over ``S`` of ``2 * ceil(512 * w_k / L)``
+``B2``  sum over ``S`` of ``2 * (512 * w_k + C - 1)``
+``R``   ``ceil((B2 + 2 * C + 768) / (512 * W_t)) + 1``, tenant rounds
+``G``   ``G2 + R * (sum over U of ceil(1024 * W_u / L) + |U| * X)``
+``D``   2, the readiness stage and the select ahead of the commit
+``F``   ``N + |S|``, refused picks and sit-outs in one retry period
+``E``   ``P * (ceil(2 * (H + 1) / (P - F)) + 1) + 2 * X + D``, cycles between
+        two grants in the wait
+``T``   ``D + E * (G + 1)``
+======  ==========================================================================
+
+A queue whose ring holds descriptors while it holds fewer than
 ``NUM_JOBS / NUM_QUEUES`` job entries gets the next free entry and its
 descriptor read before any queue that holds more.
 

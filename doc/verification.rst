@@ -1320,16 +1320,17 @@ Proof                   Property                            Size                
                         -768 bytes and within two quanta,
                         express bytes and hold counters
                         stay in range
-``sched``               queue 0 waits at most 36 cycles     3 queues in 2 tenants,      bounded, 80 cycles from
-                        while it has an offer, a landing    chunks of 128 to 256 bytes  reset (abc bmc3), fails
-                        slot and a read tag                                             at 51 cycles, listed as
-                                                                                        a known issue
+``sched``               while queue 0 is ready, a grant     3 queues in 2 tenants,      bounded, 60 cycles from
+                        comes at least every ``E`` (38)     chunks of 128 to 256 bytes  reset (abc bmc3), passes
+                        cycles, other clients get at most
+                        ``G`` (106) grants and the wait is
+                        at most ``T`` (4,068) cycles
 ``sched_share``         queues 0 and 1, ready over an       3 queues in 2 tenants,      bounded, 40 cycles from
                         interval, are granted source bytes  chunks of 128 to 256 bytes  reset (abc bmc3), passes
                         that differ by at most 1,536
-``sched_bound``         the bound of 36 cycles              3 queues in 2 tenants,      abc pdr, unbounded,
-                                                            chunks of 256 bytes         undecided, listed as a
-                                                                                        known issue
+``sched_bound``         the three properties of ``sched``   3 queues in 2 tenants,      abc pdr, unbounded
+                        (``E`` = 36, ``G`` = 60,            chunks of 256 bytes
+                        ``T`` = 2,198)
 ======================  ==================================  ==========================  ========================
 
 The key store harness takes tweak requests per pipe for slots with a job in the
@@ -1352,10 +1353,13 @@ answer, so only the record keeps the slot's owner from changing under them.
 
 The scheduler harness puts queues 0 and 1 in tenant 0 and queue 2 in tenant
 1, so requests collide at both levels of the round robin. Every weight is
-one, the pin retry period is two cycles and the round hold three, as long
-as the offer hazard after a grant, and the round-key cache may refuse the
-pins of queues 1 and 2 in any cycle. The results in the table are for the
-scheduler with the express rule.
+one, the pin retry period is six cycles (``2 * NUM_QUEUES``, as in the
+design) and the round hold three, as long as the offer hazard after a grant,
+and the round-key cache may refuse the pins of queues 1 and 2 in any cycle.
+``sched_safety`` proves the invariants by induction, and ``sched``,
+``sched_share`` and ``sched_bound`` take them as assumptions and assert only
+their own properties. The results in the table are for the scheduler with the
+express rule.
 
 The invariants of ``sched_safety`` keep every deficit above -768 bytes and
 the express bytes of a tenant in a round at 512 or less. A queue with an
@@ -1384,6 +1388,14 @@ specification counts as ready, and the scheduler dropped its remaining
 credit of 128 and 94 bytes. The scheduler now counts a client as backlogged
 in those two cycles, and ``sched_share`` passes at 40 cycles from reset.
 
+The 40 cycles hold one whole tenant round after the first offers in cycle 3.
+In a round each tenant takes a turn of one quantum (512 bytes), which for
+tenant 1 is at most four grants of queue 2, five cycles apart, and for tenant
+0 at most four grants that alternate between queues 0 and 1. ``sched_share``
+took about 11 minutes alone with the invariants asserted. With them assumed
+from ``sched_safety`` and the design's retry period it took 254 s in abc
+(334 s wall time) while the machine ran at a load average of 34 on 8 cores.
+
 The scheduler's unit testbench checks the case at 64 queues in
 ``sched_q64_fair_gap`` and ``sched_q64_fair8_gap``: the fairness layouts of
 ``fair`` and ``fair8``, with the backlog of every 16-byte queue low from its
@@ -1394,26 +1406,32 @@ in the worst window) in ``fair_gap``, and a queue of the weight-8 tenant was
 queue errors are 3.56 % and 3.76 % in ``fair_gap`` and 2.54 % and 3.41 % in
 ``fair8_gap``.
 
-The wait of 36 cycles in ``sched`` and ``sched_bound`` is the harness's own
-figure, taken for the express grants of two tenants and not derived from
-the specification. ``sched`` fails it with a wait of 37 cycles that ends 51
-cycles after reset. Queue 0 spends two express chunks early and then owes
-512 bytes. From cycle 14 on, queue 1 holds an express job whose pins the
-cache refuses four times, and after each refusal and retry period queue 1
-is picked again ahead of queue 0, while tenant 1 takes most of the other
-cycles. A refused pin spends no express budget, so nothing limits these
-picks. Queue 0 is granted in cycle 51. Whether this is a fault of the
-scheduler or only a low estimate is open, because the specification states
-no bound in cycles. Before the express rule a search found a wait of 23
-cycles against the bound of 24 cycles used then, and k-induction at depth 27
-and abc pdr (50 minutes) did not decide that bound for chunks of 128 to 256
-bytes. Neither was repeated.
+The service properties of ``sched`` and ``sched_bound`` are the wait bound
+of the interface specification (Scheduling) for queue 0, with its terms
+computed in the harness from its parameters: the gap ``E`` between two grants
+while queue 0 waits, the grants ``G`` to other queues and the wait ``T``. The
+harness names the readiness stage and the pick latency (``READY_STAGE`` and
+``PICK_LATENCY``), which enter ``D``. Queue 0 waits while it offers a chunk,
+has a landing slot and a read tag and is outside the two cycles after its own
+grant, and its pins are always acknowledged. ``T`` lies beyond the depth of
+``sched``, so that run checks ``E`` and ``G`` in full and ``T`` only as far
+as 60 cycles reach, and ``sched_bound`` proves all three from every reachable
+state at chunks of 256 bytes.
 
-``sched_bound`` checks the bound of 36 cycles from every reachable state
-when every chunk is 256 bytes long (``LEN_MIN=256``), so every grant charges
-a full chunk. abc pdr had not decided it after 32 minutes, when the
-run was stopped. Before the express rule it proved the bound of 24 cycles in
-about 8 minutes of processor time.
+The harness bound of 36 cycles used before was not derived. abc bmc3 found a
+wait of 37 cycles that ended 46 cycles after reset, and the trace, read by
+replaying the bmc witness in Yosys, showed the fault of design review row F1.
+Queue 1 took six express picks in one tenant round, four of them refused by
+the cache, where the budget allows three, and each took the commit slot ahead
+of queue 0. With the fix no wait over 36 cycles was found within 52 cycles of
+reset. With the derived bound, the first run of ``sched`` found 18 cycles
+without any grant while queue 0 waited. Queues 1 and 2 were refused in turn
+every four cycles with a pin retry period of two cycles, while tenant 0 was
+in express debt and had spent its turn, and the holds of both levels counted
+only the cycles between the refusals. The gap term ``E`` then had no term for
+refusals. It now counts them, which needs a retry period longer than the
+refusals it can hold, so the harness takes the design's period of
+``2 * NUM_QUEUES`` cycles.
 
 The order harness accepts ECB, CBC and CTR chunks and chunks of a mode the
 unit rejects, lands them in any order, and models the pipe as a 34-cycle delay
@@ -1463,8 +1481,11 @@ Checker                       Bound into    Assertions
                                             order while its chunk is open, and every
                                             chunk is handed over once, after its end
                                             and in end order within its stream
-``vb_sched_service_sva``      ``vb_sched``  no queue stays eligible for more than
-                                            4,096 cycles without a grant
+``vb_sched_service_sva``      ``vb_sched``  while a queue stays eligible, a grant comes
+                                            at least every ``E`` cycles, other clients
+                                            get at most ``G`` grants and the queue is
+                                            granted within ``T`` cycles, with the terms
+                                            of the interface specification
 ``vb_keystore_ref_sva``       ``vb_top``    no key slot is written while a job in the
                                             descriptor engine's table holds it or in
                                             the cycle of its admission and the one
@@ -1476,11 +1497,13 @@ The order checker follows every mode, but numbers data blocks only for
 ECB, CBC and CTR, as the proof does, because GCM and XTS chunks add J0, tag
 and stolen blocks. The service checker counts the cycles in which the
 scheduler's own eligibility holds (offer, backlog, room, caps, no pin retry
-and outside the hazard window after a grant). The 24-cycle bound of the
-proof holds only at the harness's size and weights, so the top-level check
-is a starvation bound, and the scheduler's unit testbench
-(``sched_*_service`` runs) checks a bound worked out from the weights and
-quanta. The key store checker takes the job table of the descriptor engine
+and outside the hazard window after a grant). It works out the terms for
+every queue from the weights and tenants of the configuration inputs, with
+the inline port as one more client, and takes ``L`` as the smallest charge
+granted since reset. At the top level's sizes the terms are large, so the
+check finds starvation rather than a tight wait, and the scheduler's unit
+testbench (``sched_*_service`` runs) checks a bound of its own worked out
+from the weights and quanta with every pin acknowledged. The key store checker takes the job table of the descriptor engine
 as the reference and does not follow tweak requests, which the key store
 proof covers. The scheduler invariants of ``sched_safety`` and the key read
 property run in the top-level builds as the units' own assertions

@@ -17,12 +17,20 @@ bind vb_mode vb_mode_order_sva #(
 );
 
 bind vb_sched vb_sched_service_sva #(
-    .NUM_QUEUES(NUM_QUEUES)
+    .NUM_QUEUES       (NUM_QUEUES),
+    .ROUND_HOLD_CYCLES(ROUND_HOLD_CYCLES),
+    .PIN_RETRY_CYCLES (PIN_RETRY_CYCLES)
 ) u_service_sva (
-    .i_clk     (i_clk),
-    .i_rst_n   (i_rst_n),
-    .i_eligible(eligible),
-    .i_grant   (o_grant)
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_queue_tenant (i_queue_tenant),
+    .i_queue_weight (i_queue_weight),
+    .i_tenant_weight(i_tenant_weight),
+    .i_inline_weight(i_inline_weight),
+    .i_offer        (i_offer),
+    .i_eligible     (eligible),
+    .i_grant        (o_grant),
+    .i_inline_grant (o_inline_grant)
 );
 
 bind vb_top vb_keystore_ref_sva #(

@@ -495,6 +495,8 @@ module fv_order
   logic        [   NUM_QUEUES-1:0]  list_valid;
   land_t                            list_head          [NUM_QUEUES];
   land_t                            list_tail          [NUM_QUEUES];
+  land_t                            list_second        [NUM_QUEUES];
+  logic        [   NUM_QUEUES-1:0]  list_single;
   logic        [   NUM_QUEUES-1:0]  list_head_landed;
   status_e                          list_head_status   [NUM_QUEUES];
   logic                             list_pop_valid;
@@ -527,6 +529,8 @@ module fv_order
     assign unit_split[q]       = u_mode.u_dispatch.split_r[q];
     assign list_head[q]        = u_mode.u_chunks.head_r[q];
     assign list_tail[q]        = u_mode.u_chunks.tail_r[q];
+    assign list_second[q]      = u_mode.u_chunks.second_r[q];
+    assign list_single[q]      = u_mode.u_chunks.single_r[q];
     assign list_head_status[q] = u_mode.u_chunks.head_status_r[q];
   end
 
@@ -674,8 +678,14 @@ module fv_order
       part[0] = (list_valid[q] == (unit_loaded[q] ||
                                          (list_pop_valid && list_pop_stream == queue_index_t'(q)))) &&
           (!unit_claimed[q] || unit_loaded[q]);
+      // the register copy of the second entry of the list
+      part[1] = list_single[q] == (list_valid[q] && list_head[q] == list_tail[q]);
+      if (list_valid[q] && !list_single[q]) begin
+        part[1] = part[1] && 32'(list_head[q]) < LANDS &&
+            list_second[q] == list_next[LAND_USED_W'(list_head[q])];
+      end
       if (list_valid[q]) begin
-        part[1] = 32'(list_head[q]) < LANDS && 32'(list_tail[q]) < LANDS &&
+        part[1] = part[1] && 32'(list_head[q]) < LANDS && 32'(list_tail[q]) < LANDS &&
             head_list_rec.in_use && head_list_rec.queue == queue_index_t'(q) && tail_rec.in_use &&
             tail_rec.queue == queue_index_t'(q) && tail_rec.seq == seq_t'(accept_seq_r[q] - 1'b1) &&
             32'(span) < LANDS;
@@ -1217,6 +1227,28 @@ module fv_order
     end
   end
 
+  // whole jobs handed over per queue, for the depth of the bounded proof
+  logic [1:0] jobs_done_r[NUM_QUEUES];
+  logic       two_jobs;
+
+  always_ff @(posedge i_clk) begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (!i_rst_n) begin
+        jobs_done_r[q] <= '0;
+      end else if (out_done_valid && out_done.last && out_done.queue == queue_t'(q) &&
+                   jobs_done_r[q] != 2'd3) begin
+        jobs_done_r[q] <= jobs_done_r[q] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    two_jobs = 1'b1;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (jobs_done_r[q] < 2'd2) two_jobs = 1'b0;
+    end
+  end
+
 `ifdef FORMAL
   logic [1:0] reset_count_r = '0;
 
@@ -1247,6 +1279,7 @@ module fv_order
       a_lemma_ahead : assert (lemma_ahead == '1);
       a_lemma_idle : assert (lemma_idle);
       a_lemma_count : assert (lemma_count);
+      c_two_jobs : cover (two_jobs);
     end
   end
 `else
@@ -1290,6 +1323,8 @@ module fv_order
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lemma_idle);
   a_lemma_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lemma_count);
+  c_two_jobs :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) two_jobs);
 `endif
 
 endmodule

@@ -1,15 +1,16 @@
 [options]
 mode bmc
 depth 40
-timeout 1200
+timeout 600
 
 [engines]
 abc bmc3
 
 [script]
-read_slang -DFORMAL vb_pkg.sv vb_sched_pick.sv vb_sched_credit.sv vb_sched_count.sv vb_sched.sv vb_sched_fv.sv --top vb_sched_fv -G NUM_QUEUES=3 -G PIN_RETRY_CYCLES=2 -G ROUND_HOLD_CYCLES=3 -G BOUND=36
+read_slang -DFORMAL vb_pkg.sv vb_sched_pick.sv vb_sched_credit.sv vb_sched_count.sv vb_sched.sv vb_sched_fv.sv --top vb_sched_fv -G NUM_QUEUES=3 -G PIN_RETRY_CYCLES=6 -G ROUND_HOLD_CYCLES=3
 prep -top vb_sched_fv
-chformal -assert -remove c:a_service_bound
+chformal -assert -remove c:a_service_*
+chformal -assert2assume t:$assert c:a_share_bound %d
 
 [files]
 rtl/common/vb_pkg.sv

@@ -4,10 +4,12 @@ module vb_sched_fv
     parameter int unsigned NUM_QUEUES = 4,
     parameter int unsigned NUM_PIPES = 1,
     parameter int unsigned WATCH = 0,
-    parameter int unsigned BOUND = 64,
     parameter int unsigned LEN_MIN = 128,
     parameter int unsigned PIN_RETRY_CYCLES = 8,
-    parameter int unsigned ROUND_HOLD_CYCLES = 8
+    parameter int unsigned ROUND_HOLD_CYCLES = 8,
+    // pipeline of vb_sched: readiness register, then select to commit
+    parameter int unsigned READY_STAGE = 1,
+    parameter int unsigned PICK_LATENCY = 1
 ) (
     input logic                       i_clk,
     input offer_t                     i_offer      [NUM_QUEUES],
@@ -21,9 +23,36 @@ module vb_sched_fv
     input logic                       i_share_start
 );
 
-  localparam int unsigned WAIT_W = $clog2(BOUND + 2);
   localparam int unsigned SHARE_W = 16;
   localparam int SAME_TENANT_BOUND = 256 + 1280;
+
+  // service bound, derived in the architecture document
+  localparam int TENANT_QUANTUM = 512;
+  localparam int QUEUE_QUANTUM = 256;
+  localparam int DEBT_FLOOR = 768;
+  localparam int ACTIVE_TENANTS = (NUM_QUEUES + 1) / 2;
+  localparam int WATCH_TENANT = WATCH / 2;
+  localparam int SIBLINGS = ((WATCH ^ 1) < NUM_QUEUES) ? 1 : 0;
+  localparam int OTHER_TENANTS = ACTIVE_TENANTS - 1;
+  localparam int EXPRESS_PICKS = CHUNK_MAX_BYTES / LEN_MIN + 1;
+  localparam int QUEUE_TURN_GRANTS = (2 * QUEUE_QUANTUM + LEN_MIN - 1) / LEN_MIN;
+  localparam int TENANT_TURN_GRANTS = (2 * TENANT_QUANTUM + LEN_MIN - 1) / LEN_MIN;
+  localparam int SIBLING_GRANTS = 2 * SIBLINGS * QUEUE_TURN_GRANTS;
+  localparam int SIBLING_BYTES = 2 * SIBLINGS * (2 * QUEUE_QUANTUM + CHUNK_MAX_BYTES - 1);
+  localparam int ROUNDS = (SIBLING_BYTES + 2 * CHUNK_MAX_BYTES + DEBT_FLOOR + TENANT_QUANTUM - 1) /
+      TENANT_QUANTUM + 1;
+  localparam int GRANT_BOUND = SIBLING_GRANTS +
+      ROUNDS * (OTHER_TENANTS * TENANT_TURN_GRANTS + (OTHER_TENANTS + 1) * EXPRESS_PICKS);
+  localparam int PICK_DELAY = READY_STAGE + PICK_LATENCY;
+  localparam int HOLD_CYCLES = 2 * (ROUND_HOLD_CYCLES + 1);
+  localparam int REFUSALS = NUM_QUEUES + SIBLINGS;
+  localparam int PERIODS = (HOLD_CYCLES + PIN_RETRY_CYCLES - REFUSALS - 1) /
+      (PIN_RETRY_CYCLES - REFUSALS) + 1;
+  localparam int GAP_BOUND = PIN_RETRY_CYCLES * PERIODS + 2 * EXPRESS_PICKS + PICK_DELAY;
+  localparam int SERVICE_BOUND = PICK_DELAY + GAP_BOUND * (GRANT_BOUND + 1);
+  localparam int unsigned WAIT_W = $clog2(SERVICE_BOUND + 2);
+  localparam int unsigned GAP_W = $clog2(GAP_BOUND + 2);
+  localparam int unsigned OTHERS_W = $clog2(GRANT_BOUND + 2);
 
   logic        [            1:0]                  reset_count_r = '0;
   logic                                           rst_n;
@@ -50,6 +79,8 @@ module vb_sched_fv
   logic        [  NUM_PIPES-1:0]                  alloc_has_tag_r;
   logic                                           watch_ready;
   logic        [     WAIT_W-1:0]                  wait_r;
+  logic        [      GAP_W-1:0]                  gap_r;
+  logic        [   OTHERS_W-1:0]                  others_r;
   logic        [ NUM_QUEUES-1:0]                  queue_ready;
   logic                                           share_pinned;
   logic                                           share_window;
@@ -174,11 +205,21 @@ module vb_sched_fv
   assign watch_ready = i_backlog[WATCH] && i_offer[WATCH].valid && !granted1_r[WATCH] &&
       !granted2_r[WATCH] && i_land_avail[0] && i_tag_avail[0];
 
+  // Cycles of the wait, cycles since the last grant of the wait, and grants
+  // to other queues in the wait. Each counter stops one above its bound.
   always_ff @(posedge i_clk) begin
     if (!rst_n || granted[WATCH] || !watch_ready) begin
-      wait_r <= '0;
-    end else if (wait_r <= WAIT_W'(BOUND)) begin
-      wait_r <= wait_r + 1'b1;
+      wait_r   <= '0;
+      gap_r    <= '0;
+      others_r <= '0;
+    end else begin
+      if (wait_r <= WAIT_W'(SERVICE_BOUND)) wait_r <= wait_r + 1'b1;
+      if (grant.valid) begin
+        gap_r <= '0;
+      end else if (gap_r <= GAP_W'(GAP_BOUND)) begin
+        gap_r <= gap_r + 1'b1;
+      end
+      if (grant.valid && others_r <= OTHERS_W'(GRANT_BOUND)) others_r <= others_r + 1'b1;
     end
   end
 
@@ -247,7 +288,9 @@ module vb_sched_fv
   // properties
   always_comb begin
     if (rst_n) begin
-      a_service_bound : assert (wait_r <= WAIT_W'(BOUND));
+      a_service_gap : assert (gap_r <= GAP_W'(GAP_BOUND));
+      a_service_grants : assert (others_r <= OTHERS_W'(GRANT_BOUND));
+      a_service_bound : assert (wait_r <= WAIT_W'(SERVICE_BOUND));
       a_share_bound :
       assert (int'(share_diff_r) <= SAME_TENANT_BOUND && int'(share_diff_r) >= -SAME_TENANT_BOUND);
       a_grant_offer : assert ((granted & ~offer_valid) == '0);
@@ -262,7 +305,6 @@ module vb_sched_fv
   localparam int QUEUE_CREDIT_MAX = 2 * 256;
   localparam int DEFICIT_FLOOR = -768;
   localparam int EXPRESS_MAX = 2 * CHUNK_MAX_BYTES;
-  localparam int ACTIVE_TENANTS = (NUM_QUEUES + 1) / 2;
 
   function automatic logic [NUM_QUEUES-1:0] tenant_queues(int tenant);
     for (int q = 0; q < NUM_QUEUES; q++) begin
