@@ -425,5 +425,7 @@ Findings
        ``256 / L + 1`` express picks per tenant round. The wait bound of the
        interface specification counts these picks and the refused picks of
        the other clients.
-     - sched proof (no wait over 36 cycles within 52 cycles of reset with the
-       old harness bound, bmc), sched and sched_bound with the derived bound.
+     - sched proof with the old harness bound of 36 cycles (no longer wait
+       within 52 cycles of reset, bmc) and with the derived bound (60 cycles
+       from reset, bmc). sched_bound, which would cover every reachable
+       state, is undecided.

@@ -245,7 +245,7 @@ Term    Value
 ``G2``  sum over ``S`` of ``2 * ceil(512 * w_k / L)``
 ``B2``  sum over ``S`` of ``2 * (512 * w_k + C - 1)``
 ``R``   ``ceil((B2 + 2 * C + 768) / (512 * W_t)) + 1``, tenant rounds
-``G``   ``G2 + R * (sum over U of ceil(1024 * W_u / L) + |U| * X)``
+``G``   ``G2 + R * (sum over U of ceil(1024 * W_u / L) + (|U| + 1) * X)``
 ``D``   2, the readiness stage and the select ahead of the commit
 ``F``   ``N + |S|``, refused picks and sit-outs in one retry period
 ``E``   ``P * (ceil(2 * (H + 1) / (P - F)) + 1) + 2 * X + D``, cycles between

@@ -1118,9 +1118,9 @@ Proof                   Property                            Size                
                         slot's owner outside the zero
                         step, for host chunks and for
                         the parts of inline sectors
-``order``               every block of a chunk enters the   2 queues, 4 landing slots,  k-induction at depth 1
-                        pipe, is written and handed over    4 output slots, 2 cache     (and 3 by hand),
-                        exactly once and in order within    entries, chunks up to 63    step fails, listed as a
+``order``               every block of a chunk enters the   2 queues, 4 landing slots,  k-induction at depth 1,
+                        pipe, is written and handed over    4 output slots, 2 cache     step undecided in 10
+                        exactly once and in order within    entries, chunks up to 63    minutes, listed as a
                         its queue, ECB, CBC and CTR only    bytes                       known issue
 ``sched_safety``        grants go only to offering queues,  3 queues in 2 tenants       k-induction, depth 4
                         a pin is committed exactly with
@@ -1136,9 +1136,9 @@ Proof                   Property                            Size                
 ``sched_share``         queues 0 and 1, ready over an       3 queues in 2 tenants,      bounded, 40 cycles from
                         interval, are granted source bytes  chunks of 128 to 256 bytes  reset (abc bmc3), passes
                         that differ by at most 1,536
-``sched_bound``         the three properties of ``sched``   3 queues in 2 tenants,      abc pdr, unbounded
-                        (``E`` = 36, ``G`` = 60,            chunks of 256 bytes
-                        ``T`` = 2,198)
+``sched_bound``         the three properties of ``sched``   3 queues in 2 tenants,      abc pdr, unbounded,
+                        (``E`` = 36, ``G`` = 60,            chunks of 256 bytes         undecided in 10 minutes,
+                        ``T`` = 2,198)                                                  listed as a known issue
 ======================  ==================================  ==========================  ========================
 
 The key store harness takes tweak requests per pipe for slots with a job in the
@@ -1213,10 +1213,12 @@ while queue 0 waits, the grants ``G`` to other queues and the wait ``T``. The
 harness names the readiness stage and the pick latency (``READY_STAGE`` and
 ``PICK_LATENCY``), which enter ``D``. Queue 0 waits while it offers a chunk,
 has a landing slot and a read tag and is outside the two cycles after its own
-grant, and its pins are always acknowledged. ``T`` lies beyond the depth of
-``sched``, so that run checks ``E`` and ``G`` in full and ``T`` only as far
-as 60 cycles reach, and ``sched_bound`` proves all three from every reachable
-state at chunks of 256 bytes.
+grant, and its pins are always acknowledged. 60 cycles hold at most about 24
+grants to queues 1 and 2 and no wait near ``T``, so ``sched`` checks ``E`` in
+full but ``G`` and ``T`` only as far as its depth reaches, and only
+``sched_bound`` could show them. abc pdr has not decided them within its
+limit of 10 minutes. ``sched`` took 183 s in abc (314 s wall time) at a load
+average above 30 on 8 cores.
 
 The harness bound of 36 cycles used before was not derived. abc bmc3 found a
 wait of 37 cycles that ended 46 cycles after reset, and the trace, read by
@@ -1244,10 +1246,17 @@ those the harness offers, keep the tweak front end and engines idle, bound
 every block count by one chunk's blocks so that no sum of counts wraps, and
 state how far the end of a queue's head must have travelled before the
 dispatcher loads, claims for and issues the next chunk. Each of these closed
-a counterexample of the induction step at depth 1. The step
-fails on ``a_lemma_queue`` after about 80 s of solving, and whether that
-state can be reached from reset was not traced, so the invariant set is not
-shown to be complete. Every invariant also runs as a concurrent assertion in the
+a counterexample of the induction step at depth 1. The last one failed
+``a_lemma_queue`` from a state in which the chunk list's register copy of its
+second entry (``second_r`` of ``vb_mode_chunks``, which keeps the head load to
+one table read) pointed outside the landing slots, so the pop of queue 1
+loaded head 35. A lemma now ties ``second_r`` and ``single_r`` to the list,
+and the step has not been decided within 10 minutes since, so the invariant
+set is not shown to be complete. A bounded run from reset does not help
+either: abc bmc3 needed 133 s for its thirteenth cycle, and no job is handed
+over before its blocks have passed the 34-cycle pipe. The harness counts the
+jobs handed over whole per queue, and ``c_two_jobs`` covers two of them for
+every queue. Every invariant also runs as a concurrent assertion in the
 harness's simulation (``make test-order``), which passes. Even once it
 closes, the proof leaves out the following:
 

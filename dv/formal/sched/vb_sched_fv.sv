@@ -31,7 +31,6 @@ module vb_sched_fv
   localparam int QUEUE_QUANTUM = 256;
   localparam int DEBT_FLOOR = 768;
   localparam int ACTIVE_TENANTS = (NUM_QUEUES + 1) / 2;
-  localparam int WATCH_TENANT = WATCH / 2;
   localparam int SIBLINGS = ((WATCH ^ 1) < NUM_QUEUES) ? 1 : 0;
   localparam int OTHER_TENANTS = ACTIVE_TENANTS - 1;
   localparam int EXPRESS_PICKS = CHUNK_MAX_BYTES / LEN_MIN + 1;

@@ -147,7 +147,7 @@ is the test run of `make coverage` in the last `.ci/run` on the current RTL.
 | Six tenants beside a tenant whose writes are answered after 5 us | throughput +4.6%, mean completion latency +5.2% | -10% and +20% | CI run, tb_measure_slow_write |
 | RTL lines and branch arms hit, 280 tests | 99.8% of lines, 99.7% of branch arms | 90% each | CI run |
 | Covergroup bins hit | 176 of 176 | every bin | CI run |
-| Proofs | keystore (abc pdr, unbounded), ownership at 2, 4 and 8 cache entries (k-induction, depth 3), sched_safety (k-induction, depth 4) and sched_share (bmc, 40 cycles) pass; order, sched and sched_bound fail or stay undecided and are listed | every proof passes | `make formal` in `.ci/run` |
+| Proofs | keystore (abc pdr, unbounded), ownership at 2, 4 and 8 cache entries (k-induction, depth 3), sched_safety (k-induction, depth 4), sched (bmc, 60 cycles) and sched_share (bmc, 40 cycles) pass; order and sched_bound stay undecided and are listed | every proof passes | `make formal` in `.ci/run` |
 | Mutants, 39 rows | 36 killed by their tests, M006, M015 and M032 proved equivalent | every row killed or proved | `make mutants` on a clean clone |
 | CI times on 8 cores | lint 48 s, elab 1 min 7 s, coverage 33 min 4 s, formal 10 min 2 s, mutants 7 min 9 s | lint, elab and test in 10 min, all six in 30 min, missed | `.ci/run` |
 | SM4 pipe, slow corner | +447 ps, 46,916 cells | 1,875 ps | `make synth UNIT=vb_sm4_pipe` |
@@ -173,8 +173,7 @@ Each line is explained in `dv/known_issues.txt`, `doc/verification.rst` or
 | A 64-byte CTR job beside 63 queues of ECB and CTR load takes 1,711 cycles at seed 4. | tb_measure_isolation_ecb |
 | A tenant with slow destination SGL tables costs the other tenants 15.7% of their throughput and 26.4% of latency. | tb_measure_slow_sgl |
 | A tenant reset behind a W channel stalled in 30% of the cycles takes longer than 3,000 cycles. | tb_treset_writes |
-| The order proof's induction step fails on `a_lemma_queue`. | formal:order/order |
-| The scheduler's wait proof fails against the harness's bound of 36 cycles. | formal:sched/sched |
+| The order proof's induction step is undecided within its time limit, and it covers ECB, CBC and CTR only. | formal:order/order |
 | The scheduler's unbounded wait proof is undecided within its time limit. | formal:sched/sched_bound |
 | The small whole build misses the clock by 61.4 ps, and the default build is not synthesized whole. | `doc/implementation.rst` |
 | `make pnr` has laid out 11 units and parts. vb_keycache and vb_keystore were stopped in detailed routing, and the other units and the small whole build have not been run. | `doc/implementation.rst` |
