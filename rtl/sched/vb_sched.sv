@@ -70,6 +70,7 @@ module vb_sched
 
   // queue decode
   queue_vec_t                  queue_live;
+  queue_vec_t                  live_r;
   queue_vec_t                  queue_backlog;
   queue_vec_t                  queue_backlog_held;
   queue_vec_t                  offer_valid;
@@ -326,6 +327,16 @@ module vb_sched
       pipe_r <= queue_pipe;
       inline_ready_r <= inline_ready;
       queue_tenant_r <= queue_tenant;
+    end
+  end
+
+  // A queue discarded in the select cycle has dropped its credit there, so
+  // its candidate is not committed in the cycle after.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r <= '0;
+    end else begin
+      live_r <= queue_live;
     end
   end
 
@@ -612,7 +623,7 @@ module vb_sched
 
   // The caps must also be unchanged since the select, so a tenant gets no
   // grant in the cycle its caps change or in the two after it.
-  assign commit_live = |(cand_queue_oh_r & queue_live & offer_valid) ||
+  assign commit_live = |(cand_queue_oh_r & queue_live & live_r & offer_valid) ||
       (cand_inline_r && i_inline_offer_valid);
   assign commit_cap = |(cand_tenant_oh_r & cap_settled & buf_room &
       (cand_has_tag_r ? tag_room : tag_room_zero));
