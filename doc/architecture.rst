@@ -1097,7 +1097,9 @@ and read tag of each queue's pipe in its own cycle, and runs the picks on it.
 It takes the picked chunk's length, key slot, pipe and weights from the
 inputs of its own cycle. The commit checks the offer, enable, discard, caps
 and room again in its cycle, so a change after the snapshot costs a
-candidate and never passes a cap.
+candidate and never passes a cap. It also needs the queue undiscarded in the
+select cycle, because a discard drops the queue's credit in the cycle it is
+seen.
 
 The landing slots and read tags are left out of the snapshot because the
 unit fairness runs, in which slots are scarce, moved the share of a queue

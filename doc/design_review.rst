@@ -12,7 +12,8 @@ of a queue whose destination request is parked found no fault. Rows W1 and W2 co
 write flight budget of the take, made before its RTL. Rows P1 to P3 come from a review of the scheduler's
 registered readiness stage, made before its RTL. Row F1 comes from a
 counterexample of the scheduler's wait bound proof, traced against the
-bound's derivation. Each finding below was worked as a concrete case
+bound's derivation, and row F2 from a unit test that failed after the fix
+of F1. Each finding below was worked as a concrete case
 and the plan was changed. The last column names the test or run that covers
 the case, or says that none does yet.
 
@@ -429,3 +430,14 @@ Findings
        within 52 cycles of reset, bmc) and with the derived bound (60 cycles
        from reset, bmc). sched_bound, which would cover every reachable
        state, is undecided.
+   * - F2
+     - A queue is discarded for exactly the cycle in which the select picks it
+       with credit. The discard masks its held backlog, so its credit is
+       dropped at the end of that cycle, and in the next cycle the queue is
+       live again with its offer and the commit grants it with no credit left
+       (a_grant_with_credit of the queue credit unit). The schedule after the
+       fix of F1 reached the case in sched_q64_legal_s3.
+     - minor
+     - The commit also needs the queue live in the select cycle (``live_r``).
+     - sched_q64_legal_s3 and the other scheduler unit tests with discards of
+       1 to 40 cycles.

@@ -235,13 +235,14 @@ own acknowledged, is granted after at most ``G`` grants to other clients and
 within ``T`` cycles. ``L`` is the smallest charge among the queues, ``C`` is
 256, ``H`` is ``ROUND_HOLD_CYCLES`` (8), ``P`` is ``PIN_RETRY_CYCLES``
 (``2 * NUM_QUEUES``), ``N`` is ``NUM_QUEUES``, ``S`` holds the other queues of
-``t`` with weights ``w_k``, and ``U`` holds the other tenants with queues and
-the inline port, with weights ``W_u``. A weight of 0 counts as 1.
+``t`` with weights ``w_k``, ``W_t`` is the weight of ``t``, and ``U`` holds
+the other tenants with queues and the inline port, with weights ``W_u``. A
+weight of 0 counts as 1.
 
 ======  ==========================================================================
 Term    Value
 ======  ==========================================================================
-``X``   ``C / L + 1``, express picks per tenant and tenant round
+``X``   ``floor(C / L) + 1``, express picks per tenant and tenant round
 ``G2``  sum over ``S`` of ``2 * ceil(512 * w_k / L)``
 ``B2``  sum over ``S`` of ``2 * (512 * w_k + C - 1)``
 ``R``   ``ceil((B2 + 2 * C + 768) / (512 * W_t)) + 1``, tenant rounds
