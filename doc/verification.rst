@@ -1217,8 +1217,8 @@ grant, and its pins are always acknowledged. 60 cycles hold at most about 24
 grants to queues 1 and 2 and no wait near ``T``, so ``sched`` checks ``E`` in
 full but ``G`` and ``T`` only as far as its depth reaches, and only
 ``sched_bound`` could show them. abc pdr has not decided them within its
-limit of 10 minutes. ``sched`` took 183 s in abc (314 s wall time) at a load
-average above 30 on 8 cores.
+limit of 10 minutes. ``sched`` took 283 s in abc (432 s wall time) at a load
+average of about 45 on 8 cores.
 
 The harness bound of 36 cycles used before was not derived. abc bmc3 found a
 wait of 37 cycles that ended 46 cycles after reset, and the trace, read by
@@ -1251,8 +1251,8 @@ a counterexample of the induction step at depth 1. The last one failed
 second entry (``second_r`` of ``vb_mode_chunks``, which keeps the head load to
 one table read) pointed outside the landing slots, so the pop of queue 1
 loaded head 35. A lemma now ties ``second_r`` and ``single_r`` to the list,
-and the step has not been decided within 10 minutes since, so the invariant
-set is not shown to be complete. A bounded run from reset does not help
+and the step has not been decided within 10 minutes since, nor in one run
+of 50 minutes, so the invariant set is not shown to be complete. A bounded run from reset does not help
 either: abc bmc3 needed 133 s for its thirteenth cycle, and no job is handed
 over before its blocks have passed the 34-cycle pipe. The harness counts the
 jobs handed over whole per queue, and ``c_two_jobs`` covers two of them for

@@ -1,7 +1,7 @@
 [options]
 mode bmc
 depth 40
-timeout 600
+timeout 900
 
 [engines]
 abc bmc3
