@@ -828,10 +828,10 @@ hides it. A queue that is starved fails its CQ_TAIL poll, whose budget is
 hundred thousand to about 2,000,000 cycles for these batches), so it catches
 a queue that never runs rather than one that runs late.
 
-``make test`` runs ``tb_stress_mix_s1``, ``tb_stress_events_s1``,
-``tb_stress_events_s2`` and ``tb_stress_bursts_s1``, which keeps the suite's
-time within the CI budget. ``tb_stress_mix_s1`` is the longest run of the
-suite (493 s in the CI run).
+``make test`` runs ``tb_stress_events_s1``, and ``make sweep`` runs
+``tb_stress_mix_s1``, ``tb_stress_bursts_s1`` and ``tb_stress_events_s2`` (see
+Tests outside CI). ``tb_stress_mix_s1`` is the longest run of the suite (493 s
+in the CI run).
 
 Seeds beyond those of the suite can be run outside it. The program is written
 with ``python3 -m vbmodel.generate <case>.toml --seed N`` (from
@@ -1007,12 +1007,12 @@ Row    Line                          Fault                           Target and 
 =====  ============================  ==============================  ====================================
 M001   vb_sm4_pipe.sv:62             reset condition inverted        killed by sm4_pipe2_s1
 M002   vb_sm4_iter.sv:46             step compare inverted           killed by sm4_pipe2_s1
-M003   vb_keycache.sv:256            victim check AND to OR          killed by sm4_pipe2_s1
-M004   vb_keycache.sv:294            unpin match AND to OR           killed by sm4_pipe2_s1
-M005   vb_keycache.sv:329            fill flag cleared to set        killed by sm4_pipe2_s1
-M006   vb_keystore.sv:427            drain count step 1 to 0         equivalent, ``M006.sby``
-M007   vb_keystore.sv:518            admission check AND to OR       killed by keystore_k16_s1
-M008   vb_keystore.sv:371            inline busy term dropped        killed by keystore_k16_s1
+M003   vb_keycache.sv:227            victim check AND to OR          killed by sm4_pipe2_s1
+M004   vb_keycache.sv:263            unpin match AND to OR           killed by sm4_pipe2_s1
+M005   vb_keycache.sv:298            fill flag cleared to set        killed by sm4_pipe2_s1
+M006   vb_keystore.sv:247            drain count step 1 to 0         equivalent, ``M006.sby``
+M007   vb_keystore.sv:337            admission check AND to OR       killed by keystore_k16_s1
+M008   vb_keystore.sv:192            inline busy term dropped        killed by keystore_k16_s1
 M009   vb_csr_log.sv:45              reset condition inverted        killed by csr_q64_s1
 M010   vb_csr_queue.sv:264           timer stop to start             killed by csr_q64_s1
 M011   vb_err.sv:197                 log valid OR to AND             killed by err_q64_s1
@@ -1090,7 +1090,7 @@ the SM4 pipe, from free inputs that keep only the rules of the unit's
 interfaces. Each states its property as immediate assertions and asserts the
 helper invariants of its proof in the same run, so the invariants are proved
 as well. ``make formal`` runs every ``.sby`` file under ``dv/formal``, each
-under a time limit of one hour (``FORMAL_TIMEOUT``), and prints every proof
+under a time limit of 15 minutes (``FORMAL_TIMEOUT``), and prints every proof
 with its method and depth. The proofs run at once in ``JOBS`` slots, which
 SymbiYosys shares with the solver processes it starts. They start longest
 first, by their times in the build folder from the last run. Without
@@ -1339,6 +1339,49 @@ and is checked for known control outputs after reset from X and from random
 starts. The checks and their results are described with the synthesis in
 ``doc/implementation.rst``.
 
+Tests outside CI
+----------------
+
+``make sweep`` runs the tests below in the build folder of ``make test`` and
+reports them in the same way. ``make test`` and ``make coverage``, and so CI,
+leave them out to keep the CI run within its time budget. Apart from
+``tb_stress_mix`` and ``tb_stress_bursts``, every case among them keeps its
+first seed in ``make test``, and ``tb_stress_events_s1`` keeps random traffic
+of every mode with mid-run events there.
+
+* ``tb_stress_mix_s1`` and ``tb_stress_bursts_s1`` are the two longest runs
+  of the suite. In a full ``.ci/run`` of 41 minutes on an idle 8-core machine
+  they took 441 s and 334 s, and the first of them after the 249 s build of
+  ``tb_default`` was the longest chain of ``make coverage``.
+* ``tb_stress_events_s2`` is the second seed of a stress case whose first
+  seed took 208 s in the same run.
+* ``tb_smoke_regs_s2``, ``tb_reset_traffic_s2``, ``tb_smoke_s2``,
+  ``tb_ecb_one_s2``, ``tb_basic_modes_s2``, ``tb_gcm_s2``,
+  ``tb_first_access_s2``, ``tb_abort_s2``, ``tb_treset_s2``,
+  ``tb_key_free_s2``, ``tb_treset_stress_s2``, ``tb_treset_early_s2``,
+  ``tb_abort_stress_s2``, ``tb_key_free_min_s2``, ``tb_tweak_window_s2``,
+  ``tb_queue_disable_s2``, ``tb_queue_error_disable_s2``,
+  ``tb_reset_first_s2``, ``tb_inline_basic_s2``, ``tb_inline_errors_s2`` and
+  ``tb_inline_reset_s2`` are second seeds, which change only the random draws
+  of the program, the testbench and its memory.
+* ``tb_key_stale_tweak_s2`` and ``tb_key_stale_tweak_s3`` are further seeds,
+  which move the drop of the jobs against their tweak key reads.
+* The isolation cases (``tb_measure_isolation_ecb``, ``_cbc``, ``_gcm``,
+  ``_gcm_xts``, ``_gcm_gcm`` and ``_gcm_cbc``) run at seeds 1 to 8 to show the
+  spread of the idle job's latency. ``make test`` runs each at the two seeds
+  below, and ``make sweep`` runs these again with the others.
+
+=================================  ==============
+Isolation case                     Seeds in CI
+=================================  ==============
+``tb_measure_isolation_ecb``       1 and 4
+``tb_measure_isolation_cbc``       1 and 2
+``tb_measure_isolation_gcm``       1 and 4
+``tb_measure_isolation_gcm_xts``   1 and 4
+``tb_measure_isolation_gcm_gcm``   1 and 6
+``tb_measure_isolation_gcm_cbc``   1 and 2
+=================================  ==============
+
 Coverage measurement
 --------------------
 
@@ -1365,6 +1408,27 @@ about 170 files is then compiled alone. The Verilator runtime
 copied into every build whose model sets the same ``VM_`` flags, which saves
 about 14 s of CPU per build.
 
+Verilator splits every generated function past 1,000 statements
+(``--output-split-cfuncs``, ``SPLIT_CFUNCS``), because the compiler takes far
+longer on a few very large functions than on many small ones. Both builds
+below were made with ``make test-results COVERAGE=1`` on a loaded machine,
+and the times are CPU seconds of verilating, compiling and running.
+
+======================================  ===========  ===========  ================
+Build                                   Build        Runs         Runs measured
+======================================  ===========  ===========  ================
+``desc_smoke_256``, not split           457 s        12.4 s       2 seeds
+``desc_smoke_256``, split               142 s        12.7 s       2 seeds
+``desc_smoke_256``, not split, ``-O1``  150 s        14.5 s       2 seeds
+``tb_min``, not split                   417 s        34.8 s       4 programs
+``tb_min``, split                       205 s        38.5 s       4 programs
+======================================  ===========  ===========  ================
+
+The runs of ``tb_min`` were not made at the same time as each other, so part
+of their difference is the load of the machine. Compiling at ``-O1`` instead
+of Verilator's ``-Os`` saves about as much as splitting but slows every run,
+so the builds keep ``-Os``.
+
 Every build and run writes its wall, user and system seconds to a ``.time``
 file beside its log. The report of ``make test`` ends with the CPU minutes of
 the builds and runs, the longest chain of one build and one of its runs, which
@@ -1372,7 +1436,11 @@ bounds the wall time of the target on any number of cores, and the longest
 runs and builds. The next ``make test`` or ``make coverage`` in the same folder
 starts the tests in the order of that chain, longest first. Tests without a
 time, as in a fresh folder, start first, the top-level measurements ahead of
-the other top-level tests and those ahead of the units. The coverage points make the generated
+the other top-level tests and those ahead of the units. The builds are named
+to make ahead of the runs, in the order of their first test, because make
+otherwise chose its own order and in a fresh folder started ``tb_default``
+after the builds of the GHASH, inline, key store, mode, scheduler and SM4
+units. The coverage points make the generated
 C++ of a top-level build about 30 % larger (38 MB against 29 MB for the min
 build). ``make coverage-report`` merges and reports the data of
 the last run again. The build folder then holds the merged data
