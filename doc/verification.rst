@@ -1139,9 +1139,9 @@ Proof                   Property                            Size                
                         slot's owner outside the zero
                         step, for host chunks and for
                         the parts of inline sectors
-``order``               every block of a chunk enters the   2 queues, 4 landing slots,  k-induction at depth 1
-                        pipe, is written and handed over    4 output slots, 2 cache     (and 3 by hand),
-                        exactly once and in order within    entries, chunks up to 63    step fails, listed as a
+``order``               every block of a chunk enters the   2 queues, 4 landing slots,  k-induction at depth 1,
+                        pipe, is written and handed over    4 output slots, 2 cache     step undecided in 10
+                        exactly once and in order within    entries, chunks up to 63    minutes, listed as a
                         its queue, ECB, CBC and CTR only    bytes                       known issue
 ``sched_safety``        grants go only to offering queues,  3 queues in 2 tenants       k-induction, depth 4
                         a pin is committed exactly with
@@ -1149,16 +1149,17 @@ Proof                   Property                            Size                
                         -768 bytes and within two quanta,
                         express bytes and hold counters
                         stay in range
-``sched``               queue 0 waits at most 36 cycles     3 queues in 2 tenants,      bounded, 80 cycles from
-                        while it has an offer, a landing    chunks of 128 to 256 bytes  reset (abc bmc3), fails
-                        slot and a read tag                                             in frame 46, listed as
-                                                                                        a known issue
+``sched``               while queue 0 is ready, a grant     3 queues in 2 tenants,      bounded, 60 cycles from
+                        comes at least every ``E`` (38)     chunks of 128 to 256 bytes  reset (abc bmc3), passes
+                        cycles, other clients get at most
+                        ``G`` (106) grants and the wait is
+                        at most ``T`` (4,068) cycles
 ``sched_share``         queues 0 and 1, ready over an       3 queues in 2 tenants,      bounded, 40 cycles from
                         interval, are granted source bytes  chunks of 128 to 256 bytes  reset (abc bmc3), passes
                         that differ by at most 1,536
-``sched_bound``         the bound of 36 cycles              3 queues in 2 tenants,      abc pdr, unbounded,
-                                                            chunks of 256 bytes         undecided, listed as a
-                                                                                        known issue
+``sched_bound``         the three properties of ``sched``   3 queues in 2 tenants,      abc pdr, unbounded,
+                        (``E`` = 36, ``G`` = 60,            chunks of 256 bytes         undecided in 10 minutes,
+                        ``T`` = 2,198)                                                  listed as a known issue
 ======================  ==================================  ==========================  ========================
 
 The key store harness takes tweak requests per pipe for slots with a job in the
@@ -1181,10 +1182,13 @@ answer, so only the record keeps the slot's owner from changing under them.
 
 The scheduler harness puts queues 0 and 1 in tenant 0 and queue 2 in tenant
 1, so requests collide at both levels of the round robin. Every weight is
-one, the pin retry period is two cycles and the round hold three, as long
-as the offer hazard after a grant, and the round-key cache may refuse the
-pins of queues 1 and 2 in any cycle. The results in the table are for the
-scheduler with the express rule.
+one, the pin retry period is six cycles (``2 * NUM_QUEUES``, as in the
+design) and the round hold three, as long as the offer hazard after a grant,
+and the round-key cache may refuse the pins of queues 1 and 2 in any cycle.
+``sched_safety`` proves the invariants by induction, and ``sched``,
+``sched_share`` and ``sched_bound`` take them as assumptions and assert only
+their own properties. The results in the table are for the scheduler with the
+express rule.
 
 The invariants of ``sched_safety`` keep every deficit above -768 bytes and
 the express bytes of a tenant in a round at 512 or less. A queue with an
@@ -1208,6 +1212,17 @@ counting a client as backlogged in the two cycles after each of its grants,
 as the specification counts it as ready, because a queue that reports no
 backlog there would otherwise lose its remaining credit.
 
+The 40 cycles hold one whole tenant round after the first offers in cycle 3.
+In a round each tenant takes a turn of one quantum (512 bytes), which for
+tenant 1 is at most four grants of queue 2, five cycles apart, and for tenant
+0 at most four grants that alternate between queues 0 and 1. ``sched_share``
+took about 11 minutes alone with the invariants asserted. With them assumed
+from ``sched_safety`` and the design's retry period it took 254 s in abc
+(334 s wall time) while the machine ran at a load average of 34 on 8 cores,
+and on the current tree 991 s in abc (1,177 s wall time) at a load average of
+about 45, over the proof time limit of 15 minutes. It has not been timed on
+an idle machine.
+
 The scheduler's unit testbench checks the case at 64 queues in
 ``sched_q64_fair_gap`` and ``sched_q64_fair8_gap``: the fairness layouts of
 ``fair`` and ``fair8``, with the backlog of every 16-byte queue low from its
@@ -1215,23 +1230,34 @@ grant until its next offer three cycles later. The worst tenant and queue
 errors are 3.56 % and 3.76 % in ``fair_gap`` and 2.54 % and 3.41 % in
 ``fair8_gap``.
 
-The wait of 36 cycles in ``sched`` and ``sched_bound`` is the harness's own
-figure, taken for the express grants of two tenants and not derived from
-the specification. ``sched`` fails it. abc bmc3 reports a failing assertion
-in frame 46, and SymbiYosys ends in ERROR because yosys-witness cannot convert
-the trace, so that case has not been read. A scheduler without the registered
-readiness stage failed the same property with a wait of 37 cycles that ended
-51 cycles after reset. There queue 0 spent two express chunks early and then
-owed 512 bytes, and from cycle 14 on queue 1 held an express job whose pins
-the cache refused four times. After each refusal and retry period queue 1 was
-picked again ahead of queue 0, because a refused pin spends no express budget.
-Whether this is a fault of the scheduler or only a low estimate is open,
-because the specification states no bound in cycles.
+The service properties of ``sched`` and ``sched_bound`` are the wait bound
+of the interface specification (Scheduling) for queue 0, with its terms
+computed in the harness from its parameters: the gap ``E`` between two grants
+while queue 0 waits, the grants ``G`` to other queues and the wait ``T``. The
+harness names the readiness stage and the pick latency (``READY_STAGE`` and
+``PICK_LATENCY``), which enter ``D``. Queue 0 waits while it offers a chunk,
+has a landing slot and a read tag and is outside the two cycles after its own
+grant, and its pins are always acknowledged. 60 cycles hold at most about 24
+grants to queues 1 and 2 and no wait near ``T``, so ``sched`` checks ``E`` in
+full but ``G`` and ``T`` only as far as its depth reaches, and only
+``sched_bound`` could show them. abc pdr has not decided them within its
+limit of 10 minutes. ``sched`` took 283 s in abc (432 s wall time) at a load
+average of about 45 on 8 cores.
 
-``sched_bound`` checks the bound of 36 cycles from every reachable state
-when every chunk is 256 bytes long (``LEN_MIN=256``), so every grant charges
-a full chunk. abc pdr has not decided it within 32 minutes, and the proof
-stops at its time limit of 10 minutes.
+The harness bound of 36 cycles used before was not derived. abc bmc3 found a
+wait of 37 cycles that ended 46 cycles after reset, and the trace, read by
+replaying the bmc witness in Yosys, showed the fault of design review row F1.
+Queue 1 took six express picks in one tenant round, four of them refused by
+the cache, where the budget allows three, and each took the commit slot ahead
+of queue 0. With the fix no wait over 36 cycles was found within 52 cycles of
+reset. With the derived bound, the first run of ``sched`` found 18 cycles
+without any grant while queue 0 waited. Queues 1 and 2 were refused in turn
+every four cycles with a pin retry period of two cycles, while tenant 0 was
+in express debt and had spent its turn, and the holds of both levels counted
+only the cycles between the refusals. The gap term ``E`` then had no term for
+refusals. It now counts them, which needs a retry period longer than the
+refusals it can hold, so the harness takes the design's period of
+``2 * NUM_QUEUES`` cycles.
 
 The order harness accepts ECB, CBC and CTR chunks and chunks of a mode the
 unit rejects, lands them in any order, and models the pipe as a 34-cycle delay
@@ -1244,10 +1270,17 @@ those the harness offers, keep the tweak front end and engines idle, bound
 every block count by one chunk's blocks so that no sum of counts wraps, and
 state how far the end of a queue's head must have travelled before the
 dispatcher loads, claims for and issues the next chunk. Each of these closed
-a counterexample of the induction step at depth 1. The step
-fails on ``a_lemma_queue`` after about 80 s of solving, and whether that
-state can be reached from reset was not traced, so the invariant set is not
-shown to be complete. Every invariant also runs as a concurrent assertion in the
+a counterexample of the induction step at depth 1. The last one failed
+``a_lemma_queue`` from a state in which the chunk list's register copy of its
+second entry (``second_r`` of ``vb_mode_chunks``, which keeps the head load to
+one table read) pointed outside the landing slots, so the pop of queue 1
+loaded head 35. A lemma now ties ``second_r`` and ``single_r`` to the list,
+and the step has not been decided within 10 minutes since, nor in one run
+of 50 minutes, so the invariant set is not shown to be complete. A bounded run from reset does not help
+either: abc bmc3 needed 133 s for its thirteenth cycle, and no job is handed
+over before its blocks have passed the 34-cycle pipe. The harness counts the
+jobs handed over whole per queue, and ``c_two_jobs`` covers two of them for
+every queue. Every invariant also runs as a concurrent assertion in the
 harness's simulation (``make test-order``), which passes. Even once it
 closes, the proof leaves out the following:
 
@@ -1281,8 +1314,11 @@ Checker                       Bound into    Assertions
                                             order while its chunk is open, and every
                                             chunk is handed over once, after its end
                                             and in end order within its stream
-``vb_sched_service_sva``      ``vb_sched``  no queue stays eligible for more than
-                                            4,096 cycles without a grant
+``vb_sched_service_sva``      ``vb_sched``  while a queue stays eligible, a grant comes
+                                            at least every ``E`` cycles, other clients
+                                            get at most ``G`` grants and the queue is
+                                            granted within ``T`` cycles, with the terms
+                                            of the interface specification
 ``vb_keystore_ref_sva``       ``vb_top``    no key slot is written while a job in the
                                             descriptor engine's table holds it or in
                                             the cycle of its admission and the one
@@ -1294,13 +1330,15 @@ The order checker follows every mode, but numbers data blocks only for
 ECB, CBC and CTR, as the proof does, because GCM and XTS chunks add J0, tag
 and stolen blocks. The service checker counts the cycles in which the
 scheduler's own eligibility holds (offer, backlog, room, caps, no pin retry
-and outside the hazard window after a grant). The wait bound of the
-harness holds only at its size and weights, so the top-level check
-is a starvation bound, and the scheduler's unit testbench
-(``sched_*_service`` runs) checks a bound worked out from the weights and
-quanta. The key store checker takes the job table of the descriptor engine
-as the reference and does not follow tweak requests, which the key store
-proof covers. The scheduler invariants of ``sched_safety`` and the key read
+and outside the hazard window after a grant). It works out the terms for
+every queue from the weights and tenants of the configuration inputs, with
+the inline port as one more client, and takes ``L`` as the smallest charge
+granted since reset. At the top level's sizes the terms are large, so the
+check finds starvation rather than a tight wait, and the scheduler's unit
+testbench (``sched_*_service`` runs) checks a bound of its own worked out
+from the weights and quanta with every pin acknowledged. The key store
+checker takes the job table of the descriptor engine as the reference and
+does not follow tweak requests, which the key store proof covers. The scheduler invariants of ``sched_safety`` and the key read
 property run in the top-level builds as the units' own assertions
 (``a_grant_offer_valid``, ``a_pin_commit_grant`` and the credit range checks
 of ``vb_sched_credit``, and ``a_read_owned`` of ``vb_keystore``), and the
