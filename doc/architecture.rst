@@ -1144,6 +1144,55 @@ it to the chunk's output slot and hands the slot over with the chunk's last
 slot. Stream state between blocks (counter, chaining block, carried bytes and
 the bytes left in the job) is kept in the context RAM.
 
+Issue pick
+~~~~~~~~~~
+
+The dispatcher picks in three stages, so that no path runs from the stream
+state through the request logic, the 65-way arbiter and the issue into the
+stream state in one cycle.
+
+======  ======================  ==============================================================
+Cycle   Module                  Work
+======  ======================  ==============================================================
+t-2     vb_mode_dispatch        issue request of every stream from its state, registered
+                                (``req_r``)
+t-1     vb_mode_dispatch_pick   round robin over ``req_r``, one-hot grant registered
+                                (``grant_r``)
+t       vb_mode_dispatch_issue  the picked stream's state selected by ``grant_r``, issue
+                                decoded, stream state, slot count and wheel written, pop
+======  ======================  ==============================================================
+
+A request bit is two cycles old when its grant reaches the issue stage, and
+the stream may have issued, popped its head, started a wait or reached its
+tenant's cap since. The issue stage therefore computes the request of every
+stream again from the current state and ANDs it with ``grant_r`` per stream.
+A grant whose stream no longer requests issues nothing, and every update of
+the stream (index, pop, wait, slot count) is gated by the same AND, so a
+stale request bit never issues a block twice. The tenant's cap flag read
+there already counts the issue of the cycle before, so the cap stays exact.
+The pick leaves out the stream in ``grant_r``, which issues in that cycle,
+unless no other bit is set, so a lone stream still issues in every cycle.
+The round-robin pointer moves only on an issue that passes the check, to just
+past the issued stream, so a dropped grant takes no turn from the streams
+behind it. A tenant that reaches a nonzero CAP_PIPE_SLOTS still has bits in
+the two request registers made before the cap was seen, and up to two of its
+grants per freed pipeline slot are dropped. Because an issue reads
+the current state and never a copy taken at the pick, a landing error, a
+discard or a refused key that arrives between the pick and the issue is seen
+by the issue.
+
+The wheel that holds a CBC encryption stream, a GCM stream before its tag
+issues and an XTS stream before its final partial block releases the stream
+two cycles before it may issue again (32 entries). The stream then requests,
+is granted and issues 35 cycles after its waiting block, as a stream without
+the two request stages would.
+
+A head chunk can issue six cycles after the pop of the chunk before it (load,
+claim request, claim, issue request, pick), two cycles later than a
+single-cycle pick would allow, so a lone stream of 256-byte chunks issues 17
+of every 22 cycles. With three
+or more ready streams in a pipe the gaps are filled by the other streams.
+
 XTS
 ~~~
 

@@ -10,7 +10,9 @@ scheduler's registered room flags, made after their RTL was written, which
 found no fault in the inline port. A review of the rule that cuts no chunk
 of a queue whose destination request is parked found no fault. Rows W1 and W2 come from a review of the
 write flight budget of the take, made before its RTL. Rows P1 to P3 come from a review of the scheduler's
-registered readiness stage, made before its RTL. Each finding below was worked as a concrete case
+registered readiness stage, made before its RTL. Rows M1 to M3 come from a
+review of the dispatcher's pipelined issue pick and of the claim order of
+discarded chunks, made before their RTL. Each finding below was worked as a concrete case
 and the plan was changed. The last column names the test or run that covers
 the case, or says that none does yet.
 
@@ -407,3 +409,36 @@ Findings
      - vb_sched takes no enable, because a queue without fetched jobs offers
        nothing and the interface lets fetched jobs run to their end.
      - tb_queue_disable and tb_queue_error_disable at seeds 1 and 2.
+   * - M1
+     - Tenant T has CAP_PIPE_SLOTS 1 and three streams A, B and C with
+       claimed heads, alone on a pipe. After each exit of T's block the
+       requests of three cycles hold A, B and C, A issues and the grants of
+       B and C are dropped by the issue check. A pointer that moves on every
+       grant ends past C each time, so A issues at every exit and B and C
+       wait until A's queue runs dry.
+     - high
+     - The pick's pointer moves only on an issue that passes the check, to
+       just past the issued stream, and the stream granted in the cycle
+       before is left out of the pick unless it is the only request, so
+       the streams of a capped tenant take turns.
+     - Assertion a_service_bound of vb_mode_dispatch (a requesting stream
+       issues within ``4 * NUM_STREAMS + 16`` cycles) in the mode unit tests
+       (profiles caps and capped_tail) and every top-level test.
+   * - M2
+     - A tenant that reaches its cap still has bits in the two request
+       registers made before the cap was seen, so up to two grants per
+       freed pipeline slot are dropped, not one, and those cycles are lost
+       to the other tenants of the pipe.
+     - minor
+     - No fix. The architecture gives the cost. It applies only while a
+       tenant sits at a nonzero CAP_PIPE_SLOTS.
+     - Not measured.
+   * - M3
+     - A discarded chunk that takes no output slot at all would need a
+       hand-over without a slot number, which the write engine's take does
+       not have, because it keeps every record at the index of an output
+       slot.
+     - medium
+     - Not built. Discarded chunks keep claiming output slots, ahead of every
+       other stream of their pipe, and their slots return without a write.
+     - tb_treset_writes (figure in the known issues or the README).

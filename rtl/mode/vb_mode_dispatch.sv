@@ -46,54 +46,38 @@ module vb_mode_dispatch
     output logic       [   NUM_TENANTS-1:0]                 o_tenant_busy
 );
 
-  // A block picked in cycle t enters the pipe in cycle t+4 and returns in
-  // t+38. The next block of a cbc encryption stream may be picked in t+35,
+  // A block issued in cycle t enters the pipe in cycle t+4 and returns in
+  // t+38. The next block of a cbc encryption stream may be issued in t+35,
   // because its data stage in t+38 takes the returning block straight from
   // the pipe. The tag issues of a gcm job wait as long after its length
   // block, which leaves the tag in the tag stage long before they arrive.
+  // An issue needs its request two cycles before, so the wheel releases a
+  // waiting stream that much earlier.
   localparam int unsigned PICK_TO_PIPE = 4;
   localparam int unsigned PICK_TO_DATA = 3;
+  localparam int unsigned REQUEST_LEAD = 2;
   localparam int unsigned FEEDBACK_WAIT = SM4_PIPE_LATENCY + PICK_TO_PIPE - PICK_TO_DATA - 1;
-  localparam int unsigned WHEEL_W = $clog2(FEEDBACK_WAIT);
+  localparam int unsigned WHEEL_LEN = FEEDBACK_WAIT - REQUEST_LEAD;
   localparam int unsigned UNIT_POS_W = 8;
   localparam int unsigned STEAL_WAIT_W = 4;
 
   typedef logic [STREAM_INDEX_W-1:0] stream_index_t;
-  typedef logic [CAP_PIPE_W-1:0] slot_count_t;
-  typedef logic [WHEEL_W-1:0] wheel_index_t;
   typedef logic [UNIT_POS_W-1:0] unit_pos_t;
   typedef logic [STEAL_WAIT_W-1:0] steal_wait_t;
 
-  // what the pick needs of one stream
-  typedef struct packed {
-    plan_t        plan;
-    issue_index_t index;
-    out_t         out_slot;
-    mode_e        mode;
-    logic         decrypt;
-    logic         bad;
-    status_e      status;
-    logic         fresh;
-    status_e      land_status;
-    logic         discard;
-    logic         key_fail;
-    du_size_e     du_size;
-    unit_pos_t    unit_pos;
-  } pick_t;
-
   // per-stream state
-  plan_t                                 plan_r            [  NUM_STREAMS];
-  plan_t                                 plan_nxt          [  NUM_STREAMS];
-  issue_index_t                          index_r           [  NUM_STREAMS];
-  issue_index_t                          index_nxt         [  NUM_STREAMS];
-  out_t                                  out_r             [  NUM_STREAMS];
-  out_t                                  out_nxt           [  NUM_STREAMS];
-  mode_e                                 mode_r            [  NUM_STREAMS];
-  mode_e                                 mode_nxt          [  NUM_STREAMS];
-  status_e                               status_r          [  NUM_STREAMS];
-  status_e                               status_nxt        [  NUM_STREAMS];
-  byte_count_t                           carry_r           [  NUM_STREAMS];
-  byte_count_t                           carry_nxt         [  NUM_STREAMS];
+  plan_t                                 plan_r            [NUM_STREAMS];
+  plan_t                                 plan_nxt          [NUM_STREAMS];
+  issue_index_t                          index_r           [NUM_STREAMS];
+  issue_index_t                          index_nxt         [NUM_STREAMS];
+  out_t                                  out_r             [NUM_STREAMS];
+  out_t                                  out_nxt           [NUM_STREAMS];
+  mode_e                                 mode_r            [NUM_STREAMS];
+  mode_e                                 mode_nxt          [NUM_STREAMS];
+  status_e                               status_r          [NUM_STREAMS];
+  status_e                               status_nxt        [NUM_STREAMS];
+  byte_count_t                           carry_r           [NUM_STREAMS];
+  byte_count_t                           carry_nxt         [NUM_STREAMS];
   logic          [      NUM_STREAMS-1:0] loaded_r;
   logic          [      NUM_STREAMS-1:0] loaded_nxt;
   logic          [      NUM_STREAMS-1:0] claimed_r;
@@ -110,12 +94,12 @@ module vb_mode_dispatch
   logic          [      NUM_STREAMS-1:0] split_nxt;
 
   // xts unit position, unit tweaks and blocks that may be stolen from
-  du_size_e                              du_r              [  NUM_STREAMS];
-  du_size_e                              du_nxt            [  NUM_STREAMS];
-  unit_pos_t                             unit_pos_r        [  NUM_STREAMS];
-  unit_pos_t                             unit_pos_nxt      [  NUM_STREAMS];
-  steal_wait_t                           steal_wait_r      [  NUM_STREAMS];
-  steal_wait_t                           steal_wait_nxt    [  NUM_STREAMS];
+  du_size_e                              du_r              [NUM_STREAMS];
+  du_size_e                              du_nxt            [NUM_STREAMS];
+  unit_pos_t                             unit_pos_r        [NUM_STREAMS];
+  unit_pos_t                             unit_pos_nxt      [NUM_STREAMS];
+  steal_wait_t                           steal_wait_r      [NUM_STREAMS];
+  steal_wait_t                           steal_wait_nxt    [NUM_STREAMS];
   logic          [      NUM_STREAMS-1:0] tw_have_r;
   logic          [      NUM_STREAMS-1:0] tw_have_nxt;
   logic          [      NUM_STREAMS-1:0] tw_pend_r;
@@ -130,16 +114,8 @@ module vb_mode_dispatch
   logic          [      NUM_STREAMS-1:0] tw_fail_nxt;
 
   // tenant pipeline slots
-  slot_count_t                           slots_r           [  NUM_TENANTS];
-  slot_count_t                           slots_nxt         [  NUM_TENANTS];
-  logic          [      NUM_TENANTS-1:0] slot_taken;
-  logic          [      NUM_TENANTS-1:0] slot_freed;
-  logic          [      NUM_TENANTS-1:0] room_same;
-  logic          [      NUM_TENANTS-1:0] room_taken;
-  logic          [      NUM_TENANTS-1:0] room_freed;
-  logic          [      NUM_TENANTS-1:0] cap_ok_nxt;
-  logic          [      NUM_TENANTS-1:0] cap_ok_r;
   logic          [      NUM_TENANTS-1:0] cap_ok;
+  logic                                  slot_take;
 
   // inputs of the pick, registered
   logic          [MAX_CACHE_ENTRIES-1:0] entry_ready_r;
@@ -147,13 +123,10 @@ module vb_mode_dispatch
   logic          [      NUM_STREAMS-1:0] discard_r;
 
   // cbc encryption blocks on their way through the pipe
-  logic          [    FEEDBACK_WAIT-1:0] wheel_valid_r;
-  logic          [    FEEDBACK_WAIT-1:0] wheel_steal_r;
-  stream_index_t                         wheel_stream_r    [FEEDBACK_WAIT];
-  wheel_index_t                          wheel_pointer_r;
   logic                                  wheel_write;
   logic                                  wheel_steal;
-  logic                                  block_wait;
+  logic                                  wheel_done_valid;
+  logic                                  wheel_done_steal;
   stream_index_t                         wheel_done_stream;
 
   // stream requests
@@ -183,6 +156,8 @@ module vb_mode_dispatch
   logic          [      NUM_STREAMS-1:0] claim_ask;
   logic          [      NUM_STREAMS-1:0] own_out;
   logic          [      NUM_STREAMS-1:0] own_claim;
+  logic          [      NUM_STREAMS-1:0] pick_grant;
+  stream_index_t                         pick_grant_index;
   logic          [      NUM_STREAMS-1:0] issue_grant;
   stream_index_t                         issue_grant_index;
   logic                                  issue_valid;
@@ -193,44 +168,27 @@ module vb_mode_dispatch
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                  claim_valid;
 
-  // pick
-  pick_t                                 pick;
-  // the output slot of the picked plan is taken from the stream state
-  /* verilator lint_off UNUSEDSIGNAL */
-  plan_t                                 plan;
-  /* verilator lint_on UNUSEDSIGNAL */
-  issue_index_t                          index;
-  issue_index_t                          step;
-  logic                                  is_j0;
-  logic                                  is_block;
-  logic                                  at_extra;
-  logic                                  at_seal;
-  logic                                  at_tag;
-  logic                                  sealing;
-  logic                                  at_mark;
-  logic                                  at_last;
-  logic                                  job_first;
-  logic                                  bad_before;
-  status_e                               status_before;
-  status_e                               chunk_status;
-  logic                                  skip;
-  logic                                  data;
-  logic                                  fresh_before;
+  // issue of the picked stream
+  tenant_t                               pick_tenant;
   logic                                  pop;
-  logic                                  xts;
-  logic                                  steal_head;
-  logic                                  unit_start;
-  logic                                  last_block;
-  unit_pos_t                             unit_mask;
+  logic                                  block_wait;
+  // the final partial block is checked by the assertions
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                  steal_final;
+  /* verilator lint_on UNUSEDSIGNAL */
+  issue_index_t                          index_next;
+  logic                                  unit_step;
+  unit_pos_t                             unit_pos_next;
+  logic                                  bad_next;
+  status_e                               status_next;
+  logic                                  fresh_next;
+  byte_count_t                           carry_next;
   issue_t                                issue_nxt;
   issue_t                                issue_r;
 
   // head loads
   plan_t                                 plan_new;
   plan_t                                 plan_next;
-
-  // tenant caps, zero means no cap
-  assign cap_ok = cap_ok_r;
 
   // requests
   always_comb begin
@@ -329,17 +287,24 @@ module vb_mode_dispatch
   // A claim request is a cycle old, so a stream that claimed since is masked.
   assign claim_ask = claim_req_r & loaded_r & ~claimed_r & ~own_out;
 
-  vb_rr_arb #(
-      .N(NUM_STREAMS)
-  ) u_issue_arb (
+  // The pick works on requests two cycles old, so a grant issues only when
+  // its stream still requests in the issue cycle. The state updates below
+  // are gated the same way, so a request bit set before the stream's own
+  // issue, pop, wait or cap cannot issue a second time.
+  vb_mode_dispatch_pick #(
+      .NUM_STREAMS(NUM_STREAMS)
+  ) u_pick (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_req        (issue_req),
-      .i_advance    (1'b1),
-      .o_grant      (issue_grant),
-      .o_grant_index(issue_grant_index),
-      .o_valid      (issue_valid)
+      .i_issued     (issue_valid),
+      .o_grant      (pick_grant),
+      .o_grant_index(pick_grant_index)
   );
+
+  assign issue_grant = pick_grant & issue_req;
+  assign issue_grant_index = pick_grant_index;
+  assign issue_valid = issue_grant != '0;
 
   vb_rr_arb #(
       .N(NUM_STREAMS)
@@ -355,157 +320,60 @@ module vb_mode_dispatch
 
   assign o_out_claim = i_out_avail && claim_valid;
 
-  // picked stream, and-or select on the one-hot grant
-  always_comb begin
-    pick = '0;
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      if (issue_grant[s]) begin
-        pick.plan = pick.plan | plan_r[s];
-        pick.index = pick.index | index_r[s];
-        pick.out_slot = pick.out_slot | out_r[s];
-        pick.mode = mode_e'(pick.mode | mode_r[s]);
-        pick.decrypt = pick.decrypt | decrypt_r[s];
-        pick.bad = pick.bad | bad_r[s];
-        pick.status = status_e'(pick.status | status_r[s]);
-        pick.fresh = pick.fresh | fresh_r[s];
-        pick.land_status = status_e'(pick.land_status | i_head_status[s]);
-        pick.discard = pick.discard | discard_r[s];
-        pick.key_fail = pick.key_fail | key_fail[s];
-        pick.du_size = du_size_e'(pick.du_size | du_r[s]);
-        pick.unit_pos = pick.unit_pos | unit_pos_r[s];
-      end
-    end
-  end
+  vb_mode_dispatch_issue #(
+      .NUM_STREAMS(NUM_STREAMS)
+  ) u_issue (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_valid        (issue_valid),
+      .i_grant        (pick_grant),
+      .i_grant_index  (pick_grant_index),
+      .i_plan         (plan_r),
+      .i_index        (index_r),
+      .i_out          (out_r),
+      .i_mode         (mode_r),
+      .i_decrypt      (decrypt_r),
+      .i_bad          (bad_r),
+      .i_status       (status_r),
+      .i_fresh        (fresh_r),
+      .i_land_status  (i_head_status),
+      .i_discard      (discard_r),
+      .i_key_fail     (key_fail),
+      .i_du           (du_r),
+      .i_unit_pos     (unit_pos_r),
+      .o_issue        (issue_nxt),
+      .o_tenant       (pick_tenant),
+      .o_pop          (pop),
+      .o_block_wait   (block_wait),
+      .o_wheel_steal  (wheel_steal),
+      .o_steal_final  (steal_final),
+      .o_index_next   (index_next),
+      .o_unit_step    (unit_step),
+      .o_unit_pos_next(unit_pos_next),
+      .o_bad_next     (bad_next),
+      .o_status_next  (status_next),
+      .o_fresh_next   (fresh_next),
+      .o_carry_next   (carry_next)
+  );
 
-  // issue of the picked stream, blocks counted from after the j0 issue
-  always_comb begin
-    plan = pick.plan;
-    index = pick.index;
-    step = index - issue_index_t'(plan.lead);
-    is_j0 = plan.lead && (index == '0);
-    is_block = step < plan.blocks;
-    at_extra = plan.extra && (step == plan.blocks);
-    at_seal = plan.seal && (index + 1'b1 == plan.tag_issue);
-    at_tag = plan.finish && (index >= plan.tag_issue);
-    at_mark = index == plan.mark_issue;
-    at_last = index == plan.last_issue;
-    job_first = plan.first && (index == '0);
-    bad_before = !plan.first && pick.bad;
-    status_before = plan.first ? ST_OK : pick.status;
-    fresh_before = job_first || pick.fresh;
-    xts = pick.mode == MODE_XTS;
-    unit_start = xts && (pick.unit_pos == '0) && ((pick.du_size != DU_WHOLE) || fresh_before);
-    last_block = step == plan.blocks - 1'b1;
-    unique case (pick.du_size)
-      DU_512:  unit_mask = unit_pos_t'(31);
-      DU_4K:   unit_mask = unit_pos_t'(255);
-      default: unit_mask = '0;
-    endcase
-
-    if (plan.unsupported) begin
-      chunk_status = ST_BAD_DESCRIPTOR;
-    end else if (pick.land_status != ST_OK) begin
-      chunk_status = pick.land_status;
-    end else if (pick.key_fail && !pick.discard && (status_before == ST_OK)) begin
-      chunk_status = ST_KEY_ERROR;
-    end else begin
-      chunk_status = status_before;
-    end
-
-    // Once the end marker is out only the tail read is left, and it still runs.
-    skip = (plan.unsupported || (pick.land_status != ST_OK) || pick.discard || bad_before ||
-        pick.key_fail) && (index <= plan.mark_issue);
-    data = !skip && (is_block || (at_extra && plan.flush));
-    steal_head = !skip && plan.steal && (step == plan.blocks + 1'b1);
-    pop = skip || at_last;
-
-    // the tag issues of a gcm job wait behind its length block
-    sealing = !skip && (at_seal || (data && (plan.block_kind == KIND_LEN)));
-
-    issue_nxt = '0;
-    issue_nxt.valid = issue_valid;
-    issue_nxt.slot_valid = skip || is_j0 || data || at_mark || at_seal || at_tag;
-    issue_nxt.read = !skip && (is_block || (at_extra && plan.extra_read));
-    issue_nxt.stream = stream_t'(issue_grant_index);
-    issue_nxt.land = plan.land;
-    issue_nxt.offset = (step == '0) ? LAND_OFFSET_W'(plan.offset) :
-        plan.base + {step[BYTE_COUNT_W-1:0], 4'h0};
-    if (skip) begin
-      issue_nxt.kind = KIND_MARK;
-    end else if (data) begin
-      issue_nxt.kind = plan.block_kind;
-    end else if (steal_head) begin
-      issue_nxt.kind = KIND_STEAL;
-    end else if (is_j0) begin
-      issue_nxt.kind = KIND_J0;
-    end else if (at_seal) begin
-      issue_nxt.kind = KIND_LEN;
-    end else if (at_tag) begin
-      issue_nxt.kind = KIND_TAG;
-    end else begin
-      issue_nxt.kind = KIND_MARK;
-    end
-    issue_nxt.mode = pick.mode;
-    issue_nxt.decrypt = pick.decrypt && !(pick.mode inside {MODE_CTR, MODE_GCM});
-    issue_nxt.tenant = plan.tenant;
-    issue_nxt.entry = plan.entry;
-    if (is_block) begin
-      issue_nxt.bytes = block_bytes_t'(BLOCK_BYTES);
-    end else if (at_tag) begin
-      issue_nxt.bytes = block_bytes_t'(plan.tag_offset);
-    end else begin
-      issue_nxt.bytes = block_bytes_t'(plan.tail);
-    end
-    issue_nxt.out_slot = pick.out_slot;
-    // the final partial block of an xts job takes the place of the stolen block
-    if (at_tag) begin
-      issue_nxt.out_block = plan.tag_block + out_block_t'(index != plan.tag_issue);
-    end else if (is_j0) begin
-      issue_nxt.out_block = '0;
-    end else if (plan.steal && !is_block && (plan.blocks != '0)) begin
-      issue_nxt.out_block = out_block_t'(step - 1'b1);
-    end else begin
-      issue_nxt.out_block = out_block_t'(step);
-    end
-    issue_nxt.chunk_first = plan.first;
-    issue_nxt.chunk_last = skip || at_mark;
-    issue_nxt.job_last = (skip || at_mark) && plan.last;
-    issue_nxt.discard = skip;
-    issue_nxt.status = skip ? chunk_status : ST_OK;
-    issue_nxt.job_start = job_first && !skip;
-    issue_nxt.job_block = data && fresh_before;
-    issue_nxt.merge = (step == '0) ? plan.carry : '0;
-    issue_nxt.to_carry = !skip && at_extra && !plan.flush && plan.extra_read;
-    issue_nxt.free = pop;
-    issue_nxt.tweak_load = data && is_block && unit_start;
-  end
-
-  assign o_pop_valid = issue_valid && pop;
+  assign o_pop_valid  = issue_valid && pop;
   assign o_pop_stream = issue_grant_index;
 
-  // cbc encryption and gcm tag wait, and the wait for a block that may be
-  // stolen from
-  assign block_wait = (data && (pick.mode == MODE_CBC) && !pick.decrypt) || sealing;
-  assign wheel_steal = data && xts && is_block && last_block;
-  assign wheel_write = issue_valid && (block_wait || wheel_steal);
-  assign wheel_done_stream = wheel_stream_r[wheel_pointer_r];
+  assign wheel_write  = issue_valid && (block_wait || wheel_steal);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wheel_valid_r   <= '0;
-      wheel_steal_r   <= '0;
-      wheel_pointer_r <= '0;
-    end else begin
-      wheel_valid_r[wheel_pointer_r] <= wheel_write;
-      wheel_steal_r[wheel_pointer_r] <= wheel_steal;
-      wheel_pointer_r <= (wheel_pointer_r == wheel_index_t'(FEEDBACK_WAIT - 1)) ? '0 :
-          wheel_pointer_r + 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    wheel_stream_r[wheel_pointer_r] <= issue_grant_index;
-  end
+  vb_mode_dispatch_wheel #(
+      .NUM_STREAMS(NUM_STREAMS),
+      .LENGTH     (WHEEL_LEN)
+  ) u_wheel (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_write      (wheel_write),
+      .i_steal      (wheel_steal),
+      .i_stream     (issue_grant_index),
+      .o_done_valid (wheel_done_valid),
+      .o_done_steal (wheel_done_steal),
+      .o_done_stream(wheel_done_stream)
+  );
 
   // registered inputs
   always_ff @(posedge i_clk) begin
@@ -563,8 +431,8 @@ module vb_mode_dispatch
     tw_none_nxt = tw_none_r;
     tw_fail_nxt = tw_fail_r;
 
-    if (wheel_valid_r[wheel_pointer_r]) begin
-      if (wheel_steal_r[wheel_pointer_r]) begin
+    if (wheel_done_valid) begin
+      if (wheel_done_steal) begin
         steal_wait_nxt[wheel_done_stream] = steal_wait_r[wheel_done_stream] - 1'b1;
       end else begin
         waiting_nxt[wheel_done_stream] = 1'b0;
@@ -607,24 +475,24 @@ module vb_mode_dispatch
 
       // issue
       if (issue_grant[s]) begin
-        index_nxt[s]   = index + 1'b1;
+        index_nxt[s]   = index_next;
         waiting_nxt[s] = block_wait;
         if (wheel_steal) begin
           steal_wait_nxt[s] = steal_wait_nxt[s] + 1'b1;
         end
-        if (data && is_block && xts) begin
-          unit_pos_nxt[s] = (pick.unit_pos + 1'b1) & unit_mask;
+        if (unit_step) begin
+          unit_pos_nxt[s] = unit_pos_next;
         end
         if (issue_nxt.tweak_load) begin
           tw_have_nxt[s] = 1'b0;
         end
-        bad_nxt[s] = bad_before || skip;
-        status_nxt[s] = skip ? chunk_status : status_before;
-        fresh_nxt[s] = fresh_before && !data;
+        bad_nxt[s] = bad_next;
+        status_nxt[s] = status_next;
+        fresh_nxt[s] = fresh_next;
         if (pop) begin
           loaded_nxt[s]  = 1'b0;
           claimed_nxt[s] = 1'b0;
-          carry_nxt[s]   = (skip || plan.flush) ? '0 : plan.tail;
+          carry_nxt[s]   = carry_next;
         end
       end
 
@@ -669,42 +537,21 @@ module vb_mode_dispatch
   end
 
   // tenant pipeline slots
-  always_comb begin
-    for (int t = 0; t < NUM_TENANTS; t++) begin
-      slot_taken[t] = issue_valid && issue_nxt.slot_valid && (plan.tenant == tenant_t'(t));
-      slot_freed[t] = i_exit_valid && (i_exit_tenant == tenant_t'(t));
-      slots_nxt[t]  = slots_r[t];
-      if (slot_taken[t]) begin
-        slots_nxt[t] = slots_nxt[t] + 1'b1;
-      end
-      if (slot_freed[t]) begin
-        slots_nxt[t] = slots_nxt[t] - 1'b1;
-      end
-      o_tenant_busy[t] = (slots_r[t] != '0) || (tw_req_valid_r && (tw_req_tenant_r == tenant_t'(t)));
-    end
-  end
+  assign slot_take = issue_valid && issue_nxt.slot_valid;
 
-  // The cap check of the next cycle is compared for each way the count can
-  // move and only steered by the pick, which keeps the compare off the path
-  // from the pick into the issue request.
-  always_comb begin
-    for (int t = 0; t < NUM_TENANTS; t++) begin
-      room_same[t] = slots_r[t] < i_tenant_cap_pipe_slots[t];
-      room_taken[t] = ({1'b0, slots_r[t]} + 1'b1) < {1'b0, i_tenant_cap_pipe_slots[t]};
-      room_freed[t] = slots_r[t] <= i_tenant_cap_pipe_slots[t];
-      cap_ok_nxt[t] = (i_tenant_cap_pipe_slots[t] == '0) ||
-          (slot_taken[t] && !slot_freed[t] ? room_taken[t] :
-           slot_freed[t] && !slot_taken[t] ? room_freed[t] : room_same[t]);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cap_ok_r <= '1;
-    end else begin
-      cap_ok_r <= cap_ok_nxt;
-    end
-  end
+  vb_mode_dispatch_slots u_slots (
+      .i_clk                  (i_clk),
+      .i_rst_n                (i_rst_n),
+      .i_tenant_cap_pipe_slots(i_tenant_cap_pipe_slots),
+      .i_take_valid           (slot_take),
+      .i_take_tenant          (pick_tenant),
+      .i_exit_valid           (i_exit_valid),
+      .i_exit_tenant          (i_exit_tenant),
+      .i_tw_req_valid         (tw_req_valid_r),
+      .i_tw_req_tenant        (tw_req_tenant_r),
+      .o_cap_ok               (cap_ok),
+      .o_tenant_busy          (o_tenant_busy)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -733,9 +580,6 @@ module vb_mode_dispatch
         unit_pos_r[s] <= '0;
         steal_wait_r[s] <= '0;
       end
-      for (int t = 0; t < NUM_TENANTS; t++) begin
-        slots_r[t] <= '0;
-      end
     end else begin
       plan_r <= plan_nxt;
       index_r <= index_nxt;
@@ -760,7 +604,6 @@ module vb_mode_dispatch
       tw_none_r <= tw_none_nxt;
       tw_fail_r <= tw_fail_nxt;
       issue_r <= issue_nxt;
-      slots_r <= slots_nxt;
     end
   end
 
@@ -778,12 +621,9 @@ module vb_mode_dispatch
   a_issue_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       issue_valid |-> issue_req[issue_grant_index]);
-  a_issue_in_plan :
+  a_issue_picked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue_valid |-> index <= plan.last_issue);
-  a_out_block_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue_valid && issue_nxt.slot_valid |-> 32'(issue_nxt.out_block) < OUT_SLOT_BLOCKS);
+      issue_valid |-> pick_grant[issue_grant_index]);
   a_load_idle_stream :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_load_new.valid |-> !loaded_r[stream_index_t'(i_load_new.stream)]);
@@ -814,45 +654,81 @@ module vb_mode_dispatch
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_tw_fail_valid |-> !i_tw_none_valid &&
       !(i_tw_done_valid && (i_tw_done_stream == i_tw_fail_stream)));
-  a_key_fail_no_data :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue_valid && pick.key_fail && (index <= plan.mark_issue) |-> !data && !issue_nxt.read);
   a_unit_tweak_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       issue_valid && issue_nxt.tweak_load |-> tw_have_r[issue_grant_index]);
   a_steal_after_return :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue_valid && data && xts && plan.steal && at_extra |->
+      issue_valid && steal_final |->
       steal_wait_r[issue_grant_index] == '0);
   a_steal_wait_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       issue_valid && wheel_steal |-> steal_wait_r[issue_grant_index] != '1);
 
-  // the cap as a plain register, against which the cap check is compared
-  slot_count_t cap_seen_r[NUM_TENANTS];
+  // A grant whose stream stopped requesting since its request was registered
+  // must be seen to be dropped.
+  c_stale_grant_dropped :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      (pick_grant != '0) && !issue_req[pick_grant_index]);
+
+  // Spacing of a waiting stream, counted apart from the wheel: after a block
+  // that waits for its result the stream issues nothing for FEEDBACK_WAIT
+  // cycles, and the final partial block of an xts job comes as long after
+  // the last block that may be stolen from.
+  typedef logic [$clog2(FEEDBACK_WAIT + 1)-1:0] wait_count_t;
+  wait_count_t wait_left_r [NUM_STREAMS];
+  wait_count_t steal_left_r[NUM_STREAMS];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int t = 0; t < NUM_TENANTS; t++) begin
-        cap_seen_r[t] <= '0;
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        wait_left_r[s]  <= '0;
+        steal_left_r[s] <= '0;
       end
     end else begin
-      for (int t = 0; t < NUM_TENANTS; t++) begin
-        cap_seen_r[t] <= i_tenant_cap_pipe_slots[t];
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        if (issue_grant[s] && block_wait) begin
+          wait_left_r[s] <= wait_count_t'(FEEDBACK_WAIT);
+        end else if (wait_left_r[s] != '0) begin
+          wait_left_r[s] <= wait_left_r[s] - 1'b1;
+        end
+        if (issue_grant[s] && wheel_steal) begin
+          steal_left_r[s] <= wait_count_t'(FEEDBACK_WAIT);
+        end else if (steal_left_r[s] != '0) begin
+          steal_left_r[s] <= steal_left_r[s] - 1'b1;
+        end
       end
     end
   end
 
-  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_slot_checks
-    a_slots_no_underflow :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_exit_valid && (i_exit_tenant == tenant_t'(t)) |-> slots_r[t] != '0);
-    a_slots_no_overflow :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) slots_r[t] != '1);
-    a_cap_ok_current :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        cap_ok_r[t] == ((cap_seen_r[t] == '0) || (slots_r[t] < cap_seen_r[t])));
+  // service bound: every stream ahead of a requesting stream issues once or
+  // is dropped, which it can be twice before its request falls
+  localparam int unsigned SERVICE_BOUND = 4 * NUM_STREAMS + 16;
+  int unsigned unserved_r[NUM_STREAMS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        unserved_r[s] <= 0;
+      end
+    end else begin
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        unserved_r[s] <= (issue_req[s] && !issue_grant[s]) ? unserved_r[s] + 1 : 0;
+      end
+    end
   end
+
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_service_checks
+    a_service_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) unserved_r[s] < SERVICE_BOUND);
+  end
+
+  a_wait_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue_valid |-> wait_left_r[issue_grant_index] == '0);
+  a_steal_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue_valid && steal_final |-> steal_left_r[issue_grant_index] == '0);
 `endif
 
 endmodule
