@@ -401,7 +401,11 @@ to vb_dma and vb_sched).
 A chunk claims an output slot (``i_out_avail``, ``i_out_slot``,
 ``o_out_claim``) only once its data has landed and its cache entry is ready
 (``i_entry_ready[e]``), so an output slot is never held by a chunk that waits
-for a key. Results are written with ``o_out_wr_valid``, ``o_out_wr_slot``,
+for a key. The streams whose queue is discarded (a queue abort or a tenant
+reset) claim ahead of all others: while any of them asks, the claim arbiter
+sees only them. Their chunks write nothing and the write engine releases
+their slots first, so a tenant under reset does not wait for slots that other
+tenants hold for their writes. Results are written with ``o_out_wr_valid``, ``o_out_wr_slot``,
 ``o_out_wr_block`` and ``o_out_wr_data`` (a big-endian block, pulse). When the
 last result of a chunk is written, ``o_out_done_valid`` with ``o_out_done``
 (out_done_t: slot, job, queue, tenant, byte count, status, discard, first and

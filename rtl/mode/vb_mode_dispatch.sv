@@ -153,6 +153,8 @@ module vb_mode_dispatch
   logic          [      NUM_STREAMS-1:0] issue_req;
   logic          [      NUM_STREAMS-1:0] claim_req;
   logic          [      NUM_STREAMS-1:0] claim_req_r;
+  logic          [      NUM_STREAMS-1:0] claim_first_r;
+  logic                                  claim_any_first_r;
   logic          [      NUM_STREAMS-1:0] claim_ask;
   logic          [      NUM_STREAMS-1:0] own_out;
   logic          [      NUM_STREAMS-1:0] own_claim;
@@ -285,7 +287,11 @@ module vb_mode_dispatch
   assign o_tw_req_tenant = tw_req_tenant_r;
 
   // A claim request is a cycle old, so a stream that claimed since is masked.
-  assign claim_ask = claim_req_r & loaded_r & ~claimed_r & ~own_out;
+  // A discarded chunk writes nothing and hands its slot back soon, so the
+  // streams of an aborted queue or a tenant under reset claim first and do
+  // not wait for slots that other tenants hold for their writes.
+  assign claim_ask = (claim_any_first_r ? claim_first_r : claim_req_r) & loaded_r & ~claimed_r &
+      ~own_out;
 
   // The pick works on requests two cycles old, so a grant issues only when
   // its stream still requests in the issue cycle. The state updates below
@@ -382,11 +388,15 @@ module vb_mode_dispatch
       entry_refused_r <= '0;
       discard_r <= '0;
       claim_req_r <= '0;
+      claim_first_r <= '0;
+      claim_any_first_r <= 1'b0;
     end else begin
       entry_ready_r <= MAX_CACHE_ENTRIES'(i_entry_ready);
       entry_refused_r <= MAX_CACHE_ENTRIES'(i_entry_refused);
       discard_r <= i_discard;
       claim_req_r <= claim_req;
+      claim_first_r <= claim_req & discard_r;
+      claim_any_first_r <= (claim_req & discard_r) != '0;
     end
   end
 
@@ -618,6 +628,9 @@ module vb_mode_dispatch
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(claim_grant));
   a_claim_available :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_out_claim |-> i_out_avail);
+  a_discard_claims_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      claim_any_first_r |-> (claim_grant & ~claim_first_r) == '0);
   a_issue_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       issue_valid |-> issue_req[issue_grant_index]);

@@ -7,7 +7,7 @@ depth 1
 smtbmc yices
 
 [script]
-read_slang -DFORMAL --blackboxed-module fakeregfile_64x64 --blackboxed-module fakeregfile_128x64 --blackboxed-module fakeregfile_32x46 fakeregfile_64x64.sv fakeregfile_128x64.sv fakeregfile_32x46.sv vb_pkg.sv vb_rr_arb.sv vb_ram_1r1w.sv vb_ghash_pkg.sv vb_ghash_clmul.sv vb_ghash_mul.sv vb_ghash_square.sv vb_ghash.sv vb_sm4_pkg.sv vb_sm4_sbox.sv vb_sm4_iter.sv vb_mode_pkg.sv vb_mode_ctx.sv vb_mode_tweak.sv vb_mode_chunks.sv vb_mode_dispatch.sv vb_mode_pre.sv vb_mode_post.sv vb_mode_gcm.sv vb_mode.sv fv_order.sv --top fv_order -G NUM_QUEUES=2
+read_slang -DFORMAL --blackboxed-module fakeregfile_64x64 --blackboxed-module fakeregfile_128x64 --blackboxed-module fakeregfile_32x46 fakeregfile_64x64.sv fakeregfile_128x64.sv fakeregfile_32x46.sv vb_pkg.sv vb_rr_arb.sv vb_ram_1r1w.sv vb_ghash_pkg.sv vb_ghash_clmul.sv vb_ghash_mul.sv vb_ghash_square.sv vb_ghash.sv vb_sm4_pkg.sv vb_sm4_sbox.sv vb_sm4_iter.sv vb_mode_pkg.sv vb_mode_ctx.sv vb_mode_tweak.sv vb_mode_chunks.sv vb_mode_dispatch_pick.sv vb_mode_dispatch_issue.sv vb_mode_dispatch_slots.sv vb_mode_dispatch_wheel.sv vb_mode_dispatch.sv vb_mode_pre.sv vb_mode_post.sv vb_mode_gcm.sv vb_mode.sv fv_order.sv --top fv_order -G NUM_QUEUES=2
 prep -top fv_order
 delete t:fakeregfile_*
 memory_map
@@ -32,6 +32,10 @@ rtl/mode/vb_mode_pkg.sv
 rtl/mode/vb_mode_ctx.sv
 rtl/mode/vb_mode_tweak.sv
 rtl/mode/vb_mode_chunks.sv
+rtl/mode/vb_mode_dispatch_pick.sv
+rtl/mode/vb_mode_dispatch_issue.sv
+rtl/mode/vb_mode_dispatch_slots.sv
+rtl/mode/vb_mode_dispatch_wheel.sv
 rtl/mode/vb_mode_dispatch.sv
 rtl/mode/vb_mode_pre.sv
 rtl/mode/vb_mode_post.sv
