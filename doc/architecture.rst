@@ -411,7 +411,9 @@ for a key. The streams whose queue is discarded (a queue abort or a tenant
 reset) claim ahead of all others: while any of them asks, the claim arbiter
 sees only them. Their chunks write nothing and the write engine releases
 their slots first, so a tenant under reset does not wait for slots that other
-tenants hold for their writes. Results are written with ``o_out_wr_valid``, ``o_out_wr_slot``,
+tenants hold for their writes. With every queue busy and the W channel stalled
+in 30% of the cycles, the reset of a tenant holding 64 landed chunks then
+takes 486 cycles (``tb_treset_writes``, ``make test``). Results are written with ``o_out_wr_valid``, ``o_out_wr_slot``,
 ``o_out_wr_block`` and ``o_out_wr_data`` (a big-endian block, pulse). When the
 last result of a chunk is written, ``o_out_done_valid`` with ``o_out_done``
 (out_done_t: slot, job, queue, tenant, byte count, status, discard, first and

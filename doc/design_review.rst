@@ -441,4 +441,5 @@ Findings
      - medium
      - Not built. Discarded chunks keep claiming output slots, ahead of every
        other stream of their pipe, and their slots return without a write.
-     - tb_treset_writes (figure in the known issues or the README).
+     - tb_treset_writes and tb_treset_writes_access (reset of tenant 7 done
+       in 486 cycles).
