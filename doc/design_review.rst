@@ -13,7 +13,9 @@ write flight budget of the take, made before its RTL. Rows P1 to P3 come from a 
 registered readiness stage, made before its RTL. Row F1 comes from a
 counterexample of the scheduler's wait bound proof, traced against the
 bound's derivation, and row F2 from a unit test that failed after the fix
-of F1. Each finding below was worked as a concrete case
+of F1. Rows M1 to M3 come from a review of the dispatcher's pipelined
+issue pick and of the claim order of discarded chunks, made before their
+RTL. Each finding below was worked as a concrete case
 and the plan was changed. The last column names the test or run that covers
 the case, or says that none does yet.
 
@@ -441,3 +443,37 @@ Findings
      - The commit also needs the queue live in the select cycle (``live_r``).
      - sched_q64_legal_s3 and the other scheduler unit tests with discards of
        1 to 40 cycles.
+   * - M1
+     - Tenant T has CAP_PIPE_SLOTS 1 and three streams A, B and C with
+       claimed heads, alone on a pipe. After each exit of T's block the
+       requests of three cycles hold A, B and C, A issues and the grants of
+       B and C are dropped by the issue check. A pointer that moves on every
+       grant ends past C each time, so A issues at every exit and B and C
+       wait until A's queue runs dry.
+     - high
+     - The pick's pointer moves only on an issue that passes the check, to
+       just past the issued stream, and the stream granted in the cycle
+       before is left out of the pick unless it is the only request, so
+       the streams of a capped tenant take turns.
+     - Assertion a_service_bound of vb_mode_dispatch (a requesting stream
+       issues within ``4 * NUM_STREAMS + 16`` cycles) in the mode unit tests
+       (profiles caps and capped_tail) and every top-level test.
+   * - M2
+     - A tenant that reaches its cap still has bits in the two request
+       registers made before the cap was seen, so up to two grants per
+       freed pipeline slot are dropped, not one, and those cycles are lost
+       to the other tenants of the pipe.
+     - minor
+     - No fix. The architecture gives the cost. It applies only while a
+       tenant sits at a nonzero CAP_PIPE_SLOTS.
+     - Not measured.
+   * - M3
+     - A discarded chunk that takes no output slot at all would need a
+       hand-over without a slot number, which the write engine's take does
+       not have, because it keeps every record at the index of an output
+       slot.
+     - medium
+     - Not built. Discarded chunks keep claiming output slots, ahead of every
+       other stream of their pipe, and their slots return without a write.
+     - tb_treset_writes and tb_treset_writes_access (reset of tenant 7 done
+       in 486 cycles).
