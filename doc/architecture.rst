@@ -108,34 +108,76 @@ and are never refused by them, because a queue has at most one SGL read
 outstanding for its source and one for its destination. An SGL read waiting
 for a tag gets the last free one ahead of descriptor reads.
 
-Budget of a small-job tenant
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Budget at the fair point
+~~~~~~~~~~~~~~~~~~~~~~~~
 
-The resources above are sized by Little's law for the hardest case of the
-fairness target: a tenant of weight 1 beside tenants of weights 2, 4 and 8,
-sending 16-byte jobs on two queues while the others send 4 KiB jobs, with
-reads of 500 ns (267 cycles). At about 30 bytes per cycle for the engine, a
-share of 1/15 is 2 bytes per cycle, so the tenant must complete one job every
-8 cycles.
+The pools are sized by Little's law for all tenants together at the fair
+point of the fairness cases, with reads and writes of 500 ns (267 cycles).
+At 500 ns a 16-byte read or write holds its tag as long as a 256-byte one, so
+a tenant of 16-byte jobs needs sixteen times as many tags per byte as a tenant
+of 256-byte chunks. Every pool is held per chunk for about the following
+cycles.
 
-=======================  =================================  =============  ==========
-Resource                 Held for                           Cycles         In use
-=======================  =================================  =============  ==========
-Job entry                descriptor arrival to completion   about 700      70 to 90
-Payload read tag         grant to last R beat               about 270      about 34
-Landing slot             grant to dispatch                  about 300      about 38
-Descriptor read          request to last R beat, 4 jobs     about 300      about 10
-Ungranted work           fetch decision to grant            about 350      about 700 bytes
-=======================  =================================  =============  ==========
+================  ===================================  ======
+Pool              Held from, to                        Cycles
+================  ===================================  ======
+Payload read tag  grant, last R beat                   270
+Landing slot      grant, last byte used by the pipe    300
+Output slot       dispatch start, last W beat          130
+Data write tag    AW, B                                280
+Write record      take, retirement                     300
+Job entry         descriptor arrival, completion beat  700
+Descriptor read   request, last R beat (4 jobs)        300
+Cache pin         grant, last slot leaves the pipe     350
+================  ===================================  ======
 
-The three tenants of 4 KiB jobs complete one job every 146 cycles between
-them. Each of their queues holds its current job, one or two fetched jobs and
-the granted jobs whose writes are still outstanding, about 4 entries, and they
-need about 3 descriptor reads outstanding in all. The job table is therefore
-about 112 entries full, and 13 control reads are outstanding, which is why the
-shared control tags are 24 and no tenant may hold more than 12 of them. The
-reset values of the tenant caps (three quarters of each pool) are above the
-small-job tenant's needs in every row.
+With 16-byte jobs at weight 1 beside 4 KiB jobs at weights 2, 4 and 8 and
+an aggregate of 30 bytes per cycle, the small tenant moves 2 bytes (0.125
+jobs) per cycle and the others 28 bytes (0.109 chunks) per cycle. The need in
+entries is then:
+
+===================================  =====  =============  =====  =====
+Pool (size)                          Small  4 KiB tenants  Total  State
+===================================  =====  =============  =====  =====
+Payload read tags (64, 32 per pipe)  34     30             64     full
+Landing slots (2 x 64)               38     33             71
+Output slots (2 x 48)                16     14             30
+Data write tags (64)                 35     31             66     full
+Write records (160)                  38     33             71
+Job entries (256)                    88     24             112
+Descriptor reads, shared tags (24)   9.4    3              13
+===================================  =====  =============  =====  =====
+
+The data write tags set the fair point at 64 / (280 x (1/15/16 + 14/15/256))
+= 29.3 bytes per cycle, and the read tags are full there as well, so both are
+bottleneck pools.
+
+With 16-byte jobs at weight 8 beside 4 KiB jobs at weights 1, 2 and 4, the
+small tenant needs 8/15/16 jobs per cycle for every byte per cycle of the
+aggregate A, and each pool held per job limits A:
+
+=================================  =======================  ====  =========
+Pool or limit                      Need per byte per cycle  Size  Largest A
+=================================  =======================  ====  =========
+Payload read tags                  9.5                      64    6.7
+Data write tags                    9.8                      64    6.5
+CAP_READ_TAGS reset, small tenant  9.0                      48    5.3
+Descriptor reads of one tenant     2.5                      12    4.8
+Job entries, CAP_JOBS reset        23.3                     145   6.2
+=================================  =======================  ====  =========
+
+The aggregate at weight 8 therefore falls from about 30 to about 5 bytes per
+cycle, with the small tenant at 8/15 of it. The per-tenant limit of 12
+descriptor reads and the CAP_READ_TAGS reset of 48 are below the small
+tenant's need at that point and set it.
+
+The inline port at weight 4 beside tenants of weights 1, 2, 4 and 8 with
+4 KiB jobs needs 6.3 bytes per cycle, all on pipe 0, and takes no read tag.
+Its landing slots are held only until pipe 0 has read them, a few slots at
+its share. The dispatcher of pipe 0 serves its streams round robin by block,
+so with ``n`` host streams ready on pipe 0 the port gets ``16 / (n + 1)``
+bytes per cycle, 3.2 at ``n = 4``. The issue slots of pipe 0 are the port's
+bottleneck pool.
 
 Internal interfaces
 -------------------
@@ -205,9 +247,9 @@ vb_inline    none                                                            ``i
 Inside vb_desc, vb_desc_fetch takes the enable, SQ base, SQ size, SQ tail and
 tenant of each queue and the job caps, and vb_desc_cmpl takes the CQ base,
 both ring sizes and the CQ head. vb_desc reads the tenants for its busy
-vector. The write engine take (vb_dma_wr_take) still takes a whole
-``tenant_cfg_t`` array and reads only its weights, so vb_dma_wr_ctrl fills
-one with the weights and zero caps.
+vector. vb_dma still takes ``i_tenant_weight``, but its take follows the
+handover order and no longer reads the weights, so vb_dma_wr_ctrl ends the
+port in an unused signal until vb_top drops it.
 
 The pins below are the port bits of each module elaborated alone, before and
 after the split. The default columns use the sizes of the default whole
@@ -365,7 +407,15 @@ their heads (``o_tag_avail[p]``, ``o_tag_id[p]``, ``o_land_avail[p]``,
 ``o_land_id[p]``). A grant on pipe ``p`` pulses ``i_alloc[p]`` with
 ``i_alloc_has_tag[p]``, which pops the landing slot and, when set, the tag.
 Read tag IDs are global (0 to 63); pipe ``p`` owns tags
-``[p*64/NUM_PIPES, (p+1)*64/NUM_PIPES)``. The data mover reports
+``[p*64/NUM_PIPES, (p+1)*64/NUM_PIPES)``. ``o_tag_avail[p]`` is also low while
+the payload beats in flight leave no room for another burst. vb_dma_rd
+counts the beats of every payload burst from its entry into the burst queue
+until each beat arrives, and registers whether the count plus one burst of 8
+beats stays within READ_BEATS_MAX (288). At 500 ns the R channel carries 267
+beats per latency, so the engine keeps the R channel busy while a new read,
+such as the descriptor or payload read of a queue that was idle, waits behind
+about 21 beats of other reads instead of up to 245 with 64 bursts in
+flight. The throughput target needs about 195 beats in flight. The data mover reports
 ``o_tag_free_valid`` with the tenant when a read tag is released (pulse, one
 per cycle) and ``o_retire_valid`` with ``o_retire`` (retire_t) when every write
 of a chunk is acknowledged, or at once for a chunk without writes, and every
@@ -686,98 +736,83 @@ pipe until all its chunks have retired.
 Take
 ~~~~
 
-The take moves at most one record per cycle from the heads of the queue lists
-to the held register, which sends the destination request. Tenants are chosen
-by deficit weighted round robin in bytes, and queues inside a tenant round
-robin. Every tenant has a signed deficit and a quantum of 256 bytes times its
-WEIGHT register (0 counts as 1), the same weight its scheduler level uses
-(``o_tenant_cfg`` of vb_csr).
+The scheduler's grant owns the tenants' shares, also when the payload writes
+are the bottleneck. The take keeps that order rather than weighting the
+tenants a second time. It moves at most one record per cycle from the heads
+of the queue lists to the held register, which sends the destination
+request, and it takes the record that left its pipe first among the heads
+that can be written. Back pressure from the W channel then fills the output
+slots and the landing slots, and the landing slots are handed out by the
+scheduler's DWRR. Two weighted orders in series each reshuffle the other's
+output, and the written shares then follow neither.
 
 A record at a list head is ready when it writes nothing, or when vb_desc shows
-its queue ready on ``o_dst_queue_ready`` and the queue has no request of its
-own outstanding. A queue's request is outstanding from its take until the
-segment that ends it is accepted, or until the held register finds that the
-record writes nothing after all. A record writes nothing when it is
-discarded, carries an error status, has no bytes or belongs to a tenant whose
-reset is in progress. A record taken as writing nothing is never written,
-because its queue was not checked for a free request.
+its queue ready on ``o_dst_queue_ready``, the queue has no request of its own
+outstanding and its tenant is under its record and write tag limits. A
+queue's request is outstanding from its take until the segment that ends it
+is accepted, or until the held register finds that the record writes nothing
+after all. A record writes nothing when it is discarded, carries an error
+status, has no bytes or belongs to a tenant whose reset is in progress. A
+record taken as writing nothing is never written, because its queue was not
+checked for a free request.
+
+Every record gets a handover stamp, a 10-bit count of the cycles with a
+handover, and a 2-bit age. The age of every stored record steps each time the
+low 8 bits of the count wrap, and a record whose age has stepped twice is old.
+Young records are therefore less than 512 stamps apart, within half the stamp
+range, and a modular compare orders them. A record appended to the empty list
+of a queue with no request outstanding and no record in the take is express
+and is old at once, so the first write of a queue that was idle does not wait
+behind the backlog of the other queues (a 64-byte job of an idle queue beside
+63 queues whose writes fill the W channel). The head of each list keeps its
+record's stamp and age in registers.
 
 The take runs in three registered stages.
 
 =======  =======================================================================
 Stage    Work
 =======  =======================================================================
-tenant   the ready masks of the cycle before are registered. Round robin over
-         the tenants with a ready queue and a deficit above zero, leaving out
-         a tenant already in the next two stages. The tenant and its queue
-         pointer are registered
+group    the ready masks of the cycle before are registered. In each group of
+         eight queues the young ready head with the oldest stamp is found, every
+         pair compared once, and its queue and stamp are registered
 queue    a record that writes nothing is picked first, round robin over the
-         queues. Otherwise round robin from the pointer over the chosen
-         tenant's ready queues, while the write flight budget has room. The
-         queue in the update stage is left out
+         queues. Otherwise, while the write flight budget has room, an old
+         ready head round robin over the queues, else the oldest of the eight
+         group winners that are still ready. The queue in the update stage is
+         left out
 update   the head record is read from the record RAM into the held register,
-         the list moves to the next record, the deficit is charged and the
-         queue's request is marked outstanding
+         the list moves to the next record and the queue's request is marked
+         outstanding
 =======  =======================================================================
 
-The ready masks are a cycle old. Every list that changed in that cycle was the
-one in the update stage, which is masked, so a stale bit never takes a record
-twice. One tenant is taken at most once every three cycles, and other tenants
-fill the cycles between. A chosen tenant whose ready queue was taken in the
-meantime is dropped for that round.
-
-===============================  ===============================================
-Event                            Rule
-===============================  ===============================================
-a tenant's lists were empty      its deficit is set to its quantum, so debt
-and a record arrives             from its last turn is dropped
-a head record writes nothing     it is taken first, round robin over the queues,
-                                 and charges nothing
-take                             round robin over the tenants with a ready head
-                                 record and a deficit above zero, then over the
-                                 tenant's queues with a ready head record. The
-                                 record's byte count is subtracted in the
-                                 update stage
-no tenant with a ready head      every tenant with a ready head record gets its
-record has a deficit above zero  quantum added, once no tenant is in the queue
-                                 or update stage. So does every tenant with a
-                                 listed record and a deficit not above zero,
-                                 whose queues all have a request outstanding
-===============================  ===============================================
+The ready masks are a cycle old, and the group winners two. A winner is
+checked again against the ready mask and the update stage in the queue stage,
+and every list that changed in the cycle before was the one in the update
+stage, which is masked, so a stale bit never takes a record twice.
 
 Records that write nothing are taken ahead of records that write, one per
 cycle, so an abort or a tenant reset drains its records at the take rate even
 when the writes are saturated. A record of a resetting tenant is discarded in
-the held register, and its output slot is released without a write. The
-deficit stays between -287 and the quantum, so 18 bits hold it.
+the held register, and its output slot is released without a write.
 
 A queue whose destination SGL element is still being read holds up only its own
-list. A tenant that becomes active is served after at most one writing record
-of each other tenant.
+list. Its head grows old while it waits and is taken ahead of the young heads
+once its queue is ready again, which is its place in the handover order.
 
 Because a queue has one request outstanding, a queue can move at most one
-record per trip from the take to the segment that ends it. When payload writes
-are the bottleneck every stage on that trip fills (update stage, held FIFO,
-request skid, mapper, segment skid), the trip takes as long as the W channel
-needs for all the records on it, and every queue gets about the same part of
-the writes whatever the weights. The take therefore keeps a write flight
-budget. A writing record counts from its take until the mapper accepts its
-request (or the held register releases it as writing nothing), and again from
-its first segment at the segment skid until the segment that ends it is
-accepted. A request inside the mapper is not counted, so a request parked on a
-slow SGL table read holds no part of the budget. A writing record is taken only
-while fewer than WRITE_FLIGHT_MAX (2) are counted. A chosen tenant that meets
-a spent budget stays chosen and keeps its turn. With the mapper's own four
-stages the trip then holds about six records, so a tenant with four queues can
-hold more than half of them, and the deficits decide among the records in the
-output slots. A tenant whose queues all have a request outstanding is
-backlogged, so it is refilled with the others rather than losing its round.
-Its deficit stays at most one quantum.
+record per trip from the take to the segment that ends it. The take therefore
+keeps a write flight budget. A writing record counts from its take until the
+mapper accepts its request (or the held register releases it as writing
+nothing), and again from its first segment at the segment skid until the
+segment that ends it is accepted. A request inside the mapper is not counted,
+so a request parked on a slow SGL table read holds no part of the budget. A
+writing record is taken only while fewer than WRITE_FLIGHT_MAX (2) are
+counted, so the choice is made as late as the W channel allows and the oldest
+ready head is the one taken.
 
-The take can only share out the records that the pipes have handed over. When
-the output slots hold few records of a heavy tenant, because its chunks enter
-the pipes below its share, the take serves the other tenants rather than
-wait, and the shares of the written bytes follow the handovers.
+The pipes hand records over in the order of their dispatchers, which serve
+the landed chunks of a pipe round robin by queue, so the handover order
+follows the grant order up to that interleaving.
 
 Destination and write tags
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -795,9 +830,21 @@ to nine beats and the registered response). Sixty-four tags of 256-byte bursts
 then carry about 58 bytes per cycle, above the 32 bytes per cycle of the W
 channel, so the tags do not limit the write bandwidth at that latency.
 
-The write engine counts the tags each tenant holds. A tenant at 32 tags is left
-out of the tenant stage of the take until a response brings it below, so a
-tenant whose writes are answered slowly cannot hold every tag.
+The write engine counts the tags each tenant holds. A tenant at
+TENANT_WRITE_TAGS (48) tags is left out of the take until a response brings it
+below, so a tenant always leaves 16 tags to the others. The small tenant of
+the fairness case at weight 1 needs 35 tags at its share, so the limit never
+holds a tenant that flows. A tenant whose writes are answered slowly is
+stalled and held to STALLED_WRITE_TAGS (16). Every tag has a bit that is set
+when the last W beat of its burst enters the W skid (``o_data_done_valid`` of
+vb_dma_axi_wr with the tag) and a 3-bit age that steps every 64 cycles while
+the bit is set. Both are cleared when the tag is taken, so a tag released late
+never marks its next tenant. A tag at age 7, 385 to 448 cycles after its data,
+marks its tenant stalled, and the flag is registered. A normal response
+arrives 250 to 280 cycles after the data. The age counts from the data and not
+from the address, because when the writes are the bottleneck a burst waits for
+the W channel for several hundred cycles after its address, and a flowing
+tenant would look stalled.
 
 Retirement
 ~~~~~~~~~~

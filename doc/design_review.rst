@@ -10,7 +10,9 @@ scheduler's registered room flags, made after their RTL was written, which
 found no fault in the inline port. A review of the rule that cuts no chunk
 of a queue whose destination request is parked found no fault. Rows W1 and W2 come from a review of the
 write flight budget of the take, made before its RTL. Rows P1 to P3 come from a review of the scheduler's
-registered readiness stage, made before its RTL. Each finding below was worked as a concrete case
+registered readiness stage, made before its RTL. Rows D1 to D7 come from a review of the data
+mover's rework of its pools (the take in handover order, the write tag limits and the payload read
+flight bound), made before its RTL. Each finding below was worked as a concrete case
 and the plan was changed. The last column names the test or run that covers
 the case, or says that none does yet.
 
@@ -407,3 +409,70 @@ Findings
      - vb_sched takes no enable, because a queue without fetched jobs offers
        nothing and the interface lets fetched jobs run to their end.
      - tb_queue_disable and tb_queue_error_disable at seeds 1 and 2.
+   * - D1
+     - The take in handover order drops the bound that a tenant becoming
+       active is served after one writing record of each other tenant. With
+       unaligned destinations the W channel carries at most 28.4 payload bytes
+       per cycle, the 96 output slots fill, and the record of a 64-byte job of
+       an idle queue waits behind up to 94 older records, about 850 W cycles,
+       which puts the isolation job past 1,500 cycles.
+     - high
+     - The first record of a queue with nothing listed, requested or in the
+       take is express and counts as old, so it goes ahead of the young heads.
+     - The six isolation tests at seeds 1 to 8 (W not the bottleneck there).
+       No test has unaligned destinations with W as the bottleneck beside an
+       idle queue.
+   * - D2
+     - The write tag limit acts only after a tenant is found stalled. A
+       16-byte tenant holding 35 tags whose responses stop keeps taking half of
+       the returned tags until its flag sets, holds 55 to 60, and leaves the
+       4 KiB tenants 4 to 9 tags, about 8 bytes per cycle against 28.
+     - high
+     - A ceiling of 48 tags in every state, and the stalled limit of 16 below
+       it, with the stall found 385 to 448 cycles after the data.
+     - dma unit test slowt (a tenant's writes answered after 3,000 cycles,
+       checks at most 48 and no growth past 16 once a response is late; fails
+       on the tree before the change at 24 writes), tb_measure_slow_write.
+   * - D3
+     - The plan changed rules the interface states (payload writes issued in
+       proportion to the weights, the limit of 32 write IDs), so a testbench
+       written from the interface fails on both.
+     - medium
+     - The interface states the payload write order, the limits of 48 and 16
+       with the stall window, and the read flight bound.
+     - dma unit test slowt checks the write ID limits as the interface states
+       them. The write order has no check of its own.
+   * - D4
+     - A requirement on the scheduler let a tenant behind in the round pass
+       CAP_READ_TAGS while its pipe had 8 free tags, so a cap of 4 written by
+       software allowed 16 reads, and in a one-pipe build a tenant at the reset
+       cap held 56 of 64.
+     - medium
+     - The requirement was withdrawn. The register caps keep their meaning.
+     - none needed
+   * - D5
+     - Old marks given only to the heads present at a wrap of the stamp let a
+       record that becomes head after the wrap compare as young against a head
+       more than half the stamp range away.
+     - low
+     - Every stored record keeps its own age, which steps at every wrap of the
+       low stamp bits, and a head loads its record's age.
+     - Assertions a_head_age and a_head_stamp of vb_dma_wr_take in every
+       top-level and dma unit test.
+   * - D6
+     - The plan asked the mode unit for dispatch in landing order and the
+       descriptor engine for a higher per-tenant read limit, neither of which
+       their plans include.
+     - medium
+     - The dispatch stays round robin and the read limit stays 12. The
+       interface states that a pipe may reorder landed chunks, and the budget
+       names the read limit as what sets the weight-8 aggregate.
+     - tb_measure_inline_fair and tb_measure_fair_w8, both listed as known
+       issues.
+   * - D7
+     - A tag's age was cleared only at its data, so a tag freed at age 7 marked
+       its next tenant stalled until that tenant's data left, up to 700 cycles
+       when the writes are the bottleneck.
+     - medium
+     - The age and the data bit are cleared when the tag is taken.
+     - Assertion a_age_after_data of vb_dma_wr_ctrl, tb_measure_fair_writes.

@@ -55,11 +55,22 @@ AXI ID            Use
 An R or B beat whose ID has nothing outstanding is dropped and logged
 (``UNEXPECTED_R`` or ``UNEXPECTED_B``).
 
-A tenant that holds 32 or more of the 64 payload write IDs has no further
-chunk taken for writing until its count falls below 32. The limit is checked
-when a chunk is taken, so the bursts of chunks already taken can carry the
-count past 32. A tenant whose writes are answered slowly therefore leaves most
-of the IDs to the others.
+A tenant that holds 48 or more of the 64 payload write IDs has no further
+chunk taken for writing until its count falls below 48. A tenant is stalled
+while one of its payload writes has had no B response for 448 cycles after
+its last W beat. It is never stalled by a write answered within 384 cycles of
+its last W beat. A stalled tenant that holds 16 or more payload write IDs has
+no further chunk taken for writing. Both limits are checked when a chunk is
+taken, so the bursts of chunks already taken can carry the count past them
+by up to 8 bursts. A tenant whose writes are answered slowly therefore leaves
+at least 48 IDs to the others once it is stalled, and 16 before.
+
+The engine starts no new payload read while more than 280 payload read beats
+are outstanding (counted from the engine's request to each beat), so that a
+new read waits behind about the 267 beats that the R channel carries in
+500 ns. Reads granted in the cycles before the count is seen can carry it
+past 280 by up to three bursts. Descriptor and SGL reads are not counted and
+never wait for this limit.
 
 Reset
 -----
@@ -170,8 +181,11 @@ Tenant registers
 
 Tenant ``t`` occupies 32 bytes at ``0x3000 + 0x20 * t``. A cap of zero means
 no cap. Lowering a cap below current use blocks new work until use falls under
-it. WEIGHT sets the tenant's share of the scheduler and of the payload writes,
-which are issued in proportion to the weights of the tenants waiting for them.
+it. WEIGHT sets the tenant's share of the scheduler. Payload writes keep the
+scheduler's order. They are issued in the order in which their chunks left the
+pipes, among the chunks whose queue and tenant may write (Payload write order),
+so the written shares follow the granted shares also when the writes are the
+bottleneck.
 The pipeline cap resets to no cap, because the pipe never stalls and a tenant
 cannot hold its slots. Every other cap resets to three quarters of its pool,
 rounded down and at least 1, so a tenant left at the reset values always
@@ -228,7 +242,36 @@ weight ``w``, ``n`` ready queues in each        ``+ 2 * (256 * w + 1280)``
 ==============================================  ===============================
 
 With every weight 1 and four ready queues per tenant the second bound is 3,520
-bytes. A queue whose ring holds descriptors while it holds fewer than
+bytes.
+
+Caps bound a tenant whose work is stalled (slow SGL tables, slow write
+responses, a reset). The reset value of every cap is above what a tenant needs
+at its share in the fairness cases of the specification at a memory latency
+of 500 ns, except where the architecture's budget names the case. A pool
+that is full at the fair point is not a cap, and the scheduler's order decides
+who gets its next entry. When every tenant is held to its weighted share of
+the bytes, the aggregate falls to what the slowest tenant's share allows: with
+16-byte jobs at weight 8 beside 4 KiB jobs at weights 1, 2 and 4, every
+16-byte job holds a read ID, a write ID and a job entry for as long as a
+256-byte chunk does, and the aggregate is about 5 to 6.5 bytes per cycle. The
+fairness tests print the aggregate of every run.
+
+Payload write order
+~~~~~~~~~~~~~~~~~~~
+
+A chunk's payload write is taken after every chunk of another queue that left
+a pipe before it, when that chunk's queue has no destination request
+outstanding, the mapper can take a request of that queue, and that chunk's
+tenant is under its payload write ID limits. Chunks of one queue are written
+in order. The exceptions are chunks that write nothing (a discard, an error or
+a reset), which are released ahead of every writing chunk, the first chunk of
+a queue that had nothing listed, requested or being taken when it left its
+pipe, and old chunks. A chunk becomes old between 257 and 512 hand-over cycles
+(cycles in which a pipe hands over a chunk) after it left its pipe. The first
+chunk of a queue as above and old chunks go ahead of the others, round robin
+by queue. The pipes themselves serve their landed chunks round robin by queue,
+so two chunks that land in the same pipe close together may leave in either
+order. A queue whose ring holds descriptors while it holds fewer than
 ``NUM_JOBS / NUM_QUEUES`` job entries gets the next free entry and its
 descriptor read before any queue that holds more.
 

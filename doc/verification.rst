@@ -314,6 +314,18 @@ no interleaving.
   range. The test fails at ``end`` on any other byte.
 * A reset drops every transaction in flight and keeps the memory contents.
 
+The measurements of the specification's targets use one memory model, set by
+``order oldest`` (``order = "oldest"`` under ``[memory]`` in the case file).
+Reads and writes answer after a fixed 267 cycles (500 ns), unless the case
+names a slower range. Of the responses that are ready, the one that became
+ready first is returned, and of two that became ready in the same cycle the
+one whose request was taken first. A burst that has started is finished before
+another starts. There is no backpressure unless the case sets ``bp``, and a
+stall holds every response alike. A read therefore waits after its latency
+only for reads that were ready before it, so the model never starves a read.
+The random order of the other tests can pass over one ready read any number
+of times, which no latency bound survives.
+
 The memory fails the test on AxSIZE other than 5, a burst other than INCR,
 AxCACHE other than ``0011``, AxPROT other than ``000``, a burst that crosses a
 4 KiB boundary, an ID outside the AXI ID plan, a payload read ID that is

@@ -321,6 +321,35 @@ module tb_axi_memory
     end
   endfunction
 
+  // The burst in progress is finished first. Otherwise the response that
+  // became ready first is sent, and of two ready in one cycle the one taken
+  // first, so no response waits for one that became ready after it.
+  function automatic int oldest(input bit is_write, input int candidates[$], input int current);
+    int best = -1;
+    longint unsigned best_ready = 0;
+    longint unsigned best_taken = 0;
+    if (!is_write && current >= 0 && read_queue[current].size() != 0 &&
+        read_queue[current][0].next_beat != 0)
+      return current;
+    foreach (candidates[i]) begin
+      longint unsigned ready;
+      longint unsigned taken;
+      if (is_write) begin
+        ready = write_queue[candidates[i]][0].ready_cycle;
+        taken = write_queue[candidates[i]][0].address_cycle;
+      end else begin
+        ready = read_queue[candidates[i]][0].ready_cycle;
+        taken = read_queue[candidates[i]][0].taken_cycle;
+      end
+      if (best < 0 || ready < best_ready || (ready == best_ready && taken < best_taken)) begin
+        best = candidates[i];
+        best_ready = ready;
+        best_taken = taken;
+      end
+    end
+    return best;
+  endfunction
+
   function automatic int pick(input bit is_write, input int current,
                               input int unsigned switch_percent);
     int candidates[$];
@@ -334,6 +363,7 @@ module tb_axi_memory
       end
     end
     if (candidates.size() == 0) return -1;
+    if (oldest_first) return oldest(is_write, candidates, current);
     if (current >= 0 && read_queue[current].size() != 0 && read_queue[current][0].next_beat != 0) begin
       if (candidates.size() == 1 || !chance(switch_percent)) return current;
       foreach (candidates[i]) begin

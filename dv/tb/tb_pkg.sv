@@ -51,6 +51,8 @@ package tb_pkg;
   int unsigned stall_w = 0;
   int unsigned stall_b = 0;
   int unsigned interleave = 0;
+  // ready R and B responses oldest first instead of a random pick
+  bit oldest_first = 1'b0;
   error_range_t error_ranges[$];
   range_t allow_ranges[$];
   range_t written_ranges[$];

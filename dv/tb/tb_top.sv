@@ -597,7 +597,7 @@ module tb_top
   function automatic bit arity_ok(input string name, input int arguments);
     case (name)
       "end": return arguments == 0;
-      "interleave", "wait", "reset", "inline_stall", "inline_pause", "inline_drain", "inline_share":
+      "interleave", "order", "wait", "reset", "inline_stall", "inline_pause", "inline_drain", "inline_share":
       return arguments == 1;
       "mem", "allow", "csr_w", "key_w", "irq", "expect", "check", "share", "backlog", "inline_bp",
           "inline_rate":
@@ -686,6 +686,14 @@ module tb_top
       "interleave": begin
         if (!operands(words, "d", values)) return;
         interleave = int'(values[0]);
+      end
+      "order": begin
+        if (words[1] != "oldest" && words[1] != "random") begin
+          fail($sformatf("line %0d: order %s is neither oldest nor random", command_line, words[1]
+               ));
+          return;
+        end
+        oldest_first = words[1] == "oldest";
       end
       "err": begin
         error_range_t range;

@@ -9,7 +9,7 @@ TB_MODEL_SOURCES := $(wildcard dv/model/vbmodel/*.py)
 TB_PLUSARGS := +verilator+quiet
 
 # checkers bound into the design, left out of the gate-level run
-TB_CHECKERS := dv/tb/tb_land_sva.sv
+TB_CHECKERS := dv/tb/tb_land_sva.sv dv/tb/tb_pool_account.sv
 
 TB_OUTPUT_GROUPS ?= 8
 $(foreach c,$(CONFIGS),$(eval $(call vb_test,tb_$(c),$(TB_FILELIST),$(TB_SOURCES) $(TB_CHECKERS),tb_top,$(addprefix -G,$(CONFIG_$(c))),))\

@@ -131,6 +131,8 @@ module vb_dma
   beat_t                             land_wr_data;
   logic                              tag_free_valid;
   read_tag_t                         tag_free_id;
+  logic                              read_room;
+  logic         [     NUM_PIPES-1:0] tag_list_avail;
   logic                              rd_log_valid;
   log_event_t                        rd_log;
 
@@ -155,6 +157,8 @@ module vb_dma
   logic                              beat_valid;
   logic                              beat_ready;
   write_beat_t                       beat;
+  logic                              data_done_valid;
+  write_tag_t                        data_done_tag;
   logic                              wr_log_valid;
   log_event_t                        wr_log;
 
@@ -202,13 +206,16 @@ module vb_dma
     ) u_tag_free (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
-        .o_avail     (o_tag_avail[p]),
+        .o_avail     (tag_list_avail[p]),
         .o_id        (o_tag_id[p]),
         .i_pop       (i_alloc[p] && i_alloc_has_tag[p]),
         .i_push      (tag_free_valid && (pipe_t'({1'b0, tag_free_id} >> PIPE_SHIFT) == pipe_t'(p))),
         .i_push_id   (tag_push_id),
         .o_free_count(tag_free_count)
     );
+
+    // a tag is offered only while the payload reads in flight leave room
+    assign o_tag_avail[p]  = tag_list_avail[p] && read_room;
 
     assign land_push_id[0] = i_land_free_slot[p];
 
@@ -278,7 +285,7 @@ module vb_dma
 `ifndef SYNTHESIS
     a_tag_avail_count :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_tag_avail[p] == (tag_free_count != '0));
+        tag_list_avail[p] == (tag_free_count != '0));
     a_land_avail_count :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_land_avail[p] == (land_free_count != '0));
@@ -324,6 +331,7 @@ module vb_dma
       .o_land_valid     (o_land_valid),
       .o_land_slot      (o_land_slot),
       .o_land_status    (o_land_status),
+      .o_read_room      (read_room),
       .o_tag_free_valid (tag_free_valid),
       .o_tag_free_tenant(o_tag_free_tenant),
       .o_tag_free_id    (tag_free_id),
@@ -363,6 +371,8 @@ module vb_dma
       .o_slot_free_slot (skip_free_slot),
       .i_aw_fire        (o_m_awvalid && i_m_awready),
       .i_aw_id          (o_m_awid),
+      .i_data_done_valid(data_done_valid),
+      .i_data_done_tag  (data_done_tag),
       .i_m_bvalid       (i_m_bvalid),
       .o_m_bready       (o_m_bready),
       .i_m_bid          (i_m_bid),
@@ -398,34 +408,36 @@ module vb_dma
   );
 
   vb_dma_axi_wr u_axi_wr (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_burst_valid  (burst_valid),
-      .o_burst_ready  (burst_ready),
-      .i_burst        (burst),
-      .i_beat_valid   (beat_valid),
-      .o_beat_ready   (beat_ready),
-      .i_beat         (beat),
-      .i_cw_req_valid (i_cw_req_valid),
-      .o_cw_req_ready (o_cw_req_ready),
-      .i_cw_req_tag   (i_cw_req_tag),
-      .i_cw_req_addr  (i_cw_req_addr),
-      .i_cw_req_beats (i_cw_req_beats),
-      .i_cw_data_valid(i_cw_data_valid),
-      .o_cw_data_ready(o_cw_data_ready),
-      .i_cw_data      (i_cw_data),
-      .i_cw_strb      (i_cw_strb),
-      .i_cw_data_last (i_cw_data_last),
-      .o_m_awvalid    (o_m_awvalid),
-      .i_m_awready    (i_m_awready),
-      .o_m_awid       (o_m_awid),
-      .o_m_awaddr     (o_m_awaddr),
-      .o_m_awlen      (o_m_awlen),
-      .o_m_wvalid     (o_m_wvalid),
-      .i_m_wready     (i_m_wready),
-      .o_m_wdata      (o_m_wdata),
-      .o_m_wstrb      (o_m_wstrb),
-      .o_m_wlast      (o_m_wlast)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_burst_valid    (burst_valid),
+      .o_burst_ready    (burst_ready),
+      .i_burst          (burst),
+      .i_beat_valid     (beat_valid),
+      .o_beat_ready     (beat_ready),
+      .i_beat           (beat),
+      .i_cw_req_valid   (i_cw_req_valid),
+      .o_cw_req_ready   (o_cw_req_ready),
+      .i_cw_req_tag     (i_cw_req_tag),
+      .i_cw_req_addr    (i_cw_req_addr),
+      .i_cw_req_beats   (i_cw_req_beats),
+      .i_cw_data_valid  (i_cw_data_valid),
+      .o_cw_data_ready  (o_cw_data_ready),
+      .i_cw_data        (i_cw_data),
+      .i_cw_strb        (i_cw_strb),
+      .i_cw_data_last   (i_cw_data_last),
+      .o_m_awvalid      (o_m_awvalid),
+      .i_m_awready      (i_m_awready),
+      .o_m_awid         (o_m_awid),
+      .o_m_awaddr       (o_m_awaddr),
+      .o_m_awlen        (o_m_awlen),
+      .o_m_wvalid       (o_m_wvalid),
+      .i_m_wready       (i_m_wready),
+      .o_m_wdata        (o_m_wdata),
+      .o_m_wstrb        (o_m_wstrb),
+      .o_m_wlast        (o_m_wlast),
+      .o_data_done_valid(data_done_valid),
+      .o_data_done_tag  (data_done_tag)
   );
 
   // Log merge. Each source queues a few events and the queues take turns.

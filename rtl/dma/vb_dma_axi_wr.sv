@@ -32,7 +32,10 @@ module vb_dma_axi_wr
     input  logic                         i_m_wready,
     output beat_t                        o_m_wdata,
     output strb_t                        o_m_wstrb,
-    output logic                         o_m_wlast
+    output logic                         o_m_wlast,
+    // last beat of a payload burst taken by the W skid
+    output logic                         o_data_done_valid,
+    output write_tag_t                   o_data_done_tag
 );
 
   localparam int unsigned ORDER_DEPTH = 8;
@@ -119,6 +122,7 @@ module vb_dma_axi_wr
   end
 
   assign order_in.is_ctrl = aw_grant[0];
+  assign order_in.tag = i_burst.tag;
   assign order_in.len = WRITE_LEN_W'(aw_in.len);
 
   vb_skid #(
@@ -159,6 +163,8 @@ module vb_dma_axi_wr
   assign w_valid = order_valid && (order.is_ctrl ? i_cw_data_valid : i_beat_valid);
   assign w_push = w_valid && w_ready;
   assign order_pop = w_push && w_in.last;
+  assign o_data_done_valid = order_pop && !order.is_ctrl;
+  assign o_data_done_tag = order.tag;
 
   always_comb begin
     if (order.is_ctrl) begin

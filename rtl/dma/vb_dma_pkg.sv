@@ -15,13 +15,26 @@ package vb_dma_pkg;
   localparam int unsigned WRITE_BEATS_MAX = (BEAT_BYTES - 1 + OUT_BYTES + BEAT_BYTES - 1) / BEAT_BYTES;
   localparam int unsigned WRITE_LEN_W = $clog2(WRITE_BEATS_MAX);
 
+  // Payload read beats in flight above which no read tag is offered, about
+  // the 267 beats the R channel carries in 500 ns, so a new read waits behind
+  // few others. A burst has at most READ_BURST_BEATS beats.
+  localparam int unsigned READ_BEATS_MAX = 288;
+  localparam int unsigned READ_BURST_BEATS = LAND_WORDS;
+  localparam int unsigned READ_BEATS_W = $clog2(DATA_READ_TAGS * READ_BURST_BEATS + 1);
+
   // write engine sizes
   localparam int unsigned RECORD_COUNT = 160;
   localparam int unsigned RECORD_W = $clog2(RECORD_COUNT);
   localparam int unsigned RECORD_BURSTS_W = $clog2(DATA_WRITE_TAGS + 1);
   localparam int unsigned RECORDS_W = 9;
-  // write tags one tenant may hold before its records are no longer taken
-  localparam int unsigned TENANT_WRITE_TAGS = DATA_WRITE_TAGS / 2;
+  // Write tags one tenant may hold before its records are no longer taken,
+  // and the lower limit of a tenant with a response late by more than
+  // WRITE_STALL_TICKS periods of WRITE_AGE_PERIOD cycles after its data.
+  localparam int unsigned TENANT_WRITE_TAGS = 3 * DATA_WRITE_TAGS / 4;
+  localparam int unsigned STALLED_WRITE_TAGS = DATA_WRITE_TAGS / 4;
+  localparam int unsigned WRITE_AGE_PERIOD = 64;
+  localparam int unsigned WRITE_STALL_TICKS = 7;
+  localparam int unsigned WRITE_AGE_W = $clog2(WRITE_STALL_TICKS + 1);
   localparam int unsigned TAG_COUNT_W = $clog2(DATA_WRITE_TAGS + 1);
   // record entries kept for every tenant, the pool shared above them, and
   // the most one tenant may hold
@@ -29,6 +42,10 @@ package vb_dma_pkg;
   localparam int unsigned SHARED_ENTRIES = RECORD_COUNT - NUM_TENANTS * TENANT_ENTRIES_KEPT;
   localparam int unsigned TENANT_ENTRIES_MAX = RECORD_COUNT / 2;
   localparam int unsigned ENTRY_COUNT_W = $clog2(RECORD_COUNT + 1);
+  // Handover stamps of the take. Records age every 2^TAKE_AGE_SHIFT
+  // handovers, and young records are then less than half the range apart.
+  localparam int unsigned TAKE_STAMP_W = 10;
+  localparam int unsigned TAKE_AGE_SHIFT = 8;
   // writing records outside the destination mapper before the take waits
   localparam int unsigned WRITE_FLIGHT_MAX = 2;
   // requests end at the held register or at their last segment
@@ -101,6 +118,7 @@ package vb_dma_pkg;
 
   typedef struct packed {
     logic                   is_ctrl;
+    write_tag_t             tag;
     logic [WRITE_LEN_W-1:0] len;
   } write_order_t;
 

@@ -41,6 +41,8 @@ module vb_dma_rd
     output logic       [  NUM_PIPES-1:0] o_land_valid,
     output land_t                        o_land_slot      [NUM_PIPES],
     output status_e                      o_land_status    [NUM_PIPES],
+    // payload beats in flight leave room for another burst
+    output logic                         o_read_room,
     // read tag release
     output logic                         o_tag_free_valid,
     output tenant_t                      o_tag_free_tenant,
@@ -114,6 +116,11 @@ module vb_dma_rd
   logic                                 burst_decerr;
   status_e                              burst_status;
   logic                                 burst_done;
+
+  // payload beats in flight
+  logic        [      READ_BEATS_W-1:0] read_beats_r;
+  logic        [      READ_BEATS_W-1:0] read_beats_nxt;
+  logic                                 read_room_r;
 
   // landing events
   logic        [         NUM_PIPES-1:0] land_valid_r;
@@ -324,6 +331,24 @@ module vb_dma_rd
     end
   end
 
+  // Beats count from the burst's entry into the queue until they arrive. The
+  // room flag is registered, so a grant in the cycles before a burst is
+  // counted can pass the limit by a few bursts.
+  assign read_beats_nxt = read_beats_r + (burst_push ? READ_BEATS_W'(chunk_burst.len) + 1'b1 : '0)
+      - READ_BEATS_W'(data_hit);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_beats_r <= '0;
+      read_room_r  <= 1'b1;
+    end else begin
+      read_beats_r <= read_beats_nxt;
+      read_room_r  <= 32'(read_beats_nxt) + READ_BURST_BEATS <= READ_BEATS_MAX;
+    end
+  end
+
+  assign o_read_room = read_room_r;
+
   // landing events
   for (genvar p = 0; p < NUM_PIPES; p++) begin : g_land
     logic burst_lands;
@@ -443,6 +468,11 @@ module vb_dma_rd
   a_read_beat_in_burst :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       data_hit && !beat_last_r |-> beat_word < tag_len_r[beat_tag]);
+  a_read_beats_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) data_hit |-> read_beats_r != '0);
+  a_read_beats_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(read_beats_r) <= DATA_READ_TAGS * READ_BURST_BEATS);
   a_read_last_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       data_hit && beat_last_r |-> beat_word == tag_len_r[beat_tag]);

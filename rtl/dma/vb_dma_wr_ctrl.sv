@@ -34,6 +34,8 @@ module vb_dma_wr_ctrl
     // write address handshakes and write responses
     input  logic                                         i_aw_fire,
     input  logic         [   AXI_ID_W-1:0]               i_aw_id,
+    input  logic                                         i_data_done_valid,
+    input  write_tag_t                                   i_data_done_tag,
     input  logic                                         i_m_bvalid,
     output logic                                         o_m_bready,
     input  logic         [   AXI_ID_W-1:0]               i_m_bid,
@@ -108,6 +110,10 @@ module vb_dma_wr_ctrl
   tenant_t                                      tag_tenant_r       [DATA_WRITE_TAGS];
   logic         [              TAG_COUNT_W-1:0] tenant_tags_r      [    NUM_TENANTS];
   logic         [              NUM_TENANTS-1:0] tenant_full_r;
+  logic         [          DATA_WRITE_TAGS-1:0] tag_sent_r;
+  logic         [              WRITE_AGE_W-1:0] tag_age_r          [DATA_WRITE_TAGS];
+  logic         [ $clog2(WRITE_AGE_PERIOD)-1:0] age_tick_r;
+  logic         [              NUM_TENANTS-1:0] tenant_stalled_r;
 
   // record table
   logic                                         record_space;
@@ -139,17 +145,13 @@ module vb_dma_wr_ctrl
   logic         [    $clog2(BURST_DEPTH+1)-1:0] unused_burst_count;
   logic         [    $clog2(BURST_DEPTH+1)-1:0] unused_desc_count;
 
-  // the take reads only the weights of its tenant configuration
-  tenant_cfg_t                                  take_tenant_cfg    [    NUM_TENANTS];
+  // Payload writes follow the handover order, so the weights are not used
+  // here. The port stays until the top level drops it.
+  logic                                         unused_weight;
 
-  always_comb begin
-    for (int t = 0; t < NUM_TENANTS; t++) begin
-      take_tenant_cfg[t] = '0;
-      take_tenant_cfg[t].weight = i_tenant_weight[t];
-    end
-  end
+  assign unused_weight = ^i_tenant_weight;
 
-  // tenant-weighted take from the queue lists
+  // take from the queue lists in handover order
   vb_dma_wr_take #(
       .NUM_PIPES(NUM_PIPES)
   ) u_take (
@@ -157,7 +159,6 @@ module vb_dma_wr_ctrl
       .i_rst_n          (i_rst_n),
       .i_out_done_valid (i_out_done_valid),
       .i_out_done       (i_out_done),
-      .i_tenant_cfg     (take_tenant_cfg),
       .i_treset_active  (i_treset_active),
       .i_tenant_full    (tenant_full_r),
       .i_dst_accept     (o_dst_req_valid && i_dst_req_ready),
@@ -374,9 +375,56 @@ module vb_dma_wr_ctrl
     end
   end
 
+  // Age of each tag from the last W beat of its burst until its response. It
+  // is also cleared when the tag is taken, so a late tag never marks its next
+  // tenant.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tag_sent_r <= '0;
+      age_tick_r <= '0;
+      for (int k = 0; k < DATA_WRITE_TAGS; k++) begin
+        tag_age_r[k] <= '0;
+      end
+    end else begin
+      age_tick_r <= age_tick_r + 1'b1;
+      for (int k = 0; k < DATA_WRITE_TAGS; k++) begin
+        if ((seg_go && seg_burst && (tag_id == write_tag_t'(k))) ||
+            (resp_data_hit && (resp_tag == write_tag_t'(k)))) begin
+          tag_sent_r[k] <= 1'b0;
+          tag_age_r[k]  <= '0;
+        end else begin
+          if (i_data_done_valid && (i_data_done_tag == write_tag_t'(k))) begin
+            tag_sent_r[k] <= 1'b1;
+          end
+          if (tag_sent_r[k] && (age_tick_r == '1) && (32'(tag_age_r[k]) < WRITE_STALL_TICKS)) begin
+            tag_age_r[k] <= tag_age_r[k] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // a tenant with a late response is stalled
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tenant_stalled_r <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        logic stalled;
+        stalled = 1'b0;
+        for (int k = 0; k < DATA_WRITE_TAGS; k++) begin
+          stalled = stalled || (tag_sent_r[k] && (32'(tag_age_r[k]) == WRITE_STALL_TICKS) &&
+              (tag_tenant_r[k] == tenant_t'(t)));
+        end
+        tenant_stalled_r[t] <= stalled;
+      end
+    end
+  end
+
   // Write tags held per tenant. A tenant at its limit gets no new record
-  // taken, so a tenant whose writes answer slowly leaves tags for the others.
-  // Records already taken may still add a few bursts past the limit.
+  // taken, and a stalled tenant has a lower limit, so a tenant whose writes
+  // answer slowly leaves tags for the others. Records already taken may still
+  // add a few bursts past the limit.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int t = 0; t < NUM_TENANTS; t++) begin
@@ -389,7 +437,8 @@ module vb_dma_wr_ctrl
         tags = tenant_tags_r[t] + TAG_COUNT_W'(seg_go && seg_burst && (seg_wait.tenant == tenant_t'(t)))
             - TAG_COUNT_W'(resp_data_hit && (tag_tenant_r[resp_tag] == tenant_t'(t)));
         tenant_tags_r[t] <= tags;
-        tenant_full_r[t] <= 32'(tags) >= TENANT_WRITE_TAGS;
+        tenant_full_r[t] <= (32'(tags) >= TENANT_WRITE_TAGS) ||
+            (tenant_stalled_r[t] && (32'(tags) >= STALLED_WRITE_TAGS));
       end
     end
   end
@@ -590,6 +639,17 @@ module vb_dma_wr_ctrl
       {i_out_done_valid, i_dst_req_ready, i_dst_seg_valid, i_m_bvalid, i_aw_fire}
   ));
   // the free list counts a released tag a cycle after the response
+  a_response_after_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) resp_data_hit |-> tag_sent_r[resp_tag]);
+  a_data_done_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_data_done_valid |-> !tag_sent_r[i_data_done_tag]);
+
+  for (genvar k = 0; k < DATA_WRITE_TAGS; k++) begin : g_age_checks
+    a_age_after_data :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) tag_age_r[k] != '0 |-> tag_sent_r[k]);
+  end
+
   a_tenant_tags :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       tags_held + 32'(tag_free_count) + 32'(tag_push_r) == DATA_WRITE_TAGS);

@@ -4,38 +4,39 @@ module vb_dma_wr_take
 #(
     parameter int unsigned NUM_PIPES = 2
 ) (
-    input  logic                            i_clk,
-    input  logic                            i_rst_n,
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
     // finished output slots
-    input  logic        [    NUM_PIPES-1:0] i_out_done_valid,
-    input  out_done_t                       i_out_done       [    NUM_PIPES],
-    // tenant weights and resets in progress
-    input  tenant_cfg_t                     i_tenant_cfg     [  NUM_TENANTS],
-    input  logic        [  NUM_TENANTS-1:0] i_treset_active,
+    input  logic      [    NUM_PIPES-1:0] i_out_done_valid,
+    input  out_done_t                     i_out_done       [    NUM_PIPES],
+    // tenant resets in progress
+    input  logic      [  NUM_TENANTS-1:0] i_treset_active,
     // tenants at their write tag limit
-    input  logic        [  NUM_TENANTS-1:0] i_tenant_full,
+    input  logic      [  NUM_TENANTS-1:0] i_tenant_full,
     // requests accepted by the destination mapper, and first segments back
-    input  logic                            i_dst_accept,
-    input  logic                            i_seg_first,
+    input  logic                          i_dst_accept,
+    input  logic                          i_seg_first,
     // retired records
-    input  logic                            i_retire_valid,
-    input  tenant_t                         i_retire_tenant,
+    input  logic                          i_retire_valid,
+    input  tenant_t                       i_retire_tenant,
     // queues the destination mapper can take a request of
-    input  logic        [   MAX_QUEUES-1:0] i_dst_queue_ready,
+    input  logic      [   MAX_QUEUES-1:0] i_dst_queue_ready,
     // requests that ended, by their last segment or by writing nothing
-    input  logic        [TAKE_RELEASES-1:0] i_release_valid,
-    input  queue_t                          i_release_queue  [TAKE_RELEASES],
+    input  logic      [TAKE_RELEASES-1:0] i_release_valid,
+    input  queue_t                        i_release_queue  [TAKE_RELEASES],
     // taken records, read a cycle after the take
-    input  logic                            i_load,
-    output logic                            o_held_valid,
-    output held_t                           o_held
+    input  logic                          i_load,
+    output logic                          o_held_valid,
+    output held_t                         o_held
 );
 
-  localparam int unsigned DEFICIT_W = 18;
-  localparam int unsigned QUANTUM_SHIFT = 8;
   localparam int unsigned QUEUE_INDEX_W = $clog2(MAX_QUEUES);
-  localparam int unsigned TENANT_INDEX_W = $clog2(NUM_TENANTS);
   localparam int unsigned FLIGHT_W = $clog2(MAX_QUEUES + 1);
+  localparam int unsigned GROUP_SIZE = 8;
+  localparam int unsigned GROUPS = MAX_QUEUES / GROUP_SIZE;
+  localparam int unsigned GROUP_INDEX_W = $clog2(GROUP_SIZE);
+  localparam int unsigned AGE_W = 2;
+  localparam logic [AGE_W-1:0] AGE_OLD = 2'd2;
 
   // record of an output slot, named by its pipe and slot
   typedef struct packed {
@@ -43,110 +44,109 @@ module vb_dma_wr_take
     out_t  slot;
   } record_index_t;
 
-  typedef logic signed [DEFICIT_W-1:0] deficit_t;
+  typedef logic [TAKE_STAMP_W-1:0] stamp_t;
+  typedef logic [AGE_W-1:0] age_t;
 
   // record store
-  logic          [     OUT_LEN_W-1:0] record_bytes_r      [  NUM_PIPES] [OUT_SLOTS];
-  logic          [     OUT_SLOTS-1:0] record_nowrite_r    [  NUM_PIPES];
-  record_index_t                      record_next_r       [  NUM_PIPES] [OUT_SLOTS];
-  out_done_t                          record_data         [  NUM_PIPES];
-  logic          [     NUM_PIPES-1:0] append_nowrite;
-  record_index_t                      append_index        [  NUM_PIPES];
+  stamp_t                            record_stamp_r     [  NUM_PIPES] [OUT_SLOTS];
+  age_t                              record_age_r       [  NUM_PIPES] [OUT_SLOTS];
+  logic          [    OUT_SLOTS-1:0] record_nowrite_r   [  NUM_PIPES];
+  record_index_t                     record_next_r      [  NUM_PIPES] [OUT_SLOTS];
+  out_done_t                         record_data        [  NUM_PIPES];
+  logic          [    NUM_PIPES-1:0] append_nowrite;
+  record_index_t                     append_index       [  NUM_PIPES];
 
   // one list per queue
-  logic          [    MAX_QUEUES-1:0] list_valid_r;
-  record_index_t                      head_r              [ MAX_QUEUES];
-  record_index_t                      tail_r              [ MAX_QUEUES];
-  logic          [    MAX_QUEUES-1:0] head_nowrite_r;
-  logic          [     OUT_LEN_W-1:0] head_bytes_r        [ MAX_QUEUES];
-  tenant_t                            queue_tenant_r      [ MAX_QUEUES];
-  logic          [   NUM_TENANTS-1:0] queue_member        [ MAX_QUEUES];
-  logic          [    MAX_QUEUES-1:0] request_r;
-  logic          [    MAX_QUEUES-1:0] list_keep;
+  logic          [   MAX_QUEUES-1:0] list_valid_r;
+  record_index_t                     head_r             [ MAX_QUEUES];
+  record_index_t                     tail_r             [ MAX_QUEUES];
+  logic          [   MAX_QUEUES-1:0] head_nowrite_r;
+  stamp_t                            head_stamp_r       [ MAX_QUEUES];
+  age_t                              head_age_r         [ MAX_QUEUES];
+  tenant_t                           queue_tenant_r     [ MAX_QUEUES];
+  logic          [  NUM_TENANTS-1:0] queue_member       [ MAX_QUEUES];
+  logic          [   MAX_QUEUES-1:0] request_r;
+  logic          [   MAX_QUEUES-1:0] list_keep;
 
   // ready head records
-  logic          [    MAX_QUEUES-1:0] claimed_r;
-  logic          [    MAX_QUEUES-1:0] nowrite_req;
-  logic          [    MAX_QUEUES-1:0] nowrite_req_r;
-  logic          [    MAX_QUEUES-1:0] write_req;
-  logic          [    MAX_QUEUES-1:0] write_req_r;
-  logic          [   NUM_TENANTS-1:0] tenant_ready;
+  logic          [   MAX_QUEUES-1:0] claimed_r;
+  logic          [   MAX_QUEUES-1:0] nowrite_req;
+  logic          [   MAX_QUEUES-1:0] nowrite_req_r;
+  logic          [   MAX_QUEUES-1:0] write_req;
+  logic          [   MAX_QUEUES-1:0] write_req_r;
+  logic          [   MAX_QUEUES-1:0] head_old;
 
-  // tenants
-  deficit_t                           deficit_r           [NUM_TENANTS];
-  deficit_t                           quantum             [NUM_TENANTS];
-  logic          [ QUEUE_INDEX_W-1:0] queue_pointer_r     [NUM_TENANTS];
-  logic          [   NUM_TENANTS-1:0] tenant_active;
-  logic          [   NUM_TENANTS-1:0] tenant_ready_r;
-  logic          [   NUM_TENANTS-1:0] tenant_credit;
-  logic          [   NUM_TENANTS-1:0] tenant_append;
-  logic          [   NUM_TENANTS-1:0] tenant_busy;
+  // handover order
+  stamp_t                            stamp_r;
+  logic                              stamp_step;
+  logic                              age_step;
+  logic          [    NUM_PIPES-1:0] append_express;
 
   // record entries per tenant, from the queue stage until retirement
-  logic          [ ENTRY_COUNT_W-1:0] tenant_entries_r    [NUM_TENANTS];
-  logic          [ ENTRY_COUNT_W-1:0] shared_entries_r;
-  logic          [   NUM_TENANTS-1:0] entries_kept_r;
-  logic          [   NUM_TENANTS-1:0] entries_at_max_r;
-  logic                               shared_full_r;
-  logic          [   NUM_TENANTS-1:0] entry_limit;
-  logic          [ ENTRY_COUNT_W-1:0] tenant_entries_nxt  [NUM_TENANTS];
-  logic          [ ENTRY_COUNT_W-1:0] shared_entries_nxt;
-  logic          [   NUM_TENANTS-1:0] entries_kept_nxt;
-  logic          [   NUM_TENANTS-1:0] entries_at_max_nxt;
-  logic                               shared_full_nxt;
-  logic          [   NUM_TENANTS-1:0] entries_over_kept;
-  logic          [   NUM_TENANTS-1:0] share_on_take;
-  logic          [   NUM_TENANTS-1:0] take_hit;
-  logic          [   NUM_TENANTS-1:0] retire_hit;
-  logic                               take_shared;
-  logic                               retire_shared;
-  logic          [ ENTRY_COUNT_W-1:0] shared_stay;
-  logic          [ ENTRY_COUNT_W-1:0] shared_up;
+  logic          [ENTRY_COUNT_W-1:0] tenant_entries_r   [NUM_TENANTS];
+  logic          [ENTRY_COUNT_W-1:0] shared_entries_r;
+  logic          [  NUM_TENANTS-1:0] entries_kept_r;
+  logic          [  NUM_TENANTS-1:0] entries_at_max_r;
+  logic                              shared_full_r;
+  logic          [  NUM_TENANTS-1:0] entry_limit;
+  logic          [ENTRY_COUNT_W-1:0] tenant_entries_nxt [NUM_TENANTS];
+  logic          [ENTRY_COUNT_W-1:0] shared_entries_nxt;
+  logic          [  NUM_TENANTS-1:0] entries_kept_nxt;
+  logic          [  NUM_TENANTS-1:0] entries_at_max_nxt;
+  logic                              shared_full_nxt;
+  logic          [  NUM_TENANTS-1:0] entries_over_kept;
+  logic          [  NUM_TENANTS-1:0] share_on_take;
+  logic          [  NUM_TENANTS-1:0] take_hit;
+  logic          [  NUM_TENANTS-1:0] retire_hit;
+  logic                              take_shared;
+  logic                              retire_shared;
+  logic          [ENTRY_COUNT_W-1:0] shared_stay;
+  logic          [ENTRY_COUNT_W-1:0] shared_up;
 
   // writing records outside the destination mapper
-  logic          [      FLIGHT_W-1:0] flight_r;
-  logic                               flight_room;
+  logic          [     FLIGHT_W-1:0] flight_r;
+  logic                              flight_room;
 
-  // tenant stage
-  logic          [   NUM_TENANTS-1:0] tenant_open;
-  logic          [   NUM_TENANTS-1:0] tenant_req;
-  logic          [   NUM_TENANTS-1:0] unused_tenant_grant;
-  logic          [TENANT_INDEX_W-1:0] tenant_index;
-  logic                               tenant_any;
-  logic                               tenant_load;
-  logic                               refill;
-  logic                               chosen_valid_r;
-  tenant_t                            chosen_tenant_r;
-  logic          [    MAX_QUEUES-1:0] chosen_upper_r;
+  // group stage, the oldest young head of each group of queues
+  logic          [   MAX_QUEUES-1:0] young_open;
+  logic          [       GROUPS-1:0] group_valid_r;
+  logic          [QUEUE_INDEX_W-1:0] group_queue_r      [     GROUPS];
+  stamp_t                            group_stamp_r      [     GROUPS];
 
   // queue stage
-  logic          [    MAX_QUEUES-1:0] queue_limited;
-  logic          [    MAX_QUEUES-1:0] nowrite_open;
-  logic          [    MAX_QUEUES-1:0] nowrite_mask_r;
-  logic          [    MAX_QUEUES-1:0] nowrite_grant;
-  logic          [ QUEUE_INDEX_W-1:0] nowrite_index;
-  logic                               nowrite_any;
-  logic          [    MAX_QUEUES-1:0] chosen_req;
-  logic          [    MAX_QUEUES-1:0] write_first;
-  logic          [ QUEUE_INDEX_W-1:0] write_index;
-  logic                               write_any;
-  logic                               queue_load;
-  logic                               queue_write;
-  logic                               queue_take;
-  tenant_t                            take_tenant;
-  logic                               pick_valid_r;
-  logic                               pick_write_r;
-  queue_t                             pick_queue_r;
-  tenant_t                            pick_tenant_r;
+  logic          [   MAX_QUEUES-1:0] queue_limited;
+  logic          [   MAX_QUEUES-1:0] nowrite_open;
+  logic          [   MAX_QUEUES-1:0] nowrite_mask_r;
+  logic          [   MAX_QUEUES-1:0] nowrite_grant;
+  logic          [QUEUE_INDEX_W-1:0] nowrite_index;
+  logic                              nowrite_any;
+  logic          [   MAX_QUEUES-1:0] old_open;
+  logic          [   MAX_QUEUES-1:0] old_mask_r;
+  logic          [   MAX_QUEUES-1:0] old_grant;
+  logic                              old_any;
+  logic          [       GROUPS-1:0] group_open;
+  logic          [       GROUPS-1:0] group_grant;
+  logic          [   MAX_QUEUES-1:0] young_grant;
+  logic          [   MAX_QUEUES-1:0] write_first;
+  logic          [QUEUE_INDEX_W-1:0] write_index;
+  logic                              write_any;
+  logic                              queue_load;
+  logic                              queue_write;
+  logic                              queue_take;
+  tenant_t                           take_tenant;
+  logic                              pick_valid_r;
+  logic                              pick_write_r;
+  queue_t                            pick_queue_r;
+  tenant_t                           pick_tenant_r;
 
   // update stage
-  logic                               pick;
-  record_index_t                      pick_head;
-  logic                               pick_single;
-  record_index_t                      pick_next;
-  logic                               read_valid_r;
-  pipe_t                              read_pipe_r;
-  logic                               held_write_r;
+  logic                              pick;
+  record_index_t                     pick_head;
+  logic                              pick_single;
+  record_index_t                     pick_next;
+  logic                              read_valid_r;
+  pipe_t                             read_pipe_r;
+  logic                              held_write_r;
 
   // first set bit inside a mask, else the first set bit
   function automatic logic [MAX_QUEUES-1:0] first_from(input logic [MAX_QUEUES-1:0] value,
@@ -170,6 +170,30 @@ module vb_dma_wr_take
       index = index | (onehot[q] ? QUEUE_INDEX_W'(q) : '0);
     end
     return index;
+  endfunction
+
+  // The oldest of eight stamps, first index on a tie. Every pair is compared
+  // once, so the search is one subtract deep. Stamps of young heads are less
+  // than half the stamp range apart, so the order is total among them.
+  function automatic logic [GROUP_SIZE-1:0] oldest_of(input logic [GROUP_SIZE-1:0] valid,
+                                                      input stamp_t stamps[GROUP_SIZE]);
+    logic   [GROUP_SIZE-1:0] ahead      [GROUP_SIZE];
+    logic   [GROUP_SIZE-1:0] wins;
+    stamp_t                  difference;
+    for (int i = 0; i < GROUP_SIZE; i++) begin
+      ahead[i] = '1;
+    end
+    for (int i = 0; i < GROUP_SIZE; i++) begin
+      for (int j = i + 1; j < GROUP_SIZE; j++) begin
+        difference  = stamps[j] - stamps[i];
+        ahead[i][j] = !valid[j] || !difference[TAKE_STAMP_W-1];
+        ahead[j][i] = !valid[i] || difference[TAKE_STAMP_W-1];
+      end
+    end
+    for (int i = 0; i < GROUP_SIZE; i++) begin
+      wins[i] = valid[i] && (ahead[i] == '1);
+    end
+    return wins;
   endfunction
 
   // queues above a one-hot queue
@@ -219,14 +243,50 @@ module vb_dma_wr_take
       end
     end
 
+    // The first record of a queue with nothing listed, requested or in the
+    // take is express and counts as old at once, so a queue that was idle
+    // waits for no backlog of other queues' records.
+    assign append_express[p] = !list_valid_r[i_out_done[p].queue] &&
+        !request_r[i_out_done[p].queue] && !claimed_r[i_out_done[p].queue];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        for (int o = 0; o < OUT_SLOTS; o++) begin
+          record_age_r[p][o] <= '0;
+        end
+      end else begin
+        for (int o = 0; o < OUT_SLOTS; o++) begin
+          if (i_out_done_valid[p] && (i_out_done[p].slot == out_t'(o))) begin
+            record_age_r[p][o] <= append_express[p] ? AGE_OLD : '0;
+          end else if (age_step && (record_age_r[p][o] != AGE_OLD)) begin
+            record_age_r[p][o] <= record_age_r[p][o] + 1'b1;
+          end
+        end
+      end
+    end
+
     always_ff @(posedge i_clk) begin
       if (i_out_done_valid[p]) begin
-        record_bytes_r[p][i_out_done[p].slot] <= i_out_done[p].bytes;
+        record_stamp_r[p][i_out_done[p].slot] <= stamp_r;
       end
       // the tail of a listed queue is on the appending pipe
       if (i_out_done_valid[p] && list_keep[i_out_done[p].queue]) begin
         record_next_r[p][tail_r[i_out_done[p].queue].slot] <= append_index[p];
       end
+    end
+  end
+
+  // Handover stamps. Records handed over in one cycle share a stamp. Every
+  // 2^TAKE_AGE_SHIFT steps all records age, and a record that has aged twice
+  // is old, so the stamps of young records are less than half the range apart.
+  assign stamp_step = i_out_done_valid != '0;
+  assign age_step   = stamp_step && (stamp_r[TAKE_AGE_SHIFT-1:0] == '1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stamp_r <= '0;
+    end else if (stamp_step) begin
+      stamp_r <= stamp_r + 1'b1;
     end
   end
 
@@ -261,7 +321,8 @@ module vb_dma_wr_take
     end
 
     assign head_nowrite = head_nowrite_r[q] || ((queue_member[q] & i_treset_active) != '0);
-    assign queue_limited[q] = (queue_member[q] & entry_limit) != '0;
+    assign queue_limited[q] = (queue_member[q] & (entry_limit | i_tenant_full)) != '0;
+    assign head_old[q] = head_age_r[q] == AGE_OLD;
     assign nowrite_req[q] = list_valid_r[q] && head_nowrite && !claimed_r[q];
     assign write_req[q] = list_valid_r[q] && !head_nowrite && !claimed_r[q] && !request_r[q] &&
         i_dst_queue_ready[q];
@@ -270,34 +331,16 @@ module vb_dma_wr_take
   // per-tenant views of the queues, one OR tree per tenant
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_tenant
     logic [MAX_QUEUES-1:0] member;
-    logic [ NUM_PIPES-1:0] appends;
 
     for (genvar q = 0; q < MAX_QUEUES; q++) begin : g_member
       assign member[q] = queue_member[q][t];
     end
-    for (genvar p = 0; p < NUM_PIPES; p++) begin : g_appends
-      assign appends[p] = i_out_done_valid[p] && (i_out_done[p].tenant == tenant_t'(t));
-    end
-
-    assign tenant_active[t] = (list_valid_r & member) != '0;
-    assign tenant_ready[t] = (write_req & member) != '0;
-    assign tenant_append[t] = appends != '0;
 
     // The tenant of the queue stage's take is found from the grant rather
     // than from its index, to keep the queue tenant mux off the limit path.
-    assign take_hit[t] = queue_load && (((nowrite_grant & member) != '0) ||
-        (queue_write && (chosen_tenant_r == tenant_t'(t))));
+    assign take_hit[t] = queue_load && ((((nowrite_grant | (queue_write ? write_first : '0)) &
+        member) != '0));
     assign retire_hit[t] = i_retire_valid && (i_retire_tenant == tenant_t'(t));
-  end
-
-  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_credit
-    logic [WEIGHT_W-1:0] weight;
-
-    assign weight = (i_tenant_cfg[t].weight == '0) ? WEIGHT_W'(1) : i_tenant_cfg[t].weight;
-    assign quantum[t] = deficit_t'({weight, QUANTUM_SHIFT'(0)});
-    assign tenant_credit[t] = deficit_r[t] > deficit_t'(0);
-    assign tenant_busy[t] = (chosen_valid_r && (chosen_tenant_r == tenant_t'(t))) ||
-        (pick_valid_r && pick_write_r && (pick_tenant_r == tenant_t'(t)));
   end
 
   // Ready masks are a cycle behind the lists. A queue that changed in that
@@ -306,48 +349,42 @@ module vb_dma_wr_take
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       nowrite_req_r <= '0;
-      write_req_r <= '0;
-      tenant_ready_r <= '0;
+      write_req_r   <= '0;
     end else begin
       nowrite_req_r <= nowrite_req;
-      write_req_r <= write_req;
-      tenant_ready_r <= tenant_ready;
+      write_req_r   <= write_req;
     end
   end
 
-  // Tenant stage, deficit round robin over the tenants with a ready queue. A
-  // tenant on its way to the update stage is left out, so a charge is never
-  // made against a deficit that an earlier take has not yet lowered.
-  assign tenant_open = tenant_ready_r & ~i_tenant_full & ~entry_limit;
-  assign tenant_req  = tenant_open & tenant_credit & ~tenant_busy;
+  // Group stage, the oldest young head of each group of eight queues. A queue
+  // taken in the meantime is checked again in the queue stage.
+  assign young_open = write_req_r & ~claimed_r & ~queue_limited & ~head_old;
 
-  vb_rr_arb #(
-      .N(NUM_TENANTS)
-  ) u_tenant_arb (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_req        (tenant_req),
-      .i_advance    (tenant_load),
-      .o_grant      (unused_tenant_grant),
-      .o_grant_index(tenant_index),
-      .o_valid      (tenant_any)
-  );
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    stamp_t                     stamps   [GROUP_SIZE];
+    logic   [   GROUP_SIZE-1:0] wins;
+    logic   [   GROUP_SIZE-1:0] first;
+    logic   [GROUP_INDEX_W-1:0] position;
 
-  assign tenant_load = !chosen_valid_r || (queue_load && !nowrite_any && flight_room);
-  assign refill = !tenant_any && (tenant_open != '0) && (tenant_busy == '0) && i_rst_n;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      chosen_valid_r <= 1'b0;
-    end else if (tenant_load) begin
-      chosen_valid_r <= tenant_any;
+    for (genvar i = 0; i < GROUP_SIZE; i++) begin : g_stamp
+      assign stamps[i] = head_stamp_r[g*GROUP_SIZE+i];
     end
-  end
 
-  always_ff @(posedge i_clk) begin
-    if (tenant_load && tenant_any) begin
-      chosen_tenant_r <= tenant_t'(tenant_index);
-      chosen_upper_r  <= upper_mask(queue_pointer_r[tenant_index]);
+    assign wins = oldest_of(young_open[g*GROUP_SIZE+:GROUP_SIZE], stamps);
+    assign first = wins & ~(wins - 1'b1);
+    assign position = GROUP_INDEX_W'(index_of(MAX_QUEUES'(first)));
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        group_valid_r[g] <= 1'b0;
+      end else begin
+        group_valid_r[g] <= wins != '0;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      group_queue_r[g] <= QUEUE_INDEX_W'(g * GROUP_SIZE) + QUEUE_INDEX_W'(position);
+      group_stamp_r[g] <= stamps[position];
     end
   end
 
@@ -367,21 +404,51 @@ module vb_dma_wr_take
     end
   end
 
-  // The chosen tenant may have lost its ready queue since its mask was taken,
-  // and is then dropped for this round.
-  for (genvar q = 0; q < MAX_QUEUES; q++) begin : g_chosen_req
-    assign nowrite_open[q] = nowrite_req_r[q] && !claimed_r[q] && !queue_limited[q] && i_rst_n;
-    assign chosen_req[q] = write_req_r[q] && !claimed_r[q] && (queue_tenant_r[q] == chosen_tenant_r);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      old_mask_r <= '0;
+    end else if (queue_load && !nowrite_any && write_any && old_any) begin
+      old_mask_r <= above(old_grant);
+    end
   end
 
-  assign write_first = first_from(chosen_req, chosen_upper_r);
+  for (genvar q = 0; q < MAX_QUEUES; q++) begin : g_open
+    assign nowrite_open[q] = nowrite_req_r[q] && !claimed_r[q] &&
+        !((queue_member[q] & entry_limit) != '0) && i_rst_n;
+    assign old_open[q] = write_req_r[q] && !claimed_r[q] && !queue_limited[q] && head_old[q] &&
+        i_rst_n;
+  end
+
+  // Old heads go first, round robin, then the oldest young head. A group's
+  // winner that was taken or limited since the group stage drops out.
+  assign old_grant = first_from(old_open, old_mask_r);
+  assign old_any   = old_open != '0;
+
+  always_comb begin
+    stamp_t stamps[GROUP_SIZE];
+    logic [GROUP_SIZE-1:0] wins;
+    for (int g = 0; g < GROUPS; g++) begin
+      group_open[g] = group_valid_r[g] && write_req_r[group_queue_r[g]] &&
+          !claimed_r[group_queue_r[g]] && !queue_limited[group_queue_r[g]];
+      stamps[g] = group_stamp_r[g];
+    end
+    wins = oldest_of(group_open, stamps);
+    group_grant = wins & ~(wins - 1'b1);
+    young_grant = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      if (group_grant[g]) begin
+        young_grant[group_queue_r[g]] = 1'b1;
+      end
+    end
+  end
+
+  assign write_first = old_any ? old_grant : young_grant;
   assign write_index = index_of(write_first);
-  assign write_any   = chosen_valid_r && !entry_limit[chosen_tenant_r] && (chosen_req != '0) &&
-      flight_room;
-  assign queue_load = !pick_valid_r || pick;
+  assign write_any   = (write_first != '0) && flight_room;
+  assign queue_load  = !pick_valid_r || pick;
   assign queue_write = !nowrite_any && write_any;
-  assign queue_take = queue_load && (nowrite_any || write_any);
-  assign take_tenant = nowrite_any ? queue_tenant_r[nowrite_index] : chosen_tenant_r;
+  assign queue_take  = queue_load && (nowrite_any || write_any);
+  assign take_tenant = queue_tenant_r[nowrite_any?nowrite_index : write_index];
 
   // the update stage's queue is also held one-hot, for the masks
   always_ff @(posedge i_clk) begin
@@ -458,8 +525,7 @@ module vb_dma_wr_take
   // Writing records are counted from the take until the mapper accepts their
   // request, and again from their first segment until the segment that ends
   // them. A request inside the mapper, parked or not, is not counted, so a
-  // slow table read never holds the budget. A chosen tenant blocked by the
-  // budget keeps its turn.
+  // slow table read never holds the budget.
   assign flight_room = 32'(flight_r) < WRITE_FLIGHT_MAX;
 
   always_ff @(posedge i_clk) begin
@@ -482,28 +548,6 @@ module vb_dma_wr_take
   assign pick_single = pick_head == tail_r[pick_queue_r];
   assign pick_next = record_next_r[pick_head.pipe][pick_head.slot];
 
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int t = 0; t < NUM_TENANTS; t++) begin
-        deficit_r[t] <= '0;
-        queue_pointer_r[t] <= '0;
-      end
-    end else begin
-      for (int t = 0; t < NUM_TENANTS; t++) begin
-        if (tenant_append[t] && !tenant_active[t]) begin
-          deficit_r[t] <= quantum[t];
-        end else if (pick && pick_write_r && (pick_tenant_r == tenant_t'(t))) begin
-          deficit_r[t] <= deficit_r[t] - deficit_t'(head_bytes_r[pick_queue_r]);
-        end else if (refill && (tenant_open[t] || (tenant_active[t] && !tenant_credit[t]))) begin
-          deficit_r[t] <= deficit_r[t] + quantum[t];
-        end
-      end
-      if (queue_load && queue_write) begin
-        queue_pointer_r[chosen_tenant_r] <= write_index + 1'b1;
-      end
-    end
-  end
 
   // a queue keeps one destination request from its take until it ends
   always_ff @(posedge i_clk) begin
@@ -547,7 +591,7 @@ module vb_dma_wr_take
     if (pick && !pick_single) begin
       head_r[pick_queue_r] <= pick_next;
       head_nowrite_r[pick_queue_r] <= record_nowrite_r[pick_next.pipe][pick_next.slot];
-      head_bytes_r[pick_queue_r] <= record_bytes_r[pick_next.pipe][pick_next.slot];
+      head_stamp_r[pick_queue_r] <= record_stamp_r[pick_next.pipe][pick_next.slot];
     end
     for (int p = 0; p < NUM_PIPES; p++) begin
       if (i_out_done_valid[p]) begin
@@ -556,7 +600,33 @@ module vb_dma_wr_take
         if (!list_keep[i_out_done[p].queue]) begin
           head_r[i_out_done[p].queue] <= append_index[p];
           head_nowrite_r[i_out_done[p].queue] <= append_nowrite[p];
-          head_bytes_r[i_out_done[p].queue] <= i_out_done[p].bytes;
+          head_stamp_r[i_out_done[p].queue] <= stamp_r;
+        end
+      end
+    end
+  end
+
+  // The head's age follows its record, including the step of this cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int q = 0; q < MAX_QUEUES; q++) begin
+        head_age_r[q] <= '0;
+      end
+    end else begin
+      for (int q = 0; q < MAX_QUEUES; q++) begin
+        if (age_step && (head_age_r[q] != AGE_OLD)) begin
+          head_age_r[q] <= head_age_r[q] + 1'b1;
+        end
+      end
+      if (pick && !pick_single) begin
+        head_age_r[pick_queue_r] <= (age_step &&
+            (record_age_r[pick_next.pipe][pick_next.slot] != AGE_OLD)) ?
+            record_age_r[pick_next.pipe][pick_next.slot] + 1'b1 :
+            record_age_r[pick_next.pipe][pick_next.slot];
+      end
+      for (int p = 0; p < NUM_PIPES; p++) begin
+        if (i_out_done_valid[p] && !list_keep[i_out_done[p].queue]) begin
+          head_age_r[i_out_done[p].queue] <= append_express[p] ? AGE_OLD : '0;
         end
       end
     end
@@ -573,11 +643,16 @@ module vb_dma_wr_take
   a_pick_write_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pick && pick_write_r |-> !request_r[pick_queue_r]);
-  a_deficit_floor :
+  a_head_age :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pick && pick_write_r |-> deficit_r[pick_tenant_r] > deficit_t'(0));
-  a_refill_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) refill |-> !pick || !pick_write_r);
+      pick_valid_r |-> head_age_r[pick_queue_r] == record_age_r[head_r[pick_queue_r].pipe][
+      head_r[pick_queue_r].slot]);
+  a_head_stamp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_valid_r |-> head_stamp_r[pick_queue_r] == record_stamp_r[head_r[pick_queue_r].pipe][
+      head_r[pick_queue_r].slot]);
+  a_write_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(write_first));
 
   for (genvar r = 0; r < TAKE_RELEASES; r++) begin : g_release_checks
     a_release_requested :
@@ -684,10 +759,6 @@ module vb_dma_wr_take
     a_retire_counted :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_retire_valid && (i_retire_tenant == tenant_t'(t)) |-> entries_past_r[t] != 0);
-    a_deficit_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        deficit_r[t] >= -deficit_t'(OUT_BYTES - 1) &&
-        deficit_r[t] <= deficit_t'(32'(1 << (WEIGHT_W + QUANTUM_SHIFT)) - 256));
   end
 `endif
 

@@ -269,6 +269,8 @@ class Generator:
             p.emit("bp", *memory["backpressure"])
         if "interleave" in memory:
             p.emit("interleave", memory["interleave"])
+        if "order" in memory:
+            p.emit("order", memory["order"])
         for entry in memory.get("range", []):
             p.emit("lat_range", f"{entry['low']:x}", f"{entry['high']:x}", *entry["latency"])
         self.setup()

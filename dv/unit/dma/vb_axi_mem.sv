@@ -267,6 +267,10 @@ module vb_axi_mem
         end
         wt.resp  = write_response(wt.addr);
         wt.ready = mem_cycle + latency();
+        if (slow_tenant_b != 0 && wt.addr >= addr_t'(WRITE_SLOW_BASE) &&
+            wt.addr < addr_t'(WRITE_SLOW_BASE + WRITE_REGION_SIZE)) begin
+          wt.ready = mem_cycle + slow_tenant_b;
+        end
         if (slow_first_b != 0 && !slow_used) begin
           slow_used = 1;
           wt.ready  = mem_cycle + slow_first_b;

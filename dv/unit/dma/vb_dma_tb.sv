@@ -539,6 +539,22 @@ module vb_dma_tb;
         rgap_pct = 0;
         bgap_pct = 0;
       end
+      "slowt": begin
+        record_target = 2000;
+        record_open_max = 4;
+        out_wr_pct = 100;
+        dst_req_ready_pct = 100;
+        dst_seg_valid_pct = 100;
+        aligned_only = 1'b1;
+        latency_fixed = 100;
+        slow_tenant_b = 3000;
+        slow_tenant_pct = 15;
+        arready_pct = 100;
+        awready_pct = 100;
+        wready_pct = 100;
+        rgap_pct = 0;
+        bgap_pct = 0;
+      end
       "bw_write", "bw_write_short": begin
         record_target = 2000;
         record_open_max = 4;
@@ -790,6 +806,11 @@ module vb_dma_tb;
       $display("write ID %0d: %0d responses not logged", id, stray_b_expected[id]);
     end
     check_lists_full("end");
+    if (slow_tenant_b != 0) begin
+      $display("slow tenant: %0d payload writes outstanding at most, %0d late periods",
+               u_write.tenant_writes_max[0], u_write.late_seen);
+      check(u_write.late_seen != 0, "the slow tenant never had a late response");
+    end
     check(tenant_busy == '0, "a tenant is busy at the end");
     check(!m_awvalid && !m_wvalid && !m_arvalid, "bus not idle at the end");
     check(u_mem.protocol_errors == 0, "memory model found protocol errors");

@@ -14,6 +14,7 @@ package vb_dma_tb_pkg;
   localparam u64_t WRITE_BASE = 64'h0000_5678_0000_0000;
   localparam u64_t WRITE_SLVERR_BASE = 64'h0000_5679_0000_0000;
   localparam u64_t WRITE_DECERR_BASE = 64'h0000_567a_0000_0000;
+  localparam u64_t WRITE_SLOW_BASE = 64'h0000_567b_0000_0000;
   localparam u64_t WRITE_REGION_SIZE = 64'h0000_0001_0000_0000;
   localparam u64_t CTRL_WRITE_BASE = 64'h0000_9000_0000_0000;
 
@@ -24,6 +25,10 @@ package vb_dma_tb_pkg;
   int unsigned latency_beyond_pct = 10;
   int unsigned latency_fixed = 0;
   int unsigned slow_first_b = 0;
+  // B latency of every write of tenant 0, which the write agent places in the
+  // slow region, and the share of jobs given to tenant 0
+  int unsigned slow_tenant_b = 0;
+  int unsigned slow_tenant_pct = 0;
   bit slow_used = 0;
   bit two_queues = 0;
   int unsigned arready_pct = 100;

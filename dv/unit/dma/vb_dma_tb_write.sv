@@ -103,6 +103,8 @@ module vb_dma_tb_write
     status_e     status;
     bit          last;
     bit          aw_seen;
+    bit          w_done;
+    longint      w_done_cycle;
   endclass
 
   u64_t        rng;
@@ -120,10 +122,17 @@ module vb_dma_tb_write
   segment_item segment_by_line    [          u64_t];
   segment_item write_inflight     [DATA_WRITE_TAGS];
   int unsigned tenant_records     [    NUM_TENANTS];
-  u64_t        write_cursor       [              3];
+  u64_t        write_cursor       [              4];
+  // payload writes from AW to B per tenant, for the write ID limits
+  int unsigned tenant_writes      [    NUM_TENANTS];
+  int unsigned tenant_writes_max  [    NUM_TENANTS];
+  int unsigned late_level         [    NUM_TENANTS];
+  int unsigned late_seen;
+  segment_item aw_order           [              $];
   int unsigned records_made;
   longint      w_beats;
   int unsigned aw_ids             [              $];
+  longint      w_lasts            [              $];
   bit          w_burst_dirty      [              $];
   bit          w_dirty;
   longint      window_start_cycle;
@@ -177,12 +186,21 @@ module vb_dma_tb_write
     records_made = 0;
     w_beats = 0;
     aw_ids.delete();
+    w_lasts.delete();
     w_burst_dirty.delete();
     w_dirty = 1'b0;
     window_start_cycle = -1;
     write_cursor[0] = WRITE_BASE;
     write_cursor[1] = WRITE_SLVERR_BASE;
     write_cursor[2] = WRITE_DECERR_BASE;
+    write_cursor[3] = WRITE_SLOW_BASE;
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      tenant_writes[t] = 0;
+      tenant_writes_max[t] = 0;
+      late_level[t] = 0;
+    end
+    late_seen = 0;
+    aw_order.delete();
     o_out_claim = '0;
     o_out_wr_valid = '0;
     o_out_done_valid = '0;
@@ -209,6 +227,7 @@ module vb_dma_tb_write
     // a queue stays on one pipe and with one tenant, as the scheduler binds it
     j.queue = pick(64 / NUM_PIPES) * NUM_PIPES + pipe;
     if (two_queues) j.queue = (pipe == 0) ? 0 : 3;
+    if (chance(slow_tenant_pct)) j.queue = pipe;
     j.tenant = (j.queue / NUM_PIPES) % NUM_TENANTS;
     j.records_total = 1 + pick(6);
     j.records_made = 0;
@@ -400,6 +419,8 @@ module vb_dma_tb_write
       region = 0;
       if (write_errors && chance(6)) begin
         region = 1 + pick(2);
+      end else if (slow_tenant_b != 0 && r.job.tenant == 0) begin
+        region = 3;
       end
       s.addr   = place_segment(write_cursor[region], s.len);
       s.offset = offset;
@@ -592,7 +613,18 @@ module vb_dma_tb_write
               "write of %0d beats for %0d bytes at lane %0d", i_awlen + 1, s.len, s.addr[4:0]));
         s.aw_seen = 1'b1;
         write_inflight[tag] = s;
+        check_write_limits(s.record.job.tenant);
+        tenant_writes[s.record.job.tenant]++;
+        if (tenant_writes[s.record.job.tenant] > tenant_writes_max[s.record.job.tenant]) begin
+          tenant_writes_max[s.record.job.tenant] = tenant_writes[s.record.job.tenant];
+        end
       end
+    end
+    if (i_awvalid && i_awready) begin
+      aw_order.push_back(
+          (i_awid[AXI_ID_W-1:WRITE_TAG_W] == '0 &&
+                          write_inflight[WRITE_TAG_W'(i_awid)] != null) ?
+                         write_inflight[WRITE_TAG_W'(i_awid)] : null);
     end
     // data bursts carry zeros in lanes without a strobe
     if (i_awvalid && i_awready) begin
@@ -608,6 +640,7 @@ module vb_dma_tb_write
       if (i_wlast) begin
         w_burst_dirty.push_back(w_dirty);
         w_dirty = 1'b0;
+        w_lasts.push_back(cycle);
       end
     end
     while (aw_ids.size() != 0 && w_burst_dirty.size() != 0) begin
@@ -616,10 +649,19 @@ module vb_dma_tb_write
       void'(aw_ids.pop_front());
       void'(w_burst_dirty.pop_front());
     end
+    while (aw_order.size() != 0 && w_lasts.size() != 0) begin
+      if (aw_order[0] != null) begin
+        aw_order[0].w_done = 1'b1;
+        aw_order[0].w_done_cycle = w_lasts[0];
+      end
+      void'(aw_order.pop_front());
+      void'(w_lasts.pop_front());
+    end
     tag = WRITE_TAG_W'(i_bid);
     if (i_bvalid && i_bready && i_bid[AXI_ID_W-1:WRITE_TAG_W] == '0 && write_inflight[tag] != null) begin
       s = write_inflight[tag];
       write_inflight[tag] = null;
+      tenant_writes[s.record.job.tenant]--;
       r = s.record;
       r.bursts_open--;
       if (i_bresp[1]) begin
@@ -628,6 +670,43 @@ module vb_dma_tb_write
         end
         r.job.failures.push_back(write_status(i_bresp));
       end
+    end
+  endfunction
+
+  // A tenant holds at most TENANT_WRITE_TAGS payload write IDs. A tenant with
+  // a write unanswered LATE_CYCLES after its last W beat stops taking records
+  // at STALLED_WRITE_TAGS, or at what it held when it became late. Records
+  // taken before the limit may still add WRITE_LIMIT_SLACK bursts.
+  localparam int unsigned TENANT_WRITE_IDS = 48;
+  localparam int unsigned STALLED_WRITE_IDS = 16;
+  localparam int unsigned WRITE_LIMIT_SLACK = 8;
+  localparam longint LATE_CYCLES = 448 + 16;
+
+  function automatic void check_write_limits(input int unsigned tenant);
+    bit late;
+    late = 1'b0;
+    foreach (write_inflight[k]) begin
+      if (write_inflight[k] != null && write_inflight[k].record.job.tenant == tenant &&
+          write_inflight[k].w_done && cycle >= write_inflight[k].w_done_cycle + LATE_CYCLES) begin
+        late = 1'b1;
+      end
+    end
+    check(tenant_writes[tenant] < TENANT_WRITE_IDS + WRITE_LIMIT_SLACK, $sformatf(
+          "tenant %0d has %0d payload writes outstanding", tenant, tenant_writes[tenant]));
+    if (!late) begin
+      late_level[tenant] = 0;
+    end else begin
+      if (late_level[tenant] == 0) begin
+        late_level[tenant] = (tenant_writes[tenant] > STALLED_WRITE_IDS) ?
+            tenant_writes[tenant] : STALLED_WRITE_IDS;
+        late_seen++;
+      end
+      check(tenant_writes[tenant] < late_level[tenant] + WRITE_LIMIT_SLACK, $sformatf(
+            "tenant %0d with a late response has %0d payload writes outstanding, limit %0d",
+            tenant,
+            tenant_writes[tenant],
+            late_level[tenant]
+            ));
     end
   endfunction
 
@@ -707,11 +786,13 @@ module vb_dma_tb_write
   endfunction
 
   // unexpected write responses on IDs no write uses
+  // Any payload write ID may be outstanding when a stray response arrives, so
+  // strays use the IDs above the control write tags, which are never issued.
   function automatic void drive_strays();
     if (stray_made >= stray_target || !chance(1)) begin
       return;
     end
-    expect_stray(1'b0, chance(50) ? 32 + pick(32) : 72 + pick(56));
+    expect_stray(1'b0, 72 + pick(56));
   endfunction
 
   // Inputs toggle at random in reset, where the data mover must take nothing.
