@@ -559,6 +559,56 @@ per cycle return in one memory latency of 267 cycles, and the memory picks the
 next ready read at random, so how long a read waits depends on the random
 stream. Other seeds have not been run on the current RTL.
 
+Pool account
+~~~~~~~~~~~~
+
+Every top-level test binds ``tb_pool_account`` into ``tb_top``. It reads the
+units' own counters and ready signals through hierarchical references, adds
+no port or hook to the RTL, and prints one ``POOL`` line per pool and tenant
+at the end of the run. Each line gives the tenant's mean occupancy of the
+pool, the cycles in which the tenant had work waiting for the pool, the
+cycles in which that work was refused because the pool was empty, and the
+cycles in which it was refused by the tenant's own cap. A fairness program is
+counted from its first tracked payload beat until the first tenant has read
+its last source byte, and any other program over its whole run. At the grant
+a tenant counts as refused only in a cycle in which none of its offering
+queues could be granted. Two further lines are not pools: the cycles in which
+a backlogged tenant had no offer, and the cycles in which it could have been
+granted and another client was.
+
+The table below is the account of ``make test TESTS=tb_measure_fair_s1``
+(16-byte jobs of tenant 0 at weight 1 beside 4 KiB jobs at weights 2, 4 and
+8) on the tree before the data mover's pool rework, over 25,339 cycles. Each
+cell gives the mean occupancy and the cycles refused by the pool, and then
+the cycles refused by the cap where there were any.
+
+===================================  ===============  ============  =============  =============
+Pool                                 Tenant 0         Tenant 1      Tenant 2       Tenant 3
+===================================  ===============  ============  =============  =============
+Job entries                          122.1 / 1,792    18.9 / 0      14.0 / 0       13.3 / 0
+Descriptor reads                     8.1 / 0 / 6,190  0.0 / 0       0.5 / 0        0.6 / 0
+Payload read tags                    23.3 / 16,353    7.2 / 15,781  14.6 / 17,452  16.8 / 20,208
+Landing slots                        31.4 / 217       9.2 / 273     22.7 / 319     27.2 / 2
+Cache pins                           33.5 / 0         9.8 / 0       24.0 / 0       28.7 / 0
+Offer (backlogged, none)             0.0 / 4,163      0.0 / 265     0.0 / 879      0.0 / 941
+Grant order (could go, not granted)  0.0 / 4,098      0.0 / 8,651   0.0 / 5,366    0.0 / 2,707
+Pipeline slots                       2.3 / 440        11.1 / 7,424  22.2 / 3,173   25.9 / 2,894
+Output slots                         10.1 / 0         1.9 / 0       3.9 / 0        4.5 / 0
+Write records                        17.5 / 0         5.4 / 0       10.8 / 0       12.7 / 0
+Write flight budget                  0.0 / 4,151      0.0 / 1,246   0.0 / 2,941    0.0 / 3,153
+Data write tags                      16.5 / 0 / 89    5.1 / 0       10.2 / 0       12.0 / 0
+Completion write tags                5.2 / 0          0.3 / 0       0.6 / 0        0.7 / 0
+===================================  ===============  ============  =============  =============
+
+
+The payload read tags refuse the 16-byte tenant most. It offered a chunk in
+20,611 cycles and found no read tag on its queue's pipe in 16,353 of them,
+holding 23.3 tags against the 34 its share needs, while the 4 KiB tenants
+held 38.6. The scheduler skips a queue whose pipe has no free tag, so a tag
+freed in the next cycle goes to whichever eligible queue the round reaches,
+and the tenant's offers also went ungranted in 4,098 of the 4,188 cycles in
+which it could have been granted. The write side refused no tenant.
+
 Further isolation scenarios
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

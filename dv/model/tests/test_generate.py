@@ -18,6 +18,7 @@ ARITY = {
     "lat": 4,
     "bp": 5,
     "interleave": 1,
+    "order": 1,
     "err": 3,
     "allow": 2,
     "csr_w": 2,
@@ -399,6 +400,9 @@ def test_case_generates_a_wellformed_program(case):
         if name in ("track", "backlog"):
             int(args[-1])
             args = args[:-1]
+        if name == "order":
+            assert args[0] in ("oldest", "random")
+            continue
         for word in args:
             int(word, 16)
 
