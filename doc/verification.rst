@@ -609,6 +609,62 @@ freed in the next cycle goes to whichever eligible queue the round reaches,
 and the tenant's offers also went ungranted in 4,098 of the 4,188 cycles in
 which it could have been granted. The write side refused no tenant.
 
+The same run on the present tree (the take in handover order, the write tag
+limits of 48 and 16 and the payload read flight bound, with the memory order
+of the target measurements) counts 30,717 cycles:
+
+===================================  ===============  ============  ============  =============
+Pool                                 Tenant 0         Tenant 1      Tenant 2      Tenant 3
+===================================  ===============  ============  ============  =============
+Job entries                          124.8 / 2,856    19.5 / 0      13.4 / 0      11.8 / 0
+Descriptor reads                     6.5 / 0 / 2,683  0.0 / 0       0.3 / 0       0.8 / 0
+Payload read tags                    21.1 / 17,602    4.6 / 19,462  9.3 / 18,290  17.6 / 21,881
+Landing slots                        21.5 / 0         5.2 / 0       10.8 / 0      22.6 / 0
+Cache pins                           23.9 / 0         5.7 / 0       11.7 / 0      24.5 / 0
+Offer (backlogged, none)             0.0 / 7,004      0.0 / 552     0.0 / 1,736   0.0 / 2,274
+Grant order (could go, not granted)  0.0 / 4,791      0.0 / 9,973   0.0 / 9,617   0.0 / 4,811
+Pipeline slots                       2.5 / 705        8.5 / 8,316   17.1 / 3,002  32.5 / 3,090
+Output slots                         4.8 / 0          1.4 / 0       2.9 / 0       5.3 / 0
+Write records                        18.9 / 0         4.1 / 0       8.2 / 0       15.6 / 0
+Write flight budget                  0.0 / 2,290      0.0 / 305     0.0 / 859     0.0 / 1,338
+Data write tags                      17.9 / 0         3.9 / 0       7.9 / 0       14.8 / 0
+Completion write tags                5.8 / 0          0.2 / 0       0.5 / 0       0.9 / 0
+===================================  ===============  ============  ============  =============
+
+
+The read tags still refuse the 16-byte tenant most (17,602 of 23,148 cycles
+with an offer), and the measurement gives it 38.3 % less than its share while
+the other tenants are within 9.4 % (Measured targets). The account of
+``make test TESTS=tb_measure_fair_writes_s1`` (four tenants of 4 KiB jobs
+weighted 1, 2, 4 and 8, writes answered after 250 cycles with W stalled in
+30 % of the cycles) on the present tree counts 28,045 cycles:
+
+===================================  ============  =====================  ======================  =============
+Pool                                 Tenant 0      Tenant 1               Tenant 2                Tenant 3
+===================================  ============  =====================  ======================  =============
+Job entries                          12.3 / 0      15.9 / 0               25.6 / 0                43.0 / 0
+Descriptor reads                     0.0 / 0       0.1 / 0                0.1 / 0                 0.2 / 0 / 78
+Payload read tags                    1.2 / 3,924   2.4 / 3,930            3.4 / 3,922             3.2 / 2,951
+Landing slots                        3.0 / 17,441  48.0 / 18,262 / 3,743  44.0 / 20,531 / 11,929  19.3 / 21,648
+Cache pins                           3.5 / 0       48.9 / 0               45.0 / 0                20.1 / 0
+Offer (backlogged, none)             0.0 / 0       0.0 / 0                0.0 / 16                0.0 / 118
+Grant order (could go, not granted)  0.0 / 6,394   0.0 / 5,230            0.0 / 2,683             0.0 / 1,809
+Pipeline slots                       8.4 / 3,616   15.1 / 5,140           16.6 / 5,826            14.6 / 2,025
+Output slots                         2.1 / 16,842  8.0 / 38,874           50.7 / 40,027           24.5 / 19,764
+Write records                        4.6 / 0       7.9 / 0                8.3 / 0                 7.7 / 0
+Write flight budget                  0.0 / 3,066   0.0 / 10,866           0.0 / 23,826            0.0 / 23,377
+Data write tags                      4.1 / 0       7.1 / 0                7.4 / 0                 6.9 / 0
+Completion write tags                0.2 / 0       0.4 / 0                0.4 / 0                 0.4 / 0
+===================================  ============  =====================  ======================  =============
+
+
+With the writes the bottleneck the output slots and then the landing slots
+fill, and the landing slots refuse every tenant. They go to whichever queue
+the scheduler's round reaches when a slot frees, so the weight-8 tenant holds
+19.3 of the 128 while the tenants weighted 2 and 4 hold 48.0 and 44.0 and stop
+only at their CAP_BUF_BYTES. The take writes in handover order, so the
+written bytes follow these grants.
+
 Further isolation scenarios
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
