@@ -419,9 +419,9 @@ Findings
      - high
      - The first record of a queue with nothing listed, requested or in the
        take is express and counts as old, so it goes ahead of the young heads.
-     - The six isolation tests at seeds 1 to 8 (W not the bottleneck there).
-       No test has unaligned destinations with W as the bottleneck beside an
-       idle queue.
+     - The isolation tests at the seeds listed in the verification plan
+       (Isolation over seeds), where W is not the bottleneck. No test has
+       unaligned destinations with W as the bottleneck beside an idle queue.
    * - D2
      - The write tag limit acts only after a tenant is found stalled. A
        16-byte tenant holding 35 tags whose responses stop keeps taking half of

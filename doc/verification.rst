@@ -550,14 +550,37 @@ tb_measure_treset_s1           704 cycles, other tenants' output unchanged      
 tb_measure_xts16_s1            132.7 Gb/s                                                    yes
 =============================  ============================================================  ======
 
-tb_measure_isolation_ecb and tb_measure_isolation_gcm also run at seed 4,
-where the CTR job takes 1,711 cycles (missed, the ECB job 1,321) and the GCM
-job 1,418 cycles. The waits of a job's descriptor and payload reads set most
-of the spread between seeds. Up to 64 payload reads of 256 bytes and the
-descriptor reads are outstanding on the one R channel, more than its 32 bytes
-per cycle return in one memory latency of 267 cycles, and the memory picks the
-next ready read at random, so how long a read waits depends on the random
-stream. Other seeds have not been run on the current RTL.
+tb_measure_isolation_ecb and tb_measure_isolation_gcm also run at seed 4.
+The waits of a job's descriptor and payload reads set most of the spread
+between seeds. The engine keeps at most about 280 payload read beats in
+flight (Interface, AXI IDs), close to the 267 that the R channel returns in
+one latency, and the memory of the target measurements returns ready reads
+oldest first, so a new read waits behind few others. At seed 4 of
+tb_measure_isolation_ecb the ECB job takes 1,002 cycles and the CTR job 1,023
+(1,321 and 1,711 before the bound, with the random order). The other seeds
+are under Isolation over seeds.
+
+Isolation over seeds
+~~~~~~~~~~~~~~~~~~~~
+
+The isolation cases below ran on the ``tb_default`` binary of ``make test``
+with the programs that the generator writes for each seed (the programs of
+``make test TESTS=tb_measure_isolation_ecb_s4`` and the like), with the read
+flight bound and the oldest-first memory. Every figure meets 1,500 cycles. The
+other seeds of seeds 1 to 8 and the ``_cbc``, ``_gcm_cbc`` and ``_gcm_xts``
+cases have not been run on the present tree.
+
+============================  ====  ====================
+Test                          Seed  Cycles
+============================  ====  ====================
+tb_measure_isolation_ecb      1     ECB 976, CTR 979
+tb_measure_isolation_ecb      2     ECB 999, CTR 950
+tb_measure_isolation_ecb      3     ECB 968, CTR 1,009
+tb_measure_isolation_ecb      4     ECB 1,002, CTR 1,023
+tb_measure_isolation_gcm      4     1,069
+tb_measure_isolation_gcm_gcm  6     1,071
+============================  ====  ====================
+
 
 Pool account
 ~~~~~~~~~~~~
