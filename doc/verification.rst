@@ -577,10 +577,11 @@ tb_measure_isolation_ecb      1     ECB 976, CTR 979
 tb_measure_isolation_ecb      2     ECB 999, CTR 950
 tb_measure_isolation_ecb      3     ECB 968, CTR 1,009
 tb_measure_isolation_ecb      4     ECB 1,002, CTR 1,023
+tb_measure_isolation_ecb      5     ECB 1,005, CTR 970
+tb_measure_isolation_ecb      6     ECB 1,010, CTR 985
 tb_measure_isolation_gcm      4     1,069
 tb_measure_isolation_gcm_gcm  6     1,071
 ============================  ====  ====================
-
 
 Pool account
 ~~~~~~~~~~~~
