@@ -579,6 +579,10 @@ tb_measure_isolation_ecb      3     ECB 968, CTR 1,009
 tb_measure_isolation_ecb      4     ECB 1,002, CTR 1,023
 tb_measure_isolation_ecb      5     ECB 1,005, CTR 970
 tb_measure_isolation_ecb      6     ECB 1,010, CTR 985
+tb_measure_isolation_ecb      7     ECB 1,019, CTR 998
+tb_measure_isolation_ecb      8     ECB 997, CTR 1,004
+tb_measure_isolation_gcm      1     1,043
+tb_measure_isolation_gcm      2     1,032
 tb_measure_isolation_gcm      4     1,069
 tb_measure_isolation_gcm_gcm  6     1,071
 ============================  ====  ====================
