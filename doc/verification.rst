@@ -428,8 +428,9 @@ free which of the two outcomes a job fetched while the FREE is written meets,
 the test accepts either status. The rings of queue 0 move after every drop, so
 that a late completion is seen.
 
-``tb_key_stale_tweak_s1`` to ``tb_key_stale_tweak_s3`` are registered in
-``dv/tb/test.mk`` and pass in the CI run. The test cannot see whether a tweak
+``tb_key_stale_tweak`` is registered in ``dv/tb/test.mk`` at seeds 1 to 3.
+Seed 1 runs in ``make test`` and seeds 2 and 3 in ``make sweep``, and all
+three pass in the CI run. The test cannot see whether a tweak
 key read was outstanding at a drop. A copy of the program that expects a
 nonzero entry for one dropped job and one that expects KEY_ERROR for B fail,
 so those checks do compare.
@@ -840,7 +841,9 @@ tenant          ``reset_idle`` (new rings written at once)  ``reset_first`` (new
                                                             write), ``treset_key_first`` (FREE of the
                                                             tenant's slot at once, then the slot loaded for
                                                             another tenant), ``inline_treset`` (the input
-                                                            waits through the reset)
+                                                            waits through the reset), ``treset_stages``
+                                                            (work in every stage, new rings written at
+                                                            once)
 queue abort     ``reset_idle`` (new rings written at once)  ``reset_first`` (new rings written at once)
 ==============  ==========================================  ===============================================
 
@@ -851,6 +854,24 @@ reset, so no R or B beat of an earlier transaction can arrive. After a tenant
 reset the memory port keeps serving the other tenants, and ``reset_first``
 checks that a read of the reset tenant issued before the RESET write was
 still outstanding after it.
+
+``treset_stages`` (seeds 1 and 2) resets tenant 5 while its work is in every
+stage at once. Sixteen queues of eight tenants, two each, run four ECB, CBC,
+CTR or XTS jobs of 4 to 8 KiB, 30 % of them with a destination SGL, and
+tenant 5 has weight 8. Reads answer after 10 to 40 cycles, writes after 250
+cycles, and W is stalled in 30 % of the cycles, so payload writes are the
+bottleneck and finished chunks back up into the output slots, the landed
+chunks and the pipes behind them, with writes of the tenant outstanding. The
+RESET write comes 3,000 to 4,000 cycles after the doorbells and must read 0
+within 3,000 cycles. In the first cycle after the read that finds it done,
+SQ_BASE_LO of queue 5 is written, then the rest of the new rings of queues 5
+and 13 and their enables, and three new jobs run on each. Every other
+tenant's destinations and completions are compared with the model. The test
+cannot see which stages hold the tenant's work at the RESET write, only that
+the traffic is set up to keep them full. Seed 1 runs in ``make test`` and
+seed 2 in ``make sweep``. Both pass (``make test``),
+with resets of 442 and 348 cycles, and a copy of the seed 1 program with a
+limit of 300 cycles fails at its poll.
 
 ``treset_key_first`` expects the FREE written right after the reset to
 complete with OK within 1,000 cycles, because nothing of the tenant is left
@@ -1234,7 +1255,7 @@ Formal proofs
 The harnesses in ``dv/formal`` drive one unit, or the round-key cache with
 the SM4 pipe, from free inputs that keep only the rules of the unit's
 interfaces. Each states its property as immediate assertions and asserts the
-helper invariants of its proof in the same run, so the invariants are proved
+auxiliary invariants of its proof in the same run, so the invariants are proved
 as well. ``make formal`` runs every ``.sby`` file under ``dv/formal``, each
 under a time limit of 15 minutes (``FORMAL_TIMEOUT``), and prints every proof
 with its method and depth. The proofs run at once in ``JOBS`` slots, which
@@ -1472,8 +1493,8 @@ of every mode with mid-run events there.
   ``tb_key_free_s2``, ``tb_treset_stress_s2``, ``tb_treset_early_s2``,
   ``tb_abort_stress_s2``, ``tb_key_free_min_s2``, ``tb_tweak_window_s2``,
   ``tb_queue_disable_s2``, ``tb_queue_error_disable_s2``,
-  ``tb_reset_first_s2``, ``tb_inline_basic_s2``, ``tb_inline_errors_s2`` and
-  ``tb_inline_reset_s2`` are second seeds, which change only the random draws
+  ``tb_reset_first_s2``, ``tb_treset_stages_s2``, ``tb_inline_basic_s2``,
+  ``tb_inline_errors_s2`` and ``tb_inline_reset_s2`` are second seeds, which change only the random draws
   of the program, the testbench and its memory.
 * ``tb_key_stale_tweak_s2`` and ``tb_key_stale_tweak_s3`` are further seeds,
   which move the drop of the jobs against their tweak key reads.
