@@ -312,6 +312,18 @@ no interleaving.
   range. The test fails at ``end`` on any other byte.
 * A reset drops every transaction in flight and keeps the memory contents.
 
+The measurements of the specification's targets use one memory model, set by
+``order oldest`` (``order = "oldest"`` under ``[memory]`` in the case file).
+Reads and writes answer after a fixed 267 cycles (500 ns), unless the case
+names a slower range. Of the responses that are ready, the one that became
+ready first is returned, and of two that became ready in the same cycle the
+one whose request was taken first. A burst that has started is finished before
+another starts. There is no backpressure unless the case sets ``bp``, and a
+stall holds every response alike. A read therefore waits after its latency
+only for reads that were ready before it, so the model never starves a read.
+The random order of the other tests can pass over one ready read any number
+of times, which no latency bound survives.
+
 The memory fails the test on AxSIZE other than 5, a burst other than INCR,
 AxCACHE other than ``0011``, AxPROT other than ``000``, a burst that crosses a
 4 KiB boundary, an ID outside the AXI ID plan, a payload read ID that is
@@ -539,14 +551,148 @@ tb_measure_treset_s1           704 cycles, other tenants' output unchanged      
 tb_measure_xts16_s1            132.7 Gb/s                                                    yes
 =============================  ============================================================  ======
 
-tb_measure_isolation_ecb and tb_measure_isolation_gcm also run at seed 4,
-where the CTR job takes 1,711 cycles (missed, the ECB job 1,321) and the GCM
-job 1,418 cycles. The waits of a job's descriptor and payload reads set most
-of the spread between seeds. Up to 64 payload reads of 256 bytes and the
-descriptor reads are outstanding on the one R channel, more than its 32 bytes
-per cycle return in one memory latency of 267 cycles, and the memory picks the
-next ready read at random, so how long a read waits depends on the random
-stream. Other seeds have not been run on the current RTL.
+tb_measure_isolation_ecb and tb_measure_isolation_gcm also run at seed 4.
+The waits of a job's descriptor and payload reads set most of the spread
+between seeds. The engine keeps at most about 280 payload read beats in
+flight (Interface, AXI IDs), close to the 267 that the R channel returns in
+one latency, and the memory of the target measurements returns ready reads
+oldest first, so a new read waits behind few others. At seed 4 of
+tb_measure_isolation_ecb the ECB job takes 1,002 cycles and the CTR job 1,023
+(1,321 and 1,711 before the bound, with the random order). The other seeds
+are under Isolation over seeds.
+
+Isolation over seeds
+~~~~~~~~~~~~~~~~~~~~
+
+The isolation cases below ran on the ``tb_default`` binary of ``make test``
+with the programs that the generator writes for each seed (the programs of
+``make test TESTS=tb_measure_isolation_ecb_s4`` and the like), with the read
+flight bound and the oldest-first memory. Every figure meets 1,500 cycles. The
+other seeds of seeds 1 to 8 and the ``_cbc``, ``_gcm_cbc`` and ``_gcm_xts``
+cases have not been run on the present tree.
+
+============================  ====  ====================
+Test                          Seed  Cycles
+============================  ====  ====================
+tb_measure_isolation_ecb      1     ECB 976, CTR 979
+tb_measure_isolation_ecb      2     ECB 999, CTR 950
+tb_measure_isolation_ecb      3     ECB 968, CTR 1,009
+tb_measure_isolation_ecb      4     ECB 1,002, CTR 1,023
+tb_measure_isolation_ecb      5     ECB 1,005, CTR 970
+tb_measure_isolation_ecb      6     ECB 1,010, CTR 985
+tb_measure_isolation_ecb      7     ECB 1,019, CTR 998
+tb_measure_isolation_ecb      8     ECB 997, CTR 1,004
+tb_measure_isolation_gcm      1     1,043
+tb_measure_isolation_gcm      2     1,032
+tb_measure_isolation_gcm      4     1,069
+tb_measure_isolation_gcm_gcm  6     1,071
+============================  ====  ====================
+
+Pool account
+~~~~~~~~~~~~
+
+Every top-level test binds ``tb_pool_account`` into ``tb_top``. It reads the
+units' own counters and ready signals through hierarchical references, adds
+no port or hook to the RTL, and prints one ``POOL`` line per pool and tenant
+at the end of the run. Each line gives the tenant's mean occupancy of the
+pool, the cycles in which the tenant had work waiting for the pool, the
+cycles in which that work was refused because the pool was empty, and the
+cycles in which it was refused by the tenant's own cap. A fairness program is
+counted from its first tracked payload beat until the first tenant has read
+its last source byte, and any other program over its whole run. At the grant
+a tenant counts as refused only in a cycle in which none of its offering
+queues could be granted. Two further lines are not pools: the cycles in which
+a backlogged tenant had no offer, and the cycles in which it could have been
+granted and another client was.
+
+The table below is the account of ``make test TESTS=tb_measure_fair_s1``
+(16-byte jobs of tenant 0 at weight 1 beside 4 KiB jobs at weights 2, 4 and
+8) on the tree before the data mover's pool rework, over 25,339 cycles. Each
+cell gives the mean occupancy and the cycles refused by the pool, and then
+the cycles refused by the cap where there were any.
+
+===================================  ===============  ============  =============  =============
+Pool                                 Tenant 0         Tenant 1      Tenant 2       Tenant 3
+===================================  ===============  ============  =============  =============
+Job entries                          122.1 / 1,792    18.9 / 0      14.0 / 0       13.3 / 0
+Descriptor reads                     8.1 / 0 / 6,190  0.0 / 0       0.5 / 0        0.6 / 0
+Payload read tags                    23.3 / 16,353    7.2 / 15,781  14.6 / 17,452  16.8 / 20,208
+Landing slots                        31.4 / 217       9.2 / 273     22.7 / 319     27.2 / 2
+Cache pins                           33.5 / 0         9.8 / 0       24.0 / 0       28.7 / 0
+Offer (backlogged, none)             0.0 / 4,163      0.0 / 265     0.0 / 879      0.0 / 941
+Grant order (could go, not granted)  0.0 / 4,098      0.0 / 8,651   0.0 / 5,366    0.0 / 2,707
+Pipeline slots                       2.3 / 440        11.1 / 7,424  22.2 / 3,173   25.9 / 2,894
+Output slots                         10.1 / 0         1.9 / 0       3.9 / 0        4.5 / 0
+Write records                        17.5 / 0         5.4 / 0       10.8 / 0       12.7 / 0
+Write flight budget                  0.0 / 4,151      0.0 / 1,246   0.0 / 2,941    0.0 / 3,153
+Data write tags                      16.5 / 0 / 89    5.1 / 0       10.2 / 0       12.0 / 0
+Completion write tags                5.2 / 0          0.3 / 0       0.6 / 0        0.7 / 0
+===================================  ===============  ============  =============  =============
+
+
+The payload read tags refuse the 16-byte tenant most. It offered a chunk in
+20,611 cycles and found no read tag on its queue's pipe in 16,353 of them,
+holding 23.3 tags against the 34 its share needs, while the 4 KiB tenants
+held 38.6. The scheduler skips a queue whose pipe has no free tag, so a tag
+freed in the next cycle goes to whichever eligible queue the round reaches,
+and the tenant's offers also went ungranted in 4,098 of the 4,188 cycles in
+which it could have been granted. The write side refused no tenant.
+
+The same run on the present tree (the take in handover order, the write tag
+limits of 48 and 16 and the payload read flight bound, with the memory order
+of the target measurements) counts 30,717 cycles:
+
+===================================  ===============  ============  ============  =============
+Pool                                 Tenant 0         Tenant 1      Tenant 2      Tenant 3
+===================================  ===============  ============  ============  =============
+Job entries                          124.8 / 2,856    19.5 / 0      13.4 / 0      11.8 / 0
+Descriptor reads                     6.5 / 0 / 2,683  0.0 / 0       0.3 / 0       0.8 / 0
+Payload read tags                    21.1 / 17,602    4.6 / 19,462  9.3 / 18,290  17.6 / 21,881
+Landing slots                        21.5 / 0         5.2 / 0       10.8 / 0      22.6 / 0
+Cache pins                           23.9 / 0         5.7 / 0       11.7 / 0      24.5 / 0
+Offer (backlogged, none)             0.0 / 7,004      0.0 / 552     0.0 / 1,736   0.0 / 2,274
+Grant order (could go, not granted)  0.0 / 4,791      0.0 / 9,973   0.0 / 9,617   0.0 / 4,811
+Pipeline slots                       2.5 / 705        8.5 / 8,316   17.1 / 3,002  32.5 / 3,090
+Output slots                         4.8 / 0          1.4 / 0       2.9 / 0       5.3 / 0
+Write records                        18.9 / 0         4.1 / 0       8.2 / 0       15.6 / 0
+Write flight budget                  0.0 / 2,290      0.0 / 305     0.0 / 859     0.0 / 1,338
+Data write tags                      17.9 / 0         3.9 / 0       7.9 / 0       14.8 / 0
+Completion write tags                5.8 / 0          0.2 / 0       0.5 / 0       0.9 / 0
+===================================  ===============  ============  ============  =============
+
+
+The read tags still refuse the 16-byte tenant most (17,602 of 23,148 cycles
+with an offer), and the measurement gives it 38.3 % less than its share while
+the other tenants are within 9.4 % (Measured targets). The account of
+``make test TESTS=tb_measure_fair_writes_s1`` (four tenants of 4 KiB jobs
+weighted 1, 2, 4 and 8, writes answered after 250 cycles with W stalled in
+30 % of the cycles) on the present tree counts 28,045 cycles:
+
+===================================  ============  =====================  ======================  =============
+Pool                                 Tenant 0      Tenant 1               Tenant 2                Tenant 3
+===================================  ============  =====================  ======================  =============
+Job entries                          12.3 / 0      15.9 / 0               25.6 / 0                43.0 / 0
+Descriptor reads                     0.0 / 0       0.1 / 0                0.1 / 0                 0.2 / 0 / 78
+Payload read tags                    1.2 / 3,924   2.4 / 3,930            3.4 / 3,922             3.2 / 2,951
+Landing slots                        3.0 / 17,441  48.0 / 18,262 / 3,743  44.0 / 20,531 / 11,929  19.3 / 21,648
+Cache pins                           3.5 / 0       48.9 / 0               45.0 / 0                20.1 / 0
+Offer (backlogged, none)             0.0 / 0       0.0 / 0                0.0 / 16                0.0 / 118
+Grant order (could go, not granted)  0.0 / 6,394   0.0 / 5,230            0.0 / 2,683             0.0 / 1,809
+Pipeline slots                       8.4 / 3,616   15.1 / 5,140           16.6 / 5,826            14.6 / 2,025
+Output slots                         2.1 / 16,842  8.0 / 38,874           50.7 / 40,027           24.5 / 19,764
+Write records                        4.6 / 0       7.9 / 0                8.3 / 0                 7.7 / 0
+Write flight budget                  0.0 / 3,066   0.0 / 10,866           0.0 / 23,826            0.0 / 23,377
+Data write tags                      4.1 / 0       7.1 / 0                7.4 / 0                 6.9 / 0
+Completion write tags                0.2 / 0       0.4 / 0                0.4 / 0                 0.4 / 0
+===================================  ============  =====================  ======================  =============
+
+
+With the writes the bottleneck the output slots and then the landing slots
+fill, and the landing slots refuse every tenant. They go to whichever queue
+the scheduler's round reaches when a slot frees, so the weight-8 tenant holds
+19.3 of the 128 while the tenants weighted 2 and 4 hold 48.0 and 44.0 and stop
+only at their CAP_BUF_BYTES. The take writes in handover order, so the
+written bytes follow these grants.
 
 Further isolation scenarios
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
