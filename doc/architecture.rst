@@ -596,7 +596,8 @@ Stage  Name     Work
 =====  =======  ==================================================================
 1      accept   a parked request that may resume, else a new request, is taken
                 and its queue marked busy. The cursor RAM and the park RAM are
-                read, and read again in every cycle the stage is held
+                read, and their data is kept in a register while the stage is
+                held
 2      cursor   the cursor from the RAM, or for the first request of a job the
                 descriptor from the store. The only wait is for the store port,
                 which admission shares
@@ -615,6 +616,16 @@ segment when the read failed. The last segment of a request writes the cursor
 back and clears the busy bit. Because a queue has one request in the mapper at
 most, the cursor RAM needs no bypass, and a park record is written at least one
 cycle before it is read.
+
+The cursor and park RAMs are read in every cycle at the accept candidate (the
+resume winner, else the new request), whether it is taken or not. A request
+uses the read data in its first cycle in stage 1, and a hold register keeps
+that data for the cycles the stage is held. The RAMs of a queue are written
+only by stage 3 for its own queue, and a queue is in one stage at most, so the
+held data stays equal to the RAM (asserted). The read address therefore does
+not depend on stage 3 finishing. Stage 3 ends a request when its bytes fit the
+page and the element, compared directly with the bytes left rather than
+through the segment length, for the same reason.
 
 The parked bits also go to the cutter, which picks no queue whose bit is set.
 A queue whose destination request waits for a table read is therefore offered
@@ -900,9 +911,10 @@ clear set all four to their reset values.
 
 A fetch on a shared tag needs ``ahead_ok_r``, fewer than 64 entries for the
 queue, the tenant's job cap and the read limits above. Its count is the
-smallest of four, the ring end, the 4 KiB page, the free entries and
-``1 + ((8191 - ahead_r) >> class_r) - inflight_r`` (at least 1, from the
-values at the claim). A ring of 4 KiB jobs therefore holds its current job and
+smallest of five, the descriptors on the ring, the ring end, the 4 KiB page,
+the free entries and ``1 + ((8191 - ahead_r) >> class_r) - inflight_r`` (at
+least 1, from the values at the claim). The count can be zero, as described
+under Fetch pick. A ring of 4 KiB jobs therefore holds its current job and
 one or two fetched jobs. A ring of 16-byte jobs is limited by the 64 entries
 and the tenant cap. The 8 KiB limit covers a descriptor read of about 300
 cycles at the rate of the whole engine, so one queue alone is never left
@@ -925,6 +937,61 @@ left with its reserved entry alone. Such a queue would offer one job and then
 nothing for a job's lifetime while its ring stays full, and it would lose its
 scheduler turns.
 
+Fetch pick
+~~~~~~~~~~
+
+The pick takes three cycles, so that no path runs from the job counts through
+their compares and a 64-way arbiter into the claim:
+
+=====  =======  ===============================================================
+Cycle  Name     Work
+=====  =======  ===============================================================
+1      flags    the request flags of the three classes are computed for every
+                queue and registered (``prio_req_r``, ``low_req_r``,
+                ``norm_req_r``), the tenant job caps from the register block
+                one cycle before (``cap_jobs_r``)
+2      pick     each class has a vb_desc_pick, a round-robin arbiter whose
+                winner (valid, index, one-hot grant and the queues above it) is
+                registered
+3      claim    in FETCH_IDLE, the class is chosen from the registered winners
+                and the free tags, the winner is checked again, and the tag is
+                claimed
+=====  =======  ===============================================================
+
+A class's pointer moves past its winner only when the winner is claimed, so a
+winner that is not taken keeps its turn. The flags are one cycle and the
+winners two cycles behind the state, and three rules keep a stale flag from
+granting:
+
+- A fetch request forces its queue's flags to zero in the cycle of the request
+  and flushes the three winners. The next claim is at least two cycles later,
+  from winners picked on flags that include the request and every entry it
+  allocated. Between a claim and its request the sequencer is busy for at
+  least five cycles, so the claim's tag and read counts are in the flags
+  before the next claim.
+- In the claim cycle the winner is checked for what stops fetch at once: the
+  engine and queue enables, the error state and the discard, and for the
+  shared classes ``ahead_ok_r``. A winner that fails the check with a tag of
+  its kind free claims nothing and holds back the classes below it in that
+  cycle, so a lower class never passes a queue of its class. The next winners
+  come from flags that include the change.
+- Every other change comes from outside the sequencer (a doorbell, a released
+  entry, a retired read, a cap write) and reaches the claim two cycles after
+  it happens, as if it had arrived two cycles later. Only an SQ_TAIL written
+  back to the fetch pointer and a lowered CAP_JOBS can take away a queue's
+  right to fetch. The count is computed from the tail and the cap seen at the
+  claim and in the cycle after it, so it then comes out zero. A pass of count
+  zero allocates nothing and sends a request of count zero, which the control
+  read unit accepts at once without a bus read. Its tag is done at once and
+  retires in order behind the earlier reads of the queue, with SQ_HEAD moving
+  by zero.
+
+The class order, the round robin inside a class and the cap rule therefore
+hold exactly, with the flags of one cycle compared. A doorbell on an idle queue
+reaches the claim two cycles after it is seen, and every pass ends with the
+cycle of the flush, so one queue fetches at most four descriptors in ten
+cycles.
+
 Destination mapping
 ~~~~~~~~~~~~~~~~~~~
 
@@ -935,7 +1002,8 @@ holds at most one request per queue:
 Stage  Name      Work
 =====  ========  ===========================================================
 1      accept    a resumed request, else a new one, is taken, the queue is
-                 marked busy, the cursor RAM and the park RAM are read
+                 marked busy, the cursor RAM and the park RAM are read and
+                 their data held while the stage is held
 2      cursor    the cursor is loaded, or the job's descriptor is read from
                  the store for its first request
 3      segment   one segment per cycle, limited by the page, the element and

@@ -114,6 +114,7 @@ module vb_desc_ctrl_rd
   addr_t                           req_addr_r;
   logic       [               3:0] req_beats_r;
   logic                            req_load;
+  logic                            desc_empty;
   logic       [       SOURCES-1:0] source_req;
   logic       [       SOURCES-1:0] source_grant;
   logic       [      SOURCE_W-1:0] source_index;
@@ -197,7 +198,10 @@ module vb_desc_ctrl_rd
 
   // request register
   assign req_load = !req_valid_r || i_cr_req_ready;
-  assign source_req[SRC_DESC] = i_desc_req_valid;
+  // A fetch whose count came out zero reads nothing. Its tag is done at once
+  // and retires in order like any other descriptor read.
+  assign desc_empty = i_desc_req_valid && (i_desc_req_count == '0);
+  assign source_req[SRC_DESC] = i_desc_req_valid && !desc_empty;
   assign source_req[SRC_SGL_SRC] = i_src_req_valid && sgl_tag_ok;
   assign source_req[SRC_SGL_DST] = i_dst_req_valid && sgl_tag_ok;
 
@@ -213,7 +217,7 @@ module vb_desc_ctrl_rd
       .o_valid      (source_valid)
   );
 
-  assign o_desc_req_ready = req_load && source_grant[SRC_DESC];
+  assign o_desc_req_ready = desc_empty || (req_load && source_grant[SRC_DESC]);
   assign o_src_req_ready = req_load && source_grant[SRC_SGL_SRC];
   assign o_dst_req_ready = req_load && source_grant[SRC_SGL_DST];
   assign sgl_pick_dst = source_grant[SRC_SGL_DST];
@@ -356,6 +360,9 @@ module vb_desc_ctrl_rd
             done_r[t] <= 1'b1;
           end
         end
+        if (desc_empty && (i_desc_req_tag == ctrl_tag_t'(t))) begin
+          done_r[t] <= 1'b1;
+        end
         if (retire_pick[t]) begin
           busy_r[t] <= 1'b0;
           done_r[t] <= 1'b0;
@@ -492,6 +499,14 @@ module vb_desc_ctrl_rd
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       reads_dec |-> queue_reads_r[queue_r[retire_tag][QIDX_W-1:0]] != '0
       && tenant_reads_r[owner_r[retire_tag]] != '0);
+  a_beats_nonzero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cr_req_valid |-> o_cr_req_beats != '0);
+  a_empty_fetch_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) desc_empty |=> done_r[$past(
+      i_desc_req_tag
+  )] && (count_r[$past(
+      i_desc_req_tag
+  )] == '0));
   a_beats_page :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_cr_req_valid |-> 13'(o_cr_req_addr[11:5]) * 13'd32 + 13'(o_cr_req_beats) * 13'd32

@@ -74,14 +74,17 @@ module vb_desc_dst
   logic                         accept_new;
   logic                         accept_resume;
   logic        [    QIDX_W-1:0] accept_queue;
-  logic                         read_hold;
-  logic        [    QIDX_W-1:0] read_queue;
+  logic                         read_any;
   logic        [  CURSOR_W-1:0] cursor_rdata;
   logic        [    PARK_W-1:0] park_rdata;
+  logic        [  CURSOR_W-1:0] cursor_hold_r;
+  logic        [    PARK_W-1:0] park_hold_r;
+  dst_cursor_t                  s1_cursor;
   dst_park_t                    park_rec;
 
   // stage 1, cursor and park record read
   logic                         s1_valid_r;
+  logic                         s1_fresh_r;
   logic                         s1_resume_r;
   logic        [    QIDX_W-1:0] s1_queue_r;
   job_t                         s1_job_r;
@@ -172,10 +175,11 @@ module vb_desc_dst
   assign accept_new = new_valid && new_ready;
   assign accept_queue = resume_valid ? resume_queue : new_req.queue[QIDX_W-1:0];
 
-  // The cursor and park record are read again in every cycle stage 1 is held,
-  // so their read data always belongs to the request in stage 1.
-  assign read_hold = s1_valid_r && !s1_move;
-  assign read_queue = read_hold ? s1_queue_r : accept_queue;
+  // The RAMs are read at the candidate of every cycle, whether it is taken or
+  // not. A request uses the read data in its first cycle in stage 1 and a copy
+  // of it while it is held, which keeps the segment stage out of the read
+  // address. The RAMs of a queue are written only while it is in stage 3.
+  assign read_any = resume_valid || new_valid;
 
   vb_ram_1r1w #(
       .DEPTH(NUM_QUEUES),
@@ -185,8 +189,8 @@ module vb_desc_dst
       .i_we   (s3_done),
       .i_waddr(s3_queue),
       .i_wdata(s3_work),
-      .i_re   (read_hold || accept_resume || accept_new),
-      .i_raddr(read_queue),
+      .i_re   (read_any),
+      .i_raddr(accept_queue),
       .o_rdata(cursor_rdata)
   );
 
@@ -198,18 +202,30 @@ module vb_desc_dst
       .i_we   (s3_park),
       .i_waddr(s3_queue),
       .i_wdata(s3_park_rec),
-      .i_re   (read_hold || accept_resume || accept_new),
-      .i_raddr(read_queue),
+      .i_re   (read_any),
+      .i_raddr(accept_queue),
       .o_rdata(park_rdata)
   );
 
-  assign park_rec = dst_park_t'(park_rdata);
+  always_ff @(posedge i_clk) begin
+    if (s1_fresh_r) begin
+      cursor_hold_r <= cursor_rdata;
+      park_hold_r   <= park_rdata;
+    end
+  end
+
+  assign s1_cursor = dst_cursor_t'(s1_fresh_r ? cursor_rdata : cursor_hold_r);
+  assign park_rec  = dst_park_t'(s1_fresh_r ? park_rdata : park_hold_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_valid_r <= 1'b0;
-    end else if (accept_open) begin
-      s1_valid_r <= accept_resume || accept_new;
+      s1_fresh_r <= 1'b0;
+    end else begin
+      s1_fresh_r <= accept_resume || accept_new;
+      if (accept_open) begin
+        s1_valid_r <= accept_resume || accept_new;
+      end
     end
   end
 
@@ -259,7 +275,7 @@ module vb_desc_dst
       s2_job_r   <= s1_job;
       s2_bytes_r <= s1_bytes;
       s2_slot_r  <= s1_slot;
-      s2_work_r  <= dst_cursor_t'(cursor_rdata);
+      s2_work_r  <= s1_cursor;
     end else if (s2_data_r) begin
       s2_work_r <= load_cur;
     end
@@ -488,6 +504,12 @@ module vb_desc_dst
   ));
   a_one_request_per_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) port_accept |-> !busy_r[i_dst_req.queue[QIDX_W-1:0]]);
+  a_stage1_not_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s1_valid_r |-> !((s3_done || s3_park) && (s3_queue == s1_queue_r)));
+  a_accept_not_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (accept_resume || accept_new) |-> !((s3_done || s3_park) && (s3_queue == accept_queue)));
   a_stages_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (!(s1_valid_r && s2_valid_r) || (s1_queue_r != s2_queue_r))

@@ -85,6 +85,8 @@ module vb_desc_dst_seg
   logic        [OUT_LEN_W-1:0] lim_page;
   logic        [OUT_LEN_W-1:0] lim_elem;
   logic        [OUT_LEN_W-1:0] seg_len;
+  logic                        seg_fits;
+  logic                        seg_some;
   logic                        out_free;
   logic                        s3_step;
   logic                        s3_park;
@@ -225,14 +227,20 @@ module vb_desc_dst_seg
     end
   end
 
+  // The request's bytes fit the page and the element, and the segment has a
+  // byte, compared without the minimum above, which keeps the length out of
+  // the stage handshakes.
+  assign seg_fits = ({4'd0, s3_rem_r} <= page_left) && (!s3_work_r.sgl || (32'(s3_rem_r) <= cur_elem));
+  assign seg_some = (s3_rem_r != '0) && (!s3_work_r.sgl || (cur_elem != '0));
+
   // step, park or finish
   assign out_free = !seg_valid_r || i_dst_seg_ready;
   assign s3_step = s3_valid_r && out_free;
   assign s3_park = s3_valid_r && (stream_err == ST_OK) && need_elem && buf_empty;
   assign emit_err = s3_step && (stream_err != ST_OK);
-  assign emit_data = s3_step && (stream_err == ST_OK) && (!need_elem || take) && (seg_len != '0);
+  assign emit_data = s3_step && (stream_err == ST_OK) && (!need_elem || take) && seg_some;
   assign emit = emit_err || emit_data;
-  assign seg_last = emit_err || (seg_len == s3_rem_r);
+  assign seg_last = emit_err || seg_fits;
   assign s3_done = s3_park || (emit && seg_last);
 
   // The next table beat is read while the current element is in use, but only
@@ -356,6 +364,11 @@ module vb_desc_dst_seg
       o_dst_seg_valid && !i_dst_seg_ready |=> o_dst_seg_valid && $stable(
       o_dst_seg
   ));
+  a_segment_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s3_valid_r |-> (seg_fits == (seg_len == s3_rem_r)) && (seg_some == (seg_len != '0)));
+  a_rem_nonzero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_valid_r |-> s3_rem_r != '0);
   a_fetch_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !s3_buf_pend_r);
   a_move_into_free :

@@ -93,6 +93,13 @@ module vb_desc_fetch
   logic         [ NUM_QUEUES-1:0] few_jobs;
   logic         [ NUM_QUEUES-1:0] low_req;
   logic         [ NUM_QUEUES-1:0] norm_req;
+  logic         [ NUM_QUEUES-1:0] fetched;
+  logic         [ NUM_QUEUES-1:0] prio_req_r;
+  logic         [ NUM_QUEUES-1:0] low_req_r;
+  logic         [ NUM_QUEUES-1:0] norm_req_r;
+  logic         [ NUM_QUEUES-1:0] live;
+  logic         [ NUM_QUEUES-1:0] live_shared;
+  logic         [ CAP_JOBS_W-1:0] cap_jobs_r      [   NUM_TENANTS];
   logic         [NUM_TENANTS-1:0] tenant_room;
   logic         [NUM_TENANTS-1:0] tenant_join;
   logic         [ NUM_QUEUES-1:0] claim_grant;
@@ -109,6 +116,8 @@ module vb_desc_fetch
   logic                           take_prio;
   logic                           take_low;
   logic                           take_norm;
+  logic                           prio_ready;
+  logic                           low_ready;
   logic         [     QIDX_W-1:0] pick_index;
 
   // work fetched ahead
@@ -186,6 +195,9 @@ module vb_desc_fetch
     assign fetch_ok[q] = i_engine_enable && i_queue_enable[q] && enable_r[q] && !error_r[q]
         && !i_queue_discard[q] && (ptr_r[q] != (i_queue_sq_tail[q] & size_mask[q]));
     assign few_jobs[q] = i_jobs[q] < COUNT_W'(FAIR_JOBS);
+    assign live[q] = i_engine_enable && i_queue_enable[q] && enable_r[q] && !error_r[q]
+        && !i_queue_discard[q];
+    assign live_shared[q] = live[q] && ahead_ok_r[q];
     assign shared_ok[q] = fetch_ok[q] && ahead_ok_r[q] && (i_jobs[q] < COUNT_W'(QUEUE_JOBS_MAX))
         && i_queue_reads_ok[q] && ((i_jobs[q] == '0) ? i_tenant_reads_ok[i_queue_tenant[q]]
         : tenant_join[i_queue_tenant[q]]);
@@ -195,8 +207,7 @@ module vb_desc_fetch
   end
 
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_tenant
-    assign tenant_room[t] = (i_tenant_cap_jobs[t] == '0)
-        || (i_shared_used[t] < COUNT_W'(i_tenant_cap_jobs[t]));
+    assign tenant_room[t] = (cap_jobs_r[t] == '0) || (i_shared_used[t] < COUNT_W'(cap_jobs_r[t]));
     assign tenant_join[t] = i_tenant_reads_ok[t] && (i_shared_free != '0) && tenant_room[t];
   end
 
@@ -230,51 +241,92 @@ module vb_desc_fetch
     end
   end
 
+  // The cap arrives from the register block and is compared a cycle later.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        cap_jobs_r[t] <= '0;
+      end
+    end else begin
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        cap_jobs_r[t] <= i_tenant_cap_jobs[t];
+      end
+    end
+  end
+
+  // request flags, the queue fetched in this cycle left out
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_fetched
+    assign fetched[q] = req_fire && (req_index == QIDX_W'(q));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prio_req_r <= '0;
+      low_req_r  <= '0;
+      norm_req_r <= '0;
+    end else begin
+      prio_req_r <= prio_req & ~fetched;
+      low_req_r  <= low_req & ~fetched;
+      norm_req_r <= norm_req & ~fetched;
+    end
+  end
+
   // Queues with no job in the table go first, on their own tags, so an idle
   // queue's first descriptor never waits behind the shared entries and tags.
-  vb_rr_arb #(
+  // Each pick registers its winner, and a fetch request flushes the winners,
+  // so the next claim sees flags that include the request and its entries.
+  vb_desc_pick #(
       .N(NUM_QUEUES)
-  ) u_prio_arb (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_req        (prio_req),
-      .i_advance    (take_prio),
-      .o_grant      (prio_grant),
-      .o_grant_index(prio_index),
-      .o_valid      (prio_valid)
+  ) u_prio_pick (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_req  (prio_req_r),
+      .i_take (take_prio),
+      .i_flush(req_fire),
+      .o_valid(prio_valid),
+      .o_index(prio_index),
+      .o_grant(prio_grant)
   );
 
   // Queues holding few entries go before the others, so a released shared
   // entry goes to a queue with the fewest and the table is split about
   // evenly among backlogged queues.
-  vb_rr_arb #(
+  vb_desc_pick #(
       .N(NUM_QUEUES)
-  ) u_low_arb (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_req        (low_req),
-      .i_advance    (take_low),
-      .o_grant      (low_grant),
-      .o_grant_index(low_index),
-      .o_valid      (low_valid)
+  ) u_low_pick (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_req  (low_req_r),
+      .i_take (take_low),
+      .i_flush(req_fire),
+      .o_valid(low_valid),
+      .o_index(low_index),
+      .o_grant(low_grant)
   );
 
-  vb_rr_arb #(
+  vb_desc_pick #(
       .N(NUM_QUEUES)
-  ) u_norm_arb (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_req        (norm_req),
-      .i_advance    (take_norm),
-      .o_grant      (norm_grant),
-      .o_grant_index(norm_index),
-      .o_valid      (norm_valid)
+  ) u_norm_pick (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_req  (norm_req_r),
+      .i_take (take_norm),
+      .i_flush(req_fire),
+      .o_valid(norm_valid),
+      .o_index(norm_index),
+      .o_grant(norm_grant)
   );
 
-  assign take_prio = (state_r == FETCH_IDLE) && i_prio_tag_avail && prio_valid;
-  assign take_low = (state_r == FETCH_IDLE) && !take_prio && i_shared_tag_avail && low_valid;
-  assign take_norm = (state_r == FETCH_IDLE) && !take_prio && !take_low && i_shared_tag_avail
-      && norm_valid;
+  // A winner is checked again for what stops fetch at once. A winner that
+  // fails the check with its tag free claims nothing and holds back the
+  // classes below it, so they never pass a queue of its class that the next
+  // winner may be.
+  assign prio_ready = (state_r == FETCH_IDLE) && prio_valid && i_prio_tag_avail;
+  assign low_ready = (state_r == FETCH_IDLE) && low_valid && i_shared_tag_avail;
+  assign take_prio = prio_ready && live[prio_index];
+  assign take_low = !prio_ready && low_ready && live_shared[low_index];
+  assign take_norm = (state_r == FETCH_IDLE) && !prio_ready && !low_ready && norm_valid
+      && i_shared_tag_avail && live_shared[norm_index];
   assign pick_index = take_prio ? prio_index : (take_low ? low_index : norm_index);
 
   assign o_claim_valid = take_prio || take_low || take_norm;
@@ -410,7 +462,7 @@ module vb_desc_fetch
   assign prep_avail = (tail_r - ptr_pick_r) & mask_r;
   assign prep_to_end = {1'b0, mask_r} - {1'b0, ptr_pick_r} + 1'b1;
   assign prep_page_slot = base_r[11:6] + ptr_pick_r[5:0];
-  assign cap_jobs = COUNT_W'(i_tenant_cap_jobs[tenant_r]);
+  assign cap_jobs = COUNT_W'(cap_jobs_r[tenant_r]);
   assign shared_used = i_shared_used[tenant_r];
 
   always_comb begin
@@ -460,7 +512,7 @@ module vb_desc_fetch
           state_r <= FETCH_CALC;
         end
         FETCH_CALC: begin
-          state_r <= FETCH_ALLOC;
+          state_r <= (calc_count == '0) ? FETCH_REQ : FETCH_ALLOC;
         end
         FETCH_ALLOC: begin
           if (i_alloc_ready && (taken_r + 1'b1 == count_r)) begin
@@ -541,6 +593,39 @@ module vb_desc_fetch
   a_count_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == FETCH_ALLOC |-> count_r != '0 && count_r <= MAX_COUNT);
+  a_count_zero_cause :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == FETCH_CALC && calc_count == '0 |-> avail_r == '0 || entries_r == '0);
+  a_claim_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_claim_valid |-> live[pick_index] && (take_prio || ahead_ok_r[pick_index]));
+  // flags the winners were picked from
+  logic [NUM_QUEUES-1:0] prio_req_d;
+  logic [NUM_QUEUES-1:0] low_req_d;
+  logic [NUM_QUEUES-1:0] norm_req_d;
+
+  always_ff @(posedge i_clk) begin
+    prio_req_d <= prio_req_r;
+    low_req_d  <= low_req_r;
+    norm_req_d <= norm_req_r;
+  end
+
+  a_claim_flagged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_claim_valid |-> (take_prio && prio_req_d[pick_index]) || (take_low && low_req_d[pick_index])
+      || (take_norm && norm_req_d[pick_index]));
+  a_claim_after_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_claim_valid |-> !$past(
+      req_fire
+  ) && !($past(
+      req_fire, 2
+  ) && ($past(
+      req_index, 2
+  ) == pick_index)));
+  a_claim_class_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_claim_valid && !take_prio |-> !(prio_valid && i_prio_tag_avail)
+      && (take_low || !(low_valid && i_shared_tag_avail)));
   a_no_page_cross :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_req_valid |-> 13'(o_req_addr[11:0]) + 13'(o_req_count) * 13'(DESC_BYTES) <= 13'(PAGE_BYTES));

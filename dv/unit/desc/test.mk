@@ -6,3 +6,7 @@ $(eval $(call vb_test,desc_smoke_256,rtl/common/common.f rtl/desc/desc.f,$(DESC_
 # destination mapper: parking, passing, dropped jobs, failed reads, random traffic and rate
 DST_TB := dv/unit/desc/tb_vb_desc_dst.sv
 $(eval $(call vb_test,desc_dst,rtl/common/common.f rtl/desc/desc.f,$(DST_TB),tb_vb_desc_dst,,1 2 3 4))
+
+# fetch claims against stale request flags: class order, tails written back, lowered caps
+FETCH_TB := dv/unit/desc/tb_vb_desc_fetch.sv
+$(eval $(call vb_test,desc_fetch,rtl/common/common.f rtl/desc/desc.f,$(FETCH_TB),tb_vb_desc_fetch,,1 2))
