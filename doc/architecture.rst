@@ -454,6 +454,12 @@ queue holds up only itself:
 - It can have a request of every queue in the mapper at once, and sizes its
   records for that (one per queue on top of the writes in flight).
 
+vb_desc also drives ``o_dst_park_count``, the number of requests parked after
+their first segment, registered. A request parks only once every segment it
+has sent has been accepted, so each request in the count has had its first
+segment taken by the write engine, and the count never exceeds the requests
+whose first segment the write engine has seen and whose last it has not.
+
 Control transfers
 ~~~~~~~~~~~~~~~~~
 
@@ -627,6 +633,14 @@ not depend on stage 3 finishing. Stage 3 ends a request when its bytes fit the
 page and the element, compared directly with the bytes left rather than
 through the segment length, for the same reason.
 
+A request can park after some of its segments have gone out, when it needs an
+element of a table beat that has not arrived. Such a request parks only in a
+cycle in which the segment output register is empty or its segment is
+accepted, and a bit per queue and a counter (``o_park_count``) hold the
+requests parked after their first segment. The write engine leaves them out
+of its write flight count, so a request parked on a slow table read holds no
+part of that budget whether or not it has sent a segment.
+
 The parked bits also go to the cutter, which picks no queue whose bit is set.
 A queue whose destination request waits for a table read is therefore offered
 no new chunk. Only the chunk already offered and one in the cut stages can
@@ -775,9 +789,10 @@ the writes whatever the weights. The take therefore keeps a write flight
 budget. A writing record counts from its take until the mapper accepts its
 request (or the held register releases it as writing nothing), and again from
 its first segment at the segment skid until the segment that ends it is
-accepted. A request inside the mapper is not counted, so a request parked on a
-slow SGL table read holds no part of the budget. A writing record is taken only
-while fewer than WRITE_FLIGHT_MAX (2) are counted. A chosen tenant that meets
+accepted. A request inside the mapper is not counted, and one parked there
+after its first segment is subtracted through ``o_dst_park_count``, so a
+request parked on a slow SGL table read holds no part of the budget. A writing
+record is taken only while fewer than WRITE_FLIGHT_MAX (2) are counted. A chosen tenant that meets
 a spent budget stays chosen and keeps its turn. With the mapper's own four
 stages the trip then holds about six records, so a tenant with four queues can
 hold more than half of them, and the deficits decide among the records in the

@@ -10,7 +10,9 @@ scheduler's registered room flags, made after their RTL was written, which
 found no fault in the inline port. A review of the rule that cuts no chunk
 of a queue whose destination request is parked found no fault. Rows W1 and W2 come from a review of the
 write flight budget of the take, made before its RTL. Rows P1 to P3 come from a review of the scheduler's
-registered readiness stage, made before its RTL. Each finding below was worked as a concrete case
+registered readiness stage, made before its RTL. Rows F1 and F2 come from a
+review of the descriptor engine's registered fetch pick and destination
+mapper reads, made before their RTL. Each finding below was worked as a concrete case
 and the plan was changed. The last column names the test or run that covers
 the case, or says that none does yet.
 
@@ -407,3 +409,27 @@ Findings
      - vb_sched takes no enable, because a queue without fetched jobs offers
        nothing and the interface lets fetched jobs run to their end.
      - tb_queue_disable and tb_queue_error_disable at seeds 1 and 2.
+   * - F1
+     - Two queues hold fewer than ``NUM_JOBS / NUM_QUEUES`` entries and a
+       third holds more, all with descriptors on their rings. The first low
+       queue is the registered winner of its class and is discarded (or loses
+       ``ahead_ok_r``) in the claim cycle. If the claim falls through to the
+       next class whenever the low winner fails its check, the third queue
+       gets its entries and descriptor read before the second low queue,
+       which was eligible throughout.
+     - minor
+     - A class whose registered winner exists and whose tag is free, but whose
+       winner fails the check of the claim cycle, claims nothing and holds
+       back the classes below it. The next winners come from flags that
+       include the change.
+     - desc_fetch at seeds 1 and 2 (discard of the low winner at six offsets
+       from the doorbell), assertion a_claim_class_order of vb_desc_fetch.
+   * - F2
+     - A tenant may hold 12 of the 24 shared control read tags, which sets
+       the aggregate of the weight-8 fairness case, where 16 are needed.
+       Raising the limit to 20 was proposed.
+     - minor
+     - None in this change. The limit sizes the shared tags against the
+       budget of the architecture and moves the fairness and isolation
+       figures, so it is changed only together with a run of those tests.
+     - None yet (tb_measure_fair_w8 is a known issue).

@@ -110,7 +110,10 @@ The store grants after a random wait, and table reads return after a latency
 set per job, up to 302 cycles. Every accepted segment is compared with the
 testbench's own walk of the job's destination: its slot, address, length,
 ``last`` flag and, for an error segment, the status and the job status pulse.
-In every cycle a queue shown parked on ``o_parked`` must have an open request.
+In every cycle a queue shown parked on ``o_parked`` must have an open request,
+and ``o_park_count`` must equal the number of parked queues whose open request
+has had a segment accepted. A run that never parks a request after a segment
+fails.
 
 =========  ================================================================
 Case       Checks
@@ -129,6 +132,35 @@ random     400 jobs on all queues, flat and SGL, zero-length elements,
            SGL jobs
 rate       one-segment requests on all queues with every handshake ready
            must run at 0.95 requests and segments per cycle or more
+=========  ================================================================
+
+Descriptor fetch testbench
+--------------------------
+
+``dv/unit/desc/tb_vb_desc_fetch.sv`` drives ``vb_desc_fetch`` and
+``vb_desc_ctrl_rd`` with eight queues and 64 job entries (runs
+``desc_fetch``). The testbench keeps the job table counts, answers every
+control read after 40 cycles and charges every landed descriptor 16 bytes. At
+every claim it notes the queue's SQ tail, and every request must read from
+the testbench's own fetch pointer, no further than that tail, and allocate one
+entry per descriptor. No queue may be claimed while it is discarded or
+disabled, and once the engine is quiet SQ_HEAD must equal the testbench's
+pointer. A shared entry taken above a tenant's cap by a pass claimed after the
+cap was written fails.
+
+=========  ================================================================
+Case       Checks
+=========  ================================================================
+class      queues 1 and 2 hold 2 entries, queue 3 holds 9, all rung at once,
+           and queue 1 is discarded 0 to 5 cycles after the doorbells.
+           Queue 2 must be claimed before queue 3
+tail       the tail of an idle queue is written to 3 and back to 0, 0 to 5
+           cycles later. At least one pass must read nothing
+cap        a queue holding 2 entries of a tenant with a cap of 3 is rung,
+           and the cap is lowered to 1 0 to 5 cycles later. At least one
+           pass must read nothing
+random     20 rounds of 400 cycles on all queues with doorbells, discards and
+           released entries at random
 =========  ================================================================
 
 Programs

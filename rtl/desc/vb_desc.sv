@@ -56,6 +56,7 @@ module vb_desc
     output logic                                          o_dst_req_ready,
     input  dst_req_t                                      i_dst_req,
     output logic        [ NUM_QUEUES-1:0]                 o_dst_queue_ready,
+    output logic        [      QUEUE_W:0]                 o_dst_park_count,
     output logic                                          o_dst_seg_valid,
     input  logic                                          i_dst_seg_ready,
     output dst_seg_t                                      o_dst_seg,
@@ -633,6 +634,7 @@ module vb_desc
       .o_sgl_req        (dst_req),
       .o_sgl_busy       (dst_sgl_busy),
       .o_parked         (dst_parked),
+      .o_park_count     (o_dst_park_count),
       .o_err_valid      (dst_err_valid),
       .o_err_job        (dst_err_job),
       .o_err_status     (dst_err_status)

@@ -2,7 +2,8 @@ module vb_desc_dst
   import vb_pkg::*;
   import vb_desc_pkg::*;
 #(
-    parameter int unsigned NUM_QUEUES = 64
+    parameter  int unsigned NUM_QUEUES = 64,
+    localparam int unsigned PARK_CNT_W = $clog2(NUM_QUEUES + 1)
 ) (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
@@ -41,6 +42,7 @@ module vb_desc_dst
     output sgl_req_t                   o_sgl_req,
     output logic      [NUM_QUEUES-1:0] o_sgl_busy,
     output logic      [NUM_QUEUES-1:0] o_parked,
+    output logic      [     QUEUE_W:0] o_park_count,
     // job status
     output logic                       o_err_valid,
     output job_t                       o_err_job,
@@ -60,6 +62,8 @@ module vb_desc_dst
   status_e                      buf_err_r     [NUM_QUEUES];
   logic        [NUM_QUEUES-1:0] busy_r;
   logic        [NUM_QUEUES-1:0] parked_r;
+  logic        [NUM_QUEUES-1:0] sent_parked_r;
+  logic        [PARK_CNT_W-1:0] park_count_r;
   logic        [NUM_QUEUES-1:0] fetch_want;
 
   // accept
@@ -85,6 +89,7 @@ module vb_desc_dst
   // stage 1, cursor and park record read
   logic                         s1_valid_r;
   logic                         s1_fresh_r;
+  logic                         s1_sent_r;
   logic                         s1_resume_r;
   logic        [    QIDX_W-1:0] s1_queue_r;
   job_t                         s1_job_r;
@@ -99,6 +104,7 @@ module vb_desc_dst
   logic                         s2_valid_r;
   logic                         s2_load_r;
   logic                         s2_data_r;
+  logic                         s2_sent_r;
   logic        [    QIDX_W-1:0] s2_queue_r;
   job_t                         s2_job_r;
   logic        [ OUT_LEN_W-1:0] s2_bytes_r;
@@ -121,6 +127,7 @@ module vb_desc_dst
   logic        [    QIDX_W-1:0] s3_queue;
   logic                         s3_done;
   logic                         s3_park;
+  logic                         s3_sent;
   dst_park_t                    s3_park_rec;
   dst_cursor_t                  s3_work;
   logic                         s3_take;
@@ -232,6 +239,7 @@ module vb_desc_dst
   always_ff @(posedge i_clk) begin
     if (accept_open) begin
       s1_resume_r <= resume_valid;
+      s1_sent_r   <= resume_valid && sent_parked_r[resume_queue];
       s1_queue_r  <= accept_queue;
       s1_job_r    <= new_req.job;
       s1_bytes_r  <= new_req.bytes;
@@ -272,6 +280,7 @@ module vb_desc_dst
   always_ff @(posedge i_clk) begin
     if (s1_move) begin
       s2_queue_r <= s1_queue_r;
+      s2_sent_r  <= s1_sent_r;
       s2_job_r   <= s1_job;
       s2_bytes_r <= s1_bytes;
       s2_slot_r  <= s1_slot;
@@ -319,6 +328,7 @@ module vb_desc_dst
       .i_s2_bytes     (s2_bytes_r),
       .i_s2_slot      (s2_slot_r),
       .i_s2_work      (s2_work_r),
+      .i_s2_sent      (s2_sent_r),
       .i_s2_buf_valid (s2_buf_valid),
       .i_s2_buf_pend  (s2_buf_pend),
       .i_s2_buf_stale (s2_buf_stale),
@@ -332,6 +342,7 @@ module vb_desc_dst
       .o_queue        (s3_queue),
       .o_done         (s3_done),
       .o_park         (s3_park),
+      .o_sent         (s3_sent),
       .o_park_rec     (s3_park_rec),
       .o_work         (s3_work),
       .o_take         (s3_take),
@@ -446,6 +457,27 @@ module vb_desc_dst
     end
   end
 
+  // Requests parked after their first segment, which the write engine leaves
+  // out of its write flight count.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sent_parked_r <= '0;
+      park_count_r  <= '0;
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (s3_park && s3_sent && (s3_queue == QIDX_W'(q))) begin
+          sent_parked_r[q] <= 1'b1;
+        end
+        if (accept_resume && (resume_queue == QIDX_W'(q))) begin
+          sent_parked_r[q] <= 1'b0;
+        end
+      end
+      park_count_r <= park_count_r + PARK_CNT_W'(s3_park && s3_sent)
+          - PARK_CNT_W'(accept_resume && sent_parked_r[resume_queue]);
+    end
+  end
+
+  assign o_park_count = (QUEUE_W + 1)'(park_count_r);
   assign o_dst_queue_ready = ~busy_r;
   assign o_sgl_busy = buf_pend_r;
   assign o_parked = parked_r;
@@ -510,6 +542,10 @@ module vb_desc_dst
   a_accept_not_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (accept_resume || accept_new) |-> !((s3_done || s3_park) && (s3_queue == accept_queue)));
+  a_park_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(park_count_r) == $countones(
+      sent_parked_r
+  ) && (sent_parked_r & ~parked_r) == '0);
   a_stages_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (!(s1_valid_r && s2_valid_r) || (s1_queue_r != s2_queue_r))

@@ -15,6 +15,7 @@ module vb_desc_dst_seg
     input  logic        [OUT_LEN_W-1:0] i_s2_bytes,
     input  out_ref_t                    i_s2_slot,
     input  dst_cursor_t                 i_s2_work,
+    input  logic                        i_s2_sent,
     // element buffer state of the cursor stage's queue
     input  logic        [          1:0] i_s2_buf_valid,
     input  logic                        i_s2_buf_pend,
@@ -31,6 +32,7 @@ module vb_desc_dst_seg
     output logic        [   QIDX_W-1:0] o_queue,
     output logic                        o_done,
     output logic                        o_park,
+    output logic                        o_sent,
     output dst_park_t                   o_park_rec,
     output dst_cursor_t                 o_work,
     output logic                        o_take,
@@ -58,6 +60,7 @@ module vb_desc_dst_seg
 
   // stage registers
   logic                        s3_valid_r;
+  logic                        s3_sent_r;
   logic        [   QIDX_W-1:0] s3_queue_r;
   job_t                        s3_job_r;
   logic        [OUT_LEN_W-1:0] s3_rem_r;
@@ -236,7 +239,9 @@ module vb_desc_dst_seg
   // step, park or finish
   assign out_free = !seg_valid_r || i_dst_seg_ready;
   assign s3_step = s3_valid_r && out_free;
-  assign s3_park = s3_valid_r && (stream_err == ST_OK) && need_elem && buf_empty;
+  // A request parks only once its segments so far have left, so a park never
+  // overtakes the first segment it follows on the way to the write engine.
+  assign s3_park = s3_valid_r && out_free && (stream_err == ST_OK) && need_elem && buf_empty;
   assign emit_err = s3_step && (stream_err != ST_OK);
   assign emit_data = s3_step && (stream_err == ST_OK) && (!need_elem || take) && seg_some;
   assign emit = emit_err || emit_data;
@@ -291,6 +296,14 @@ module vb_desc_dst_seg
 
   always_ff @(posedge i_clk) begin
     if (i_s2_move) begin
+      s3_sent_r <= i_s2_sent;
+    end else if (emit_data) begin
+      s3_sent_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_s2_move) begin
       s3_queue_r <= i_s2_queue;
       s3_job_r   <= i_s2_job;
       s3_rem_r   <= i_s2_bytes;
@@ -306,6 +319,7 @@ module vb_desc_dst_seg
   assign o_queue = s3_queue_r;
   assign o_done = s3_done;
   assign o_park = s3_park;
+  assign o_sent = s3_sent_r;
   assign o_park_rec.slot = s3_slot_r;
   assign o_park_rec.job = s3_job_r;
   assign o_park_rec.bytes = s3_rem_r;
@@ -367,6 +381,8 @@ module vb_desc_dst_seg
   a_segment_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s3_valid_r |-> (seg_fits == (seg_len == s3_rem_r)) && (seg_some == (seg_len != '0)));
+  a_park_after_segments :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_park |-> !seg_valid_r || i_dst_seg_ready);
   a_rem_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_valid_r |-> s3_rem_r != '0);
   a_fetch_one :

@@ -20,8 +20,10 @@ module vb_dma_wr_take
     // retired records
     input  logic                            i_retire_valid,
     input  tenant_t                         i_retire_tenant,
-    // queues the destination mapper can take a request of
+    // queues the destination mapper can take a request of, and its requests
+    // parked after their first segment
     input  logic        [   MAX_QUEUES-1:0] i_dst_queue_ready,
+    input  logic        [        QUEUE_W:0] i_dst_park_count,
     // requests that ended, by their last segment or by writing nothing
     input  logic        [TAKE_RELEASES-1:0] i_release_valid,
     input  queue_t                          i_release_queue  [TAKE_RELEASES],
@@ -458,9 +460,10 @@ module vb_dma_wr_take
   // Writing records are counted from the take until the mapper accepts their
   // request, and again from their first segment until the segment that ends
   // them. A request inside the mapper, parked or not, is not counted, so a
-  // slow table read never holds the budget. A chosen tenant blocked by the
-  // budget keeps its turn.
-  assign flight_room = 32'(flight_r) < WRITE_FLIGHT_MAX;
+  // slow table read never holds the budget. The mapper counts the requests it
+  // parked after their first segment, and they are left out here. A chosen
+  // tenant blocked by the budget keeps its turn.
+  assign flight_room = 32'(flight_r) < WRITE_FLIGHT_MAX + 32'(i_dst_park_count);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -650,7 +653,9 @@ module vb_dma_wr_take
       32'(i_dst_accept) + 32'(i_release_valid[0]) + 32'(i_release_valid[1]));
   a_flight_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      queue_load && queue_write |-> 32'(flight_r) < WRITE_FLIGHT_MAX);
+      queue_load && queue_write |-> 32'(flight_r) < WRITE_FLIGHT_MAX + 32'(i_dst_park_count));
+  a_park_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(i_dst_park_count) <= 32'(flight_r));
   a_take_below_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       queue_take |-> !entry_limit[take_tenant]);

@@ -246,6 +246,7 @@ module vb_top
   logic                                             dst_req_ready;
   dst_req_t                                         dst_req;
   logic        [   NUM_QUEUES-1:0]                  dst_queue_ready;
+  logic        [        QUEUE_W:0]                  dst_park_count;
   logic                                             dst_seg_valid;
   logic                                             dst_seg_ready;
   dst_seg_t                                         dst_seg;
@@ -480,6 +481,7 @@ module vb_top
       .o_dst_req_ready   (dst_req_ready),
       .i_dst_req         (dst_req),
       .o_dst_queue_ready (dst_queue_ready),
+      .o_dst_park_count  (dst_park_count),
       .o_dst_seg_valid   (dst_seg_valid),
       .i_dst_seg_ready   (dst_seg_ready),
       .o_dst_seg         (dst_seg),
@@ -859,6 +861,7 @@ module vb_top
       .i_dst_req_ready  (dst_req_ready),
       .o_dst_req        (dst_req),
       .i_dst_queue_ready(dst_queue_ready),
+      .i_dst_park_count (dst_park_count),
       .i_dst_seg_valid  (dst_seg_valid),
       .o_dst_seg_ready  (dst_seg_ready),
       .i_dst_seg        (dst_seg),

@@ -135,6 +135,7 @@ module tb_vb_desc #(
   logic                                          dst_req_ready;
   dst_req_t                                      dst_req;
   logic        [ NUM_QUEUES-1:0]                 dst_queue_ready;
+  logic        [      QUEUE_W:0]                 dst_park_count;
   int                                            dst_slot_count;
   logic                                          dst_seg_valid;
   logic                                          dst_seg_ready;
@@ -230,6 +231,7 @@ module tb_vb_desc #(
       .o_dst_req_ready   (dst_req_ready),
       .i_dst_req         (dst_req),
       .o_dst_queue_ready (dst_queue_ready),
+      .o_dst_park_count  (dst_park_count),
       .o_dst_seg_valid   (dst_seg_valid),
       .i_dst_seg_ready   (dst_seg_ready),
       .o_dst_seg         (dst_seg),

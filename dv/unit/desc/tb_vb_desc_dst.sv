@@ -34,6 +34,7 @@ module tb_vb_desc_dst #(
   typedef struct {
     job_c job;
     int   left;
+    int   bytes;
     int   slot;
     bit   open;
     longint accepted_cycle;
@@ -72,6 +73,7 @@ module tb_vb_desc_dst #(
   sgl_req_t                      sgl_req;
   logic        [ NUM_QUEUES-1:0] sgl_busy;
   logic        [ NUM_QUEUES-1:0] parked;
+  logic        [    QUEUE_W:0] park_count;
   logic                          err_valid;
   job_t                          err_job;
   status_e                       err_status;
@@ -108,6 +110,7 @@ module tb_vb_desc_dst #(
       .o_sgl_req        (sgl_req),
       .o_sgl_busy       (sgl_busy),
       .o_parked         (parked),
+      .o_park_count     (park_count),
       .o_err_valid      (err_valid),
       .o_err_job        (err_job),
       .o_err_status     (err_status)
@@ -134,6 +137,8 @@ module tb_vb_desc_dst #(
   longint      segments_accepted;
   longint      error_segments;
   longint      passes;
+  int          parked_sent;
+  longint      parked_sent_cycles;
   int          watch_queue;
   int          drop_job;
   int          offer_percent;
@@ -341,8 +346,13 @@ module tb_vb_desc_dst #(
         outstanding[q].open = 1'b0;
       end
     end else begin
-      // the parked bits name only queues with a request in the mapper
+      // the parked bits name only queues with a request in the mapper, and the
+      // count names those parked after a segment
+      parked_sent = 0;
       for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (parked[q] && outstanding[q].open && outstanding[q].left < outstanding[q].bytes) begin
+          parked_sent++;
+        end
         if (parked[q]) begin
           parked_cycles[q]++;
           if (!outstanding[q].open) begin
@@ -350,6 +360,12 @@ module tb_vb_desc_dst #(
           end
         end
       end
+
+      if (int'(park_count) != parked_sent) begin
+        fail($sformatf("%0d requests parked after a segment, count shows %0d", parked_sent,
+                       park_count));
+      end
+      if (parked_sent != 0) parked_sent_cycles++;
 
       rel_valid <= 1'b0;
       if (drop_job >= 0) begin
@@ -429,6 +445,7 @@ module tb_vb_desc_dst #(
           slot_queue[next_slot] = pick;
           outstanding[pick].job = j;
           outstanding[pick].left = j.req_bytes[j.sent];
+          outstanding[pick].bytes = j.req_bytes[j.sent];
           outstanding[pick].slot = next_slot;
           dst_req_valid <= 1'b1;
           dst_req.queue <= queue_t'(pick);
@@ -768,6 +785,7 @@ module tb_vb_desc_dst #(
     pass_queue = -1;
     drop_job = -1;
     offer_percent = 90;
+    parked_sent_cycles = 0;
     for (int s = 0; s < SLOTS; s++) begin
       slot_queue[s] = -1;
     end
@@ -792,6 +810,8 @@ module tb_vb_desc_dst #(
 
     $display("%0d requests, %0d segments, %0d error segments", requests_accepted,
              segments_accepted, error_segments);
+    $display("%0d cycles with a request parked after a segment", parked_sent_cycles);
+    if (parked_sent_cycles == 0) fail("no request parked after a segment");
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

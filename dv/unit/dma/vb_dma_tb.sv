@@ -188,6 +188,7 @@ module vb_dma_tb;
       .i_dst_req_ready  (dst_req_ready),
       .o_dst_req        (dst_req),
       .i_dst_queue_ready(dst_queue_ready),
+      .i_dst_park_count ('0),
       .i_dst_seg_valid  (dst_seg_valid),
       .o_dst_seg_ready  (dst_seg_ready),
       .i_dst_seg        (dst_seg),
