@@ -191,10 +191,12 @@ module vb_desc_ctrl_rd
   assign sgl_waiting = i_src_req_valid || i_dst_req_valid;
 
   // Scatter-gather reads have the last free tag, so descriptor reads cannot
-  // starve the cursors of jobs already in the table.
+  // starve the cursors of jobs already in the table. A descriptor claim in
+  // the cycle of a waiting scatter-gather read needs two free tags, so the
+  // read never looks at the claim, which keeps the fetch out of its ready.
   assign o_shared_tag_avail = (shared_free != '0) && (!sgl_waiting || two_free);
   assign o_shared_tag = low_free;
-  assign sgl_tag_ok = (shared_free != '0) && (!(i_claim_valid && shared_mask[i_claim_tag]) || two_free);
+  assign sgl_tag_ok = (shared_free != '0);
 
   // request register
   assign req_load = !req_valid_r || i_cr_req_ready;
