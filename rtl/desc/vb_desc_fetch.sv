@@ -273,8 +273,9 @@ module vb_desc_fetch
 
   // Queues with no job in the table go first, on their own tags, so an idle
   // queue's first descriptor never waits behind the shared entries and tags.
-  // Each pick registers its winner, and a fetch request flushes the winners,
-  // so the next claim sees flags that include the request and its entries.
+  // Each pick registers its winner. A fetch request takes its queue out of the
+  // flags and out of the winners picked in its cycle, so the claim after it
+  // never takes the same queue on a flag that misses the request.
   vb_desc_pick #(
       .N(NUM_QUEUES)
   ) u_prio_pick (
@@ -282,7 +283,7 @@ module vb_desc_fetch
       .i_rst_n(i_rst_n),
       .i_req  (prio_req_r),
       .i_take (take_prio),
-      .i_flush(req_fire),
+      .i_kill (fetched),
       .o_valid(prio_valid),
       .o_index(prio_index),
       .o_grant(prio_grant)
@@ -298,7 +299,7 @@ module vb_desc_fetch
       .i_rst_n(i_rst_n),
       .i_req  (low_req_r),
       .i_take (take_low),
-      .i_flush(req_fire),
+      .i_kill (fetched),
       .o_valid(low_valid),
       .o_index(low_index),
       .o_grant(low_grant)
@@ -311,7 +312,7 @@ module vb_desc_fetch
       .i_rst_n(i_rst_n),
       .i_req  (norm_req_r),
       .i_take (take_norm),
-      .i_flush(req_fire),
+      .i_kill (fetched),
       .o_valid(norm_valid),
       .o_index(norm_index),
       .o_grant(norm_grant)
@@ -615,9 +616,11 @@ module vb_desc_fetch
       o_claim_valid |-> (take_prio && prio_req_d[pick_index]) || (take_low && low_req_d[pick_index])
       || (take_norm && norm_req_d[pick_index]));
   a_claim_after_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_claim_valid |-> !$past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_claim_valid |-> !($past(
       req_fire
-  ) && !($past(
+  ) && ($past(
+      req_index
+  ) == pick_index)) && !($past(
       req_fire, 2
   ) && ($past(
       req_index, 2

@@ -6,7 +6,7 @@ module vb_desc_pick #(
     input  logic               i_rst_n,
     input  logic [      N-1:0] i_req,
     input  logic               i_take,
-    input  logic               i_flush,
+    input  logic [      N-1:0] i_kill,
     output logic               o_valid,
     output logic [INDEX_W-1:0] o_index,
     output logic [      N-1:0] o_grant
@@ -62,7 +62,7 @@ module vb_desc_pick #(
       valid_r <= 1'b0;
       mask_r  <= '0;
     end else begin
-      valid_r <= full_fill[N-1] && !i_flush && !i_take;
+      valid_r <= full_fill[N-1] && ((grant & i_kill) == '0) && !i_take;
       if (i_take && valid_r) begin
         mask_r <= above_r;
       end
@@ -81,7 +81,7 @@ module vb_desc_pick #(
 
 `ifndef SYNTHESIS
   a_inputs_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_req, i_take, i_flush}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_req, i_take, i_kill}));
   a_take_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> valid_r);
   a_winner_requested :
@@ -94,6 +94,10 @@ module vb_desc_pick #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r |-> above_r == (fill_up(
       grant_r
   ) << 1));
+  a_winner_not_killed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r |-> ($past(
+      i_kill
+  ) & grant_r) == '0);
   a_mask_thermometer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mask_r == fill_up(mask_r));
   a_mask_moves_on_take :
