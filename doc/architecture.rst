@@ -978,12 +978,16 @@ winner that is not taken keeps its turn. The flags are one cycle and the
 winners two cycles behind the state, and three rules keep a stale flag from
 granting:
 
-- A fetch request forces its queue's flags to zero in the cycle of the request
-  and flushes the three winners. The next claim is at least two cycles later,
-  from winners picked on flags that include the request and every entry it
-  allocated. Between a claim and its request the sequencer is busy for at
-  least five cycles, so the claim's tag and read counts are in the flags
-  before the next claim.
+- A fetch request forces its queue's flags to zero in the cycle of the
+  request, and a winner picked in that cycle is dropped when it is the same
+  queue. The claim in the next cycle therefore never takes the queue just
+  fetched, and from the cycle after the flags include the request itself.
+  Between a claim and its request the sequencer is busy for at least five
+  cycles, so the claim's tag and read counts are in the flags before the next
+  claim. The entries allocated in the last cycle of the pass can be missing
+  from the flags of other queues that the next claim uses, and such a claim
+  can find no free entry or no room under the cap, which ends it with a count
+  of zero as below.
 - In the claim cycle the winner is checked for what stops fetch at once: the
   engine and queue enables, the error state and the discard, and for the
   shared classes ``ahead_ok_r``. A winner that fails the check with a tag of
@@ -992,10 +996,10 @@ granting:
   come from flags that include the change.
 - Every other change comes from outside the sequencer (a doorbell, a released
   entry, a retired read, a cap write) and reaches the claim two cycles after
-  it happens, as if it had arrived two cycles later. Only an SQ_TAIL written
-  back to the fetch pointer and a lowered CAP_JOBS can take away a queue's
-  right to fetch. The count is computed from the tail and the cap seen at the
-  claim and in the cycle after it, so it then comes out zero. A pass of count
+  it happens, as if it had arrived two cycles later. Of these, only an SQ_TAIL
+  written back to the fetch pointer and a lowered CAP_JOBS can take away a
+  queue's right to fetch. The count is computed from the tail and the cap seen
+  at the claim and in the cycle after it, so it then comes out zero. A pass of count
   zero allocates nothing and sends a request of count zero, which the control
   read unit accepts at once without a bus read. Its tag is done at once and
   retires in order behind the earlier reads of the queue, with SQ_HEAD moving
@@ -1003,9 +1007,8 @@ granting:
 
 The class order, the round robin inside a class and the cap rule therefore
 hold exactly, with the flags of one cycle compared. A doorbell on an idle queue
-reaches the claim two cycles after it is seen, and every pass ends with the
-cycle of the flush, so one queue fetches at most four descriptors in ten
-cycles.
+reaches the claim two cycles after it is seen, and one queue fetches at most
+four descriptors in nine cycles.
 
 Destination mapping
 ~~~~~~~~~~~~~~~~~~~
