@@ -694,9 +694,10 @@ and the new job waits for it parked, not in a stage.
 
 With one-segment requests on eight queues and every handshake ready, the
 mapper accepted 1.000 requests and sent 1.000 segments per cycle
-(``make test-desc``, run ``desc_dst``). ``make synth UNIT=vb_desc_dst`` at the
-ASAP7 slow corner with a 1,875 ps clock gives 26,608 cells (nine of them
-fakeregfile_64x64 macros), 5,659 um2 and a worst slack of 286 ps.
+(``make test-desc``, run ``desc_dst``). ``make synth UNIT=vb_desc_dst
+HIERARCHY=1`` at the ASAP7 slow corner with a 1,875 ps clock gives 28,439
+cells (nine of them fakeregfile_64x64 macros), 5,869 um2 and a worst slack of
++324.5 ps.
 
 Write engine
 ------------

@@ -1221,17 +1221,17 @@ M012   vb_dma_free_list.sv:102       push count plus to minus        killed by d
 M013   vb_dma_records.sv:93          oldest term dropped             killed by dma_p2_mixed_s1
 M014   vb_dma_ram_fifo.sv:68         in-flight test inverted         killed by dma_p2_mixed_s1
 M015   vb_dma_free_list.sv:77        base offset plus to minus       equivalent, ``M015.eqy``
-M016   vb_dma_wr_ctrl.sv:417         response hit AND to OR          killed by dma_p2_mixed_s1
+M016   vb_dma_wr_ctrl.sv:419         response hit AND to OR          killed by dma_p2_mixed_s1
 M017   vb_mode_post.sv:119           write valid cleared to set      killed by mode_mixed_s1
 M018   vb_mode.sv:387                tenant compare == to !=         killed by mode_mixed_s1
 M021   vb_mode_dispatch.sv:365       slot merge OR to AND            killed by mode_mixed_s1
 M022   vb_desc_jobs.sv:251           release test inverted           killed by desc_smoke_s1
-M023   vb_desc.sv:269                discard settle test inverted    killed by desc_smoke_s1
+M023   vb_desc.sv:270                discard settle test inverted    killed by desc_smoke_s1
 M024   vb_sched_credit.sv:130        ample flag on clear 0 to 1      killed by sched_q64_legal_s1
 M025   vb_desc_admit.sv:73           GCM compare == to !=            killed by desc_smoke_s1
-M026   vb_desc_fetch.sv:280          normal claim term dropped       killed by desc_smoke_s1
-M027   vb_desc_fetch.sv:198          no-cap compare == to !=         killed by desc_smoke_s1
-M028   vb_desc_ctrl_rd.sv:296        retire compare != to ==         killed by desc_smoke_s1
+M026   vb_desc_fetch.sv:333          normal claim term dropped       killed by desc_smoke_s1
+M027   vb_desc_fetch.sv:210          no-cap compare == to !=         killed by desc_smoke_s1
+M028   vb_desc_ctrl_rd.sv:302        retire compare != to ==         killed by desc_smoke_s1
 M029   vb_desc_store.sv:51           free half inversion dropped     killed by desc_smoke_s1
 M030   vb_desc_jobs.sv:184           push select reset 0 to 1        killed by desc_smoke_s1
 M031   vb_mode_dispatch.sv:674       slot count AND to OR            killed by mode_mixed_s1
@@ -1244,7 +1244,7 @@ M038   vb_mode_tweak.sv:146          engine busy != to ==            killed by m
 M039   vb_inline_land.sv:65          free part test inverted         killed by inline_s1
 M040   vb_inline.sv:205              no-cap compare == to !=         killed by inline_s1
 M041   vb_inline.sv:202              frame error != to ==            killed by inline_s1
-M042   vb_top.sv:693                 read owner inversion dropped    killed by tb_ecb_one_s1
+M042   vb_top.sv:695                 read owner inversion dropped    killed by tb_ecb_one_s1
 =====  ============================  ==============================  ====================================
 
 ``M006.sby`` holds ``vb_keystore`` at 4 key slots and two pipes. Besides the
