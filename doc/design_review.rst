@@ -17,7 +17,9 @@ of F1. Rows M1 to M3 come from a review of the dispatcher's pipelined
 issue pick and of the claim order of discarded chunks, and rows D1 to D7
 from a review of the data mover's rework of its pools (the take in
 handover order, the write tag limits and the payload read flight bound),
-each made before its RTL. Each finding below was worked as a concrete case
+each made before its RTL. Rows Q1 and Q2 come from a review of the
+descriptor engine's registered fetch pick and destination mapper reads,
+made before their RTL. Each finding below was worked as a concrete case
 and the plan was changed. The last column names the test or run that covers
 the case, or says that none does yet.
 
@@ -546,3 +548,27 @@ Findings
      - medium
      - The age and the data bit are cleared when the tag is taken.
      - Assertion a_age_after_data of vb_dma_wr_ctrl, tb_measure_fair_writes.
+   * - Q1
+     - Two queues hold fewer than ``NUM_JOBS / NUM_QUEUES`` entries and a
+       third holds more, all with descriptors on their rings. The first low
+       queue is the registered winner of its class and is discarded (or loses
+       ``ahead_ok_r``) in the claim cycle. If the claim falls through to the
+       next class whenever the low winner fails its check, the third queue
+       gets its entries and descriptor read before the second low queue,
+       which was eligible throughout.
+     - minor
+     - A class whose registered winner exists and whose tag is free, but whose
+       winner fails the check of the claim cycle, claims nothing and holds
+       back the classes below it. The next winners come from flags that
+       include the change.
+     - desc_fetch at seeds 1 and 2 (discard of the low winner at six offsets
+       from the doorbell), assertion a_claim_class_order of vb_desc_fetch.
+   * - Q2
+     - A tenant may hold 12 of the 24 shared control read tags, which sets
+       the aggregate of the weight-8 fairness case, where 16 are needed.
+       Raising the limit to 20 was proposed.
+     - minor
+     - None in this change. The limit sizes the shared tags against the
+       budget of the architecture and moves the fairness and isolation
+       figures, so it is changed only together with a run of those tests.
+     - None yet (tb_measure_fair_w8 is a known issue).

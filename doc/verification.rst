@@ -110,7 +110,10 @@ The store grants after a random wait, and table reads return after a latency
 set per job, up to 302 cycles. Every accepted segment is compared with the
 testbench's own walk of the job's destination: its slot, address, length,
 ``last`` flag and, for an error segment, the status and the job status pulse.
-In every cycle a queue shown parked on ``o_parked`` must have an open request.
+In every cycle a queue shown parked on ``o_parked`` must have an open request,
+and ``o_park_count`` must equal the number of parked queues whose open request
+has had a segment accepted. A run that never parks a request after a segment
+fails.
 
 =========  ================================================================
 Case       Checks
@@ -129,6 +132,35 @@ random     400 jobs on all queues, flat and SGL, zero-length elements,
            SGL jobs
 rate       one-segment requests on all queues with every handshake ready
            must run at 0.95 requests and segments per cycle or more
+=========  ================================================================
+
+Descriptor fetch testbench
+--------------------------
+
+``dv/unit/desc/tb_vb_desc_fetch.sv`` drives ``vb_desc_fetch`` and
+``vb_desc_ctrl_rd`` with eight queues and 64 job entries (runs
+``desc_fetch``). The testbench keeps the job table counts, answers every
+control read after 40 cycles and charges every landed descriptor 16 bytes. At
+every claim it notes the queue's SQ tail, and every request must read from
+the testbench's own fetch pointer, no further than that tail, and allocate one
+entry per descriptor. No queue may be claimed while it is discarded or
+disabled, and once the engine is quiet SQ_HEAD must equal the testbench's
+pointer. A shared entry taken above a tenant's cap by a pass claimed after the
+cap was written fails.
+
+=========  ================================================================
+Case       Checks
+=========  ================================================================
+class      queues 1 and 2 hold 2 entries, queue 3 holds 9, all rung at once,
+           and queue 1 is discarded 0 to 5 cycles after the doorbells.
+           Queue 2 must be claimed before queue 3
+tail       the tail of an idle queue is written to 3 and back to 0, 0 to 5
+           cycles later. At least one pass must read nothing
+cap        a queue holding 2 entries of a tenant with a cap of 3 is rung,
+           and the cap is lowered to 1 0 to 5 cycles later. At least one
+           pass must read nothing
+random     20 rounds of 400 cycles on all queues with doorbells, discards and
+           released entries at random
 =========  ================================================================
 
 Programs
@@ -1187,17 +1219,17 @@ M012   vb_dma_free_list.sv:102       push count plus to minus        killed by d
 M013   vb_dma_records.sv:93          oldest term dropped             killed by dma_p2_mixed_s1
 M014   vb_dma_ram_fifo.sv:68         in-flight test inverted         killed by dma_p2_mixed_s1
 M015   vb_dma_free_list.sv:77        base offset plus to minus       equivalent, ``M015.eqy``
-M016   vb_dma_wr_ctrl.sv:417         response hit AND to OR          killed by dma_p2_mixed_s1
+M016   vb_dma_wr_ctrl.sv:419         response hit AND to OR          killed by dma_p2_mixed_s1
 M017   vb_mode_post.sv:119           write valid cleared to set      killed by mode_mixed_s1
 M018   vb_mode.sv:387                tenant compare == to !=         killed by mode_mixed_s1
 M021   vb_mode_dispatch.sv:365       slot merge OR to AND            killed by mode_mixed_s1
 M022   vb_desc_jobs.sv:251           release test inverted           killed by desc_smoke_s1
-M023   vb_desc.sv:269                discard settle test inverted    killed by desc_smoke_s1
+M023   vb_desc.sv:270                discard settle test inverted    killed by desc_smoke_s1
 M024   vb_sched_credit.sv:130        ample flag on clear 0 to 1      killed by sched_q64_legal_s1
 M025   vb_desc_admit.sv:73           GCM compare == to !=            killed by desc_smoke_s1
-M026   vb_desc_fetch.sv:280          normal claim term dropped       killed by desc_smoke_s1
-M027   vb_desc_fetch.sv:198          no-cap compare == to !=         killed by desc_smoke_s1
-M028   vb_desc_ctrl_rd.sv:296        retire compare != to ==         killed by desc_smoke_s1
+M026   vb_desc_fetch.sv:333          normal claim term dropped       killed by desc_smoke_s1
+M027   vb_desc_fetch.sv:210          no-cap compare == to !=         killed by desc_smoke_s1
+M028   vb_desc_ctrl_rd.sv:302        retire compare != to ==         killed by desc_smoke_s1
 M029   vb_desc_store.sv:51           free half inversion dropped     killed by desc_smoke_s1
 M030   vb_desc_jobs.sv:184           push select reset 0 to 1        killed by desc_smoke_s1
 M031   vb_mode_dispatch.sv:674       slot count AND to OR            killed by mode_mixed_s1
@@ -1210,7 +1242,7 @@ M038   vb_mode_tweak.sv:146          engine busy != to ==            killed by m
 M039   vb_inline_land.sv:65          free part test inverted         killed by inline_s1
 M040   vb_inline.sv:205              no-cap compare == to !=         killed by inline_s1
 M041   vb_inline.sv:202              frame error != to ==            killed by inline_s1
-M042   vb_top.sv:693                 read owner inversion dropped    killed by tb_ecb_one_s1
+M042   vb_top.sv:695                 read owner inversion dropped    killed by tb_ecb_one_s1
 =====  ============================  ==============================  ====================================
 
 ``M006.sby`` holds ``vb_keystore`` at 4 key slots and two pipes. Besides the
