@@ -17,7 +17,7 @@ of F1. Rows M1 to M3 come from a review of the dispatcher's pipelined
 issue pick and of the claim order of discarded chunks, and rows D1 to D7
 from a review of the data mover's rework of its pools (the take in
 handover order, the write tag limits and the payload read flight bound),
-each made before its RTL. Rows Q1 and Q2 come from a review of the
+each made before its RTL. Rows G1 and G2 come from a review of the
 descriptor engine's registered fetch pick and destination mapper reads,
 made before their RTL. Each finding below was worked as a concrete case
 and the plan was changed. The last column names the test or run that covers
@@ -548,7 +548,7 @@ Findings
      - medium
      - The age and the data bit are cleared when the tag is taken.
      - Assertion a_age_after_data of vb_dma_wr_ctrl, tb_measure_fair_writes.
-   * - Q1
+   * - G1
      - Two queues hold fewer than ``NUM_JOBS / NUM_QUEUES`` entries and a
        third holds more, all with descriptors on their rings. The first low
        queue is the registered winner of its class and is discarded (or loses
@@ -563,7 +563,7 @@ Findings
        include the change.
      - desc_fetch at seeds 1 and 2 (discard of the low winner at six offsets
        from the doorbell), assertion a_claim_class_order of vb_desc_fetch.
-   * - Q2
+   * - G2
      - A tenant may hold 12 of the 24 shared control read tags, which sets
        the aggregate of the weight-8 fairness case, where 16 are needed.
        Raising the limit to 20 was proposed.
