@@ -46,6 +46,10 @@ module vb_dma
     output read_tag_t                                  o_tag_id         [NUM_PIPES],
     output logic       [  NUM_PIPES-1:0]               o_land_avail,
     output land_t                                      o_land_id        [NUM_PIPES],
+    output logic       [  NUM_PIPES-1:0]               o_tag_avail_keep,
+    output logic       [  NUM_PIPES-1:0]               o_tag_avail_pop,
+    output logic       [  NUM_PIPES-1:0]               o_land_avail_keep,
+    output logic       [  NUM_PIPES-1:0]               o_land_avail_pop,
     input  logic       [  NUM_PIPES-1:0]               i_alloc,
     input  logic       [  NUM_PIPES-1:0]               i_alloc_has_tag,
     // chunk reads
@@ -191,8 +195,31 @@ module vb_dma
     logic      [$clog2(TAGS_PER_PIPE+1)-1:0] tag_free_count;
     logic      [   $clog2(LAND_SLOTS+1)-1:0] land_free_count;
     logic      [    $clog2(OUT_SLOTS+1)-1:0] out_free_count;
+    logic                                    tag_push;
+    logic                                    tag_push_r;
+    logic                                    land_push_r;
 
     assign tag_push_id[0] = tag_free_id;
+    assign tag_push = tag_free_valid && (pipe_t'({1'b0, tag_free_id} >> PIPE_SHIFT) == pipe_t'(p));
+
+    // next avail without and with a pop
+    // The scheduler selects between the two with its own allocation, so its
+    // copy of the avail flags comes from registers here. A free list shows
+    // a push one cycle after it, hence the copies of the push valids.
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        tag_push_r  <= 1'b0;
+        land_push_r <= 1'b0;
+      end else begin
+        tag_push_r  <= tag_push;
+        land_push_r <= i_land_free_valid[p];
+      end
+    end
+
+    assign o_tag_avail_keep[p]  = tag_free_count != '0 || tag_push_r;
+    assign o_tag_avail_pop[p]   = tag_free_count > 1 || tag_push_r;
+    assign o_land_avail_keep[p] = land_free_count != '0 || land_push_r;
+    assign o_land_avail_pop[p]  = land_free_count > 1 || land_push_r;
 
     vb_dma_free_list #(
         .COUNT (TAGS_PER_PIPE),
@@ -205,7 +232,7 @@ module vb_dma
         .o_avail     (o_tag_avail[p]),
         .o_id        (o_tag_id[p]),
         .i_pop       (i_alloc[p] && i_alloc_has_tag[p]),
-        .i_push      (tag_free_valid && (pipe_t'({1'b0, tag_free_id} >> PIPE_SHIFT) == pipe_t'(p))),
+        .i_push      (tag_push),
         .i_push_id   (tag_push_id),
         .o_free_count(tag_free_count)
     );
@@ -285,6 +312,14 @@ module vb_dma
     a_out_avail_count :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_out_avail[p] == (out_free_count != '0));
+    a_tag_avail_next :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tag_avail[p] == $past(
+        i_alloc_has_tag[p] ? o_tag_avail_pop[p] : o_tag_avail_keep[p]
+    ));
+    a_land_avail_next :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_land_avail[p] == $past(
+        i_alloc[p] ? o_land_avail_pop[p] : o_land_avail_keep[p]
+    ));
 `endif
   end
 

@@ -4,35 +4,36 @@ module vb_sched_count
     parameter int unsigned NUM_QUEUES = 64,
     parameter int unsigned NUM_PIPES  = 2
 ) (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  logic        [NUM_TENANTS-1:0][ CAP_TAGS_W-1:0] i_cap_read_tags,
-    input  logic        [NUM_TENANTS-1:0][BUF_BYTES_W-1:0] i_cap_buf_bytes,
+    input  logic                                       i_clk,
+    input  logic                                       i_rst_n,
+    input  logic    [NUM_TENANTS-1:0][ CAP_TAGS_W-1:0] i_cap_read_tags,
+    input  logic    [NUM_TENANTS-1:0][BUF_BYTES_W-1:0] i_cap_buf_bytes,
     // grant
-    input  logic                          i_grant,
-    input  tenant_t                       i_grant_tenant,
-    input  logic                          i_grant_has_tag,
-    input  logic                          i_queue_grant,
-    input  queue_t                        i_grant_queue,
+    input  logic                                       i_grant,
+    input  tenant_t                                    i_grant_tenant,
+    input  logic                                       i_grant_has_tag,
+    input  logic                                       i_queue_grant,
+    input  queue_t                                     i_grant_queue,
     // releases
-    input  logic                          i_tag_free_valid,
-    input  tenant_t                       i_tag_free_tenant,
-    input  logic        [  NUM_PIPES-1:0] i_land_free_valid,
-    input  tenant_t                       i_land_free_tenant    [  NUM_PIPES],
-    input  logic                          i_retire_valid,
-    input  queue_t                        i_retire_queue,
-    input  tenant_t                       i_retire_tenant,
-    input  logic                          i_inline_retire_valid,
-    input  tenant_t                       i_inline_retire_tenant,
+    input  logic                                       i_tag_free_valid,
+    input  tenant_t                                    i_tag_free_tenant,
+    input  logic    [  NUM_PIPES-1:0]                  i_land_free_valid,
+    input  tenant_t                                    i_land_free_tenant    [NUM_PIPES],
+    input  logic                                       i_retire_valid,
+    input  queue_t                                     i_retire_queue,
+    input  tenant_t                                    i_retire_tenant,
+    input  logic                                       i_inline_retire_valid,
+    input  tenant_t                                    i_inline_retire_tenant,
     // room under the caps
-    output logic        [NUM_TENANTS-1:0] o_tag_room,
-    output logic        [NUM_TENANTS-1:0] o_tag_room_zero,
-    output logic        [NUM_TENANTS-1:0] o_buf_room,
+    output logic    [NUM_TENANTS-1:0]                  o_tag_room,
+    output logic    [NUM_TENANTS-1:0]                  o_tag_room_zero,
+    output logic    [NUM_TENANTS-1:0]                  o_buf_room,
     // caps unchanged in the cycle before
-    output logic        [NUM_TENANTS-1:0] o_cap_settled,
-    output logic        [NUM_TENANTS-1:0] o_tenant_busy,
+    output logic    [NUM_TENANTS-1:0]                  o_cap_settled,
+    output logic    [NUM_TENANTS-1:0]                  o_tenant_busy,
     // queues with no chunk between grant and retirement
-    output logic        [ NUM_QUEUES-1:0] o_queue_idle
+    output logic    [ NUM_QUEUES-1:0]                  o_queue_idle,
+    output logic    [ NUM_QUEUES-1:0]                  o_queue_idle_nxt
 );
 
   localparam int unsigned TAG_COUNT_W = CAP_TAGS_W;
@@ -46,36 +47,36 @@ module vb_sched_count
   typedef logic [SLOT_COUNT_W-1:0] slot_count_t;
   typedef logic [CHUNK_COUNT_W-1:0] chunk_count_t;
 
-  tag_count_t                     tags_r           [NUM_TENANTS];
-  tag_count_t                     tags_nxt         [NUM_TENANTS];
-  slot_count_t                    slots_r          [NUM_TENANTS];
-  slot_count_t                    slots_nxt        [NUM_TENANTS];
-  chunk_count_t                   tenant_chunks_r  [NUM_TENANTS];
-  chunk_count_t                   tenant_chunks_nxt[NUM_TENANTS];
+  tag_count_t                     tags_r              [NUM_TENANTS];
+  tag_count_t                     tags_nxt            [NUM_TENANTS];
+  slot_count_t                    slots_r             [NUM_TENANTS];
+  slot_count_t                    slots_nxt           [NUM_TENANTS];
+  chunk_count_t                   tenant_chunks_r     [NUM_TENANTS];
+  chunk_count_t                   tenant_chunks_nxt   [NUM_TENANTS];
 
   logic         [NUM_TENANTS-1:0] grant_tenant;
   logic         [NUM_TENANTS-1:0] tag_inc;
   logic         [NUM_TENANTS-1:0] tag_dec;
   logic         [NUM_TENANTS-1:0] chunk_inc;
-  logic         [            1:0] chunk_dec        [NUM_TENANTS];
-  logic         [ SLOT_DEC_W-1:0] slot_dec         [NUM_TENANTS];
-  chunk_count_t                   queue_chunks_r   [ NUM_QUEUES];
+  logic         [            1:0] chunk_dec           [NUM_TENANTS];
+  logic         [ SLOT_DEC_W-1:0] slot_dec            [NUM_TENANTS];
+  chunk_count_t                   queue_chunks_r      [ NUM_QUEUES];
   logic         [NUM_TENANTS-1:0] tag_room_r;
   logic         [NUM_TENANTS-1:0] tag_room_nxt;
   logic         [NUM_TENANTS-1:0] tag_room_zero_r;
   logic         [NUM_TENANTS-1:0] tag_room_zero_nxt;
   logic         [NUM_TENANTS-1:0] buf_room_r;
   logic         [NUM_TENANTS-1:0] buf_room_nxt;
-  logic         [ CAP_TAGS_W-1:0] cap_tags_seen_r  [NUM_TENANTS];
-  logic         [BUF_BYTES_W-1:0] cap_bytes_seen_r [NUM_TENANTS];
+  logic         [ CAP_TAGS_W-1:0] cap_tags_seen_r     [NUM_TENANTS];
+  logic         [BUF_BYTES_W-1:0] cap_bytes_seen_r    [NUM_TENANTS];
   logic         [NUM_TENANTS-1:0] cap_same;
   logic         [NUM_TENANTS-1:0] cap_same_r;
   logic         [ NUM_QUEUES-1:0] queue_inc;
   logic         [ NUM_QUEUES-1:0] queue_dec;
-  tag_count_t                     tags_kept        [NUM_TENANTS];
-  tag_count_t                     tags_taken       [NUM_TENANTS];
-  slot_count_t                    slots_kept       [NUM_TENANTS];
-  slot_count_t                    slots_taken      [NUM_TENANTS];
+  tag_count_t                     tags_kept           [NUM_TENANTS];
+  tag_count_t                     tags_taken          [NUM_TENANTS];
+  slot_count_t                    slots_kept          [NUM_TENANTS];
+  slot_count_t                    slots_taken         [NUM_TENANTS];
   logic         [NUM_TENANTS-1:0] tag_room_kept;
   logic         [NUM_TENANTS-1:0] tag_room_taken;
   logic         [NUM_TENANTS-1:0] tag_room_zero_kept;
@@ -135,6 +136,8 @@ module vb_sched_count
       queue_inc[q] = i_queue_grant && i_grant_queue == queue_t'(q);
       queue_dec[q] = i_retire_valid && i_retire_queue == queue_t'(q);
       o_queue_idle[q] = queue_chunks_r[q] == '0;
+      o_queue_idle_nxt[q] = !queue_inc[q] &&
+          (o_queue_idle[q] || (queue_chunks_r[q] == chunk_count_t'(1) && queue_dec[q]));
     end
   end
 

@@ -25,7 +25,11 @@ module vb_sched_credit
     output logic [    CLIENTS-1:0] o_positive,
     output logic [    CLIENTS-1:0] o_ample,
     output logic [    CLIENTS-1:0] o_after,
-    output logic [    CLIENTS-1:0] o_last
+    output logic [    CLIENTS-1:0] o_last,
+    // round state of the next cycle
+    output logic [    CLIENTS-1:0] o_had_nxt,
+    output logic [    CLIENTS-1:0] o_solvent_nxt,
+    output logic [    CLIENTS-1:0] o_positive_nxt
 );
 
   typedef logic signed [DEFICIT_W-1:0] deficit_t;
@@ -171,12 +175,16 @@ module vb_sched_credit
     end
   end
 
-  assign o_had      = had_r;
-  assign o_solvent  = solvent_r;
-  assign o_positive = positive_r;
-  assign o_ample    = ample_r;
-  assign o_after    = after_r;
-  assign o_last     = last_r;
+  assign o_had          = had_r;
+  assign o_solvent      = solvent_r;
+  assign o_positive     = positive_r;
+  assign o_ample        = ample_r;
+  assign o_after        = after_r;
+  assign o_last         = last_r;
+
+  assign o_had_nxt      = had_nxt;
+  assign o_solvent_nxt  = solvent_nxt;
+  assign o_positive_nxt = positive_nxt;
 
 `ifndef SYNTHESIS
   for (genvar i = 0; i < CLIENTS; i++) begin : g_check

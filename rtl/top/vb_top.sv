@@ -221,6 +221,10 @@ module vb_top
   read_tag_t                                        tag_id                [  NUM_PIPES];
   logic        [    NUM_PIPES-1:0]                  land_avail;
   land_t                                            land_id               [  NUM_PIPES];
+  logic        [    NUM_PIPES-1:0]                  tag_avail_keep;
+  logic        [    NUM_PIPES-1:0]                  tag_avail_pop;
+  logic        [    NUM_PIPES-1:0]                  land_avail_keep;
+  logic        [    NUM_PIPES-1:0]                  land_avail_pop;
   logic        [    NUM_PIPES-1:0]                  land_valid;
   land_t                                            land_slot             [  NUM_PIPES];
   status_e                                          land_status           [  NUM_PIPES];
@@ -550,6 +554,10 @@ module vb_top
       .i_tag_id              (tag_id),
       .i_land_avail          (land_avail),
       .i_land_id             (land_id),
+      .i_tag_avail_keep      (tag_avail_keep),
+      .i_tag_avail_pop       (tag_avail_pop),
+      .i_land_avail_keep     (land_avail_keep),
+      .i_land_avail_pop      (land_avail_pop),
       .o_alloc               (alloc),
       .o_alloc_has_tag       (alloc_has_tag),
       .o_pin_req_valid       (pin_req_valid),
@@ -829,6 +837,10 @@ module vb_top
       .o_tag_id         (tag_id),
       .o_land_avail     (land_avail),
       .o_land_id        (land_id),
+      .o_tag_avail_keep (tag_avail_keep),
+      .o_tag_avail_pop  (tag_avail_pop),
+      .o_land_avail_keep(land_avail_keep),
+      .o_land_avail_pop (land_avail_pop),
       .i_alloc          (alloc),
       .i_alloc_has_tag  (alloc_has_tag),
       .i_chunk_valid    (chunk_valid),

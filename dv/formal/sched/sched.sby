@@ -7,7 +7,7 @@ timeout 1200
 abc bmc3
 
 [script]
-read_slang -DFORMAL vb_pkg.sv vb_sched_pick.sv vb_sched_credit.sv vb_sched_count.sv vb_sched.sv vb_sched_fv.sv --top vb_sched_fv -G NUM_QUEUES=3 -G PIN_RETRY_CYCLES=2 -G ROUND_HOLD_CYCLES=3 -G BOUND=36
+read_slang -DFORMAL vb_pkg.sv vb_sched_pick.sv vb_sched_credit.sv vb_sched_count.sv vb_sched_request.sv vb_sched_select.sv vb_sched.sv vb_sched_fv.sv --top vb_sched_fv -G NUM_QUEUES=3 -G PIN_RETRY_CYCLES=2 -G ROUND_HOLD_CYCLES=3 -G BOUND=36
 prep -top vb_sched_fv
 chformal -assert -remove c:a_share_bound
 
@@ -16,5 +16,7 @@ rtl/common/vb_pkg.sv
 rtl/sched/vb_sched_pick.sv
 rtl/sched/vb_sched_credit.sv
 rtl/sched/vb_sched_count.sv
+rtl/sched/vb_sched_request.sv
+rtl/sched/vb_sched_select.sv
 rtl/sched/vb_sched.sv
 dv/formal/sched/vb_sched_fv.sv

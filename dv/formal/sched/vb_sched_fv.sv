@@ -10,12 +10,16 @@ module vb_sched_fv
     parameter int unsigned ROUND_HOLD_CYCLES = 8
 ) (
     input logic                       i_clk,
-    input offer_t                     i_offer      [NUM_QUEUES],
+    input offer_t                     i_offer          [NUM_QUEUES],
     input logic      [NUM_QUEUES-1:0] i_backlog,
     input logic      [ NUM_PIPES-1:0] i_tag_avail,
-    input read_tag_t                  i_tag_id     [ NUM_PIPES],
+    input read_tag_t                  i_tag_id         [ NUM_PIPES],
     input logic      [ NUM_PIPES-1:0] i_land_avail,
-    input land_t                      i_land_id    [ NUM_PIPES],
+    input land_t                      i_land_id        [ NUM_PIPES],
+    input logic      [ NUM_PIPES-1:0] i_tag_avail_keep,
+    input logic      [ NUM_PIPES-1:0] i_tag_avail_pop,
+    input logic      [ NUM_PIPES-1:0] i_land_avail_keep,
+    input logic      [ NUM_PIPES-1:0] i_land_avail_pop,
     input logic                       i_pin_ack,
     input entry_t                     i_pin_entry,
     input logic                       i_share_start
@@ -48,6 +52,8 @@ module vb_sched_fv
   logic        [  NUM_PIPES-1:0]                  land_avail_r;
   logic        [  NUM_PIPES-1:0]                  alloc_r;
   logic        [  NUM_PIPES-1:0]                  alloc_has_tag_r;
+  logic        [  NUM_PIPES-1:0]                  tag_next_r;
+  logic        [  NUM_PIPES-1:0]                  land_next_r;
   logic                                           watch_ready;
   logic        [     WAIT_W-1:0]                  wait_r;
   logic        [ NUM_QUEUES-1:0]                  queue_ready;
@@ -122,6 +128,10 @@ module vb_sched_fv
       .i_tag_id              (i_tag_id),
       .i_land_avail          (i_land_avail),
       .i_land_id             (i_land_id),
+      .i_tag_avail_keep      (i_tag_avail_keep),
+      .i_tag_avail_pop       (i_tag_avail_pop),
+      .i_land_avail_keep     (i_land_avail_keep),
+      .i_land_avail_pop      (i_land_avail_pop),
       .o_alloc               (alloc),
       .o_alloc_has_tag       (alloc_has_tag),
       .o_pin_req_valid       (pin_req_valid),
@@ -168,6 +178,8 @@ module vb_sched_fv
     land_avail_r <= i_land_avail;
     alloc_r <= alloc;
     alloc_has_tag_r <= alloc_has_tag;
+    tag_next_r <= (i_tag_avail_pop & alloc_has_tag) | (i_tag_avail_keep & ~alloc_has_tag);
+    land_next_r <= (i_land_avail_pop & alloc) | (i_land_avail_keep & ~alloc);
   end
 
   // bounded service of the watched queue
@@ -236,10 +248,12 @@ module vb_sched_fv
           assume (i_offer[q] == offer_r[q]);
         end
       end
-      // free lists shrink only by an allocation
+      // Free lists shrink only by an allocation, and the data mover shows
+      // their next avail flags a cycle ahead.
       for (int p = 0; p < NUM_PIPES; p++) begin
         if (land_avail_r[p] && !alloc_r[p]) assume (i_land_avail[p]);
         if (tag_avail_r[p] && !alloc_has_tag_r[p]) assume (i_tag_avail[p]);
+        assume (i_land_avail[p] == land_next_r[p] && i_tag_avail[p] == tag_next_r[p]);
       end
     end
   end
@@ -284,19 +298,19 @@ module vb_sched_fv
           a_solvent :
           assert (u_dut.tenant_solvent[t] ==
               (int'(u_dut.u_tenant_credit.deficit_r[t]) > -int'(CHUNK_MAX_BYTES)));
-          a_express_budget : assert (32'(u_dut.express_bytes_r[t]) <= EXPRESS_MAX);
-          if ((u_dut.express_job_r & tenant_queues(t)) != '0) begin
+          a_express_budget : assert (32'(u_dut.u_request.express_bytes_r[t]) <= EXPRESS_MAX);
+          if ((u_dut.u_request.express_job_r & tenant_queues(t)) != '0) begin
             a_express_debt :
             assert (int'(u_dut.u_tenant_credit.deficit_r[t]) >
-                -int'(CHUNK_MAX_BYTES) - int'(u_dut.express_bytes_r[t]));
+                -int'(CHUNK_MAX_BYTES) - int'(u_dut.u_request.express_bytes_r[t]));
           end
           if (u_dut.cand_valid_r && u_dut.cand_tenant_oh_r[t] && u_dut.cand_tenant_express_r) begin
             a_express_pick :
             assert (int'(u_dut.u_tenant_credit.deficit_r[t]) >
-                -int'(CHUNK_MAX_BYTES) - int'(u_dut.express_bytes_r[t]) &&
-                32'(u_dut.express_bytes_r[t]) <= CHUNK_MAX_BYTES);
+                -int'(CHUNK_MAX_BYTES) - int'(u_dut.u_request.express_bytes_r[t]) &&
+                32'(u_dut.u_request.express_bytes_r[t]) <= CHUNK_MAX_BYTES);
           end
-          a_queue_hold : assert (u_dut.queue_hold_r[t] <= ROUND_HOLD_CYCLES);
+          a_queue_hold : assert (u_dut.u_select.queue_hold_r[t] <= ROUND_HOLD_CYCLES);
         end
       end
     end else begin : g_idle
@@ -304,7 +318,7 @@ module vb_sched_fv
         if (rst_n) begin
           a_idle :
           assert (!u_dut.tenant_positive[t] && !u_dut.tenant_ample[t] &&
-              !u_dut.cand_tenant_oh_r[t] && u_dut.express_bytes_r[t] == '0);
+              !u_dut.cand_tenant_oh_r[t] && u_dut.u_request.express_bytes_r[t] == '0);
         end
       end
     end
@@ -318,16 +332,21 @@ module vb_sched_fv
         a_positive :
         assert (u_dut.queue_positive[q] == (int'(u_dut.u_queue_credit.deficit_r[q]) > 0));
         a_queue_solvent :
-        assert (u_dut.queue_solvent[q] ==
+        assert (u_dut.u_queue_credit.solvent_r[q] ==
             (int'(u_dut.u_queue_credit.deficit_r[q]) > -int'(CHUNK_MAX_BYTES)));
-        if (u_dut.express_job_r[q] ||
+        if (u_dut.u_request.express_job_r[q] ||
             (u_dut.cand_valid_r && u_dut.cand_queue_oh_r[q] && u_dut.cand_queue_express_r)) begin
           a_queue_express_debt :
           assert (int'(u_dut.u_queue_credit.deficit_r[q]) >
-              -int'(CHUNK_MAX_BYTES) - int'(u_dut.express_bytes_r[q/2]));
+              -int'(CHUNK_MAX_BYTES) - int'(u_dut.u_request.express_bytes_r[q/2]));
         end
         if (u_dut.cand_valid_r && u_dut.cand_queue_oh_r[q] && u_dut.cand_queue_express_r) begin
-          a_queue_express_pick : assert (32'(u_dut.express_bytes_r[q/2]) <= CHUNK_MAX_BYTES);
+          a_queue_express_pick :
+          assert (32'(u_dut.u_request.express_bytes_r[q/2]) <= CHUNK_MAX_BYTES);
+        end
+        if (u_dut.request_express[q]) begin
+          a_queue_express_request :
+          assert (32'(u_dut.u_request.express_bytes_r[q/2]) <= CHUNK_MAX_BYTES);
         end
       end
     end
@@ -335,11 +354,24 @@ module vb_sched_fv
 
   always_comb begin
     if (rst_n) begin
-      a_tenant_hold : assert (u_dut.tenant_hold_r <= ROUND_HOLD_CYCLES);
+      a_tenant_hold : assert (u_dut.u_select.tenant_hold_r <= ROUND_HOLD_CYCLES);
       a_retry : assert (u_dut.retry_r < PIN_RETRY_CYCLES);
-      a_granted :
-      assert (u_dut.granted1_r == granted1_r && u_dut.granted2_r == granted2_r &&
-          u_dut.granted3_r == granted3_r);
+      a_granted : assert (u_dut.granted1_r == granted1_r && u_dut.granted2_r == granted2_r);
+      // the requests were formed a cycle ahead with the hazard and the state
+      // of this cycle
+      a_request_hazard :
+      assert ((u_dut.request_eligible & (granted1_r | granted2_r | granted3_r)) == '0);
+      a_request_classes :
+      assert ((u_dut.request_credit & u_dut.request_fresh) == '0 &&
+          ((u_dut.request_credit | u_dut.request_fresh | u_dut.request_express |
+          u_dut.request_express_more) & ~u_dut.request_eligible) == '0);
+      a_request_credit :
+      assert ((u_dut.request_credit & ~(u_dut.queue_had & u_dut.queue_positive)) == '0 &&
+          (u_dut.request_fresh & u_dut.queue_had) == '0);
+      a_request_more : assert ((u_dut.request_express_more & ~u_dut.u_request.express_job_r) == '0);
+      a_request_express :
+      assert ((u_dut.request_express & ~u_dut.request_express_more &
+          ~u_dut.u_queue_credit.solvent_r) == '0);
       if (u_dut.cand_valid_r) begin
         a_cand_queue :
         assert (u_dut.cand_queue_r < NUM_QUEUES &&

@@ -157,6 +157,10 @@ module tb_vb_sched
   logic        [  NUM_PIPES-1:0]                  tag_avail;
   read_tag_t                                      tag_id              [  NUM_PIPES];
   logic        [  NUM_PIPES-1:0]                  land_avail;
+  logic        [  NUM_PIPES-1:0]                  tag_avail_keep;
+  logic        [  NUM_PIPES-1:0]                  tag_avail_pop;
+  logic        [  NUM_PIPES-1:0]                  land_avail_keep;
+  logic        [  NUM_PIPES-1:0]                  land_avail_pop;
   land_t                                          land_id             [  NUM_PIPES];
   logic        [  NUM_PIPES-1:0]                  alloc;
   logic        [  NUM_PIPES-1:0]                  alloc_has_tag;
@@ -214,6 +218,10 @@ module tb_vb_sched
       .i_tag_id              (tag_id),
       .i_land_avail          (land_avail),
       .i_land_id             (land_id),
+      .i_tag_avail_keep      (tag_avail_keep),
+      .i_tag_avail_pop       (tag_avail_pop),
+      .i_land_avail_keep     (land_avail_keep),
+      .i_land_avail_pop      (land_avail_pop),
       .o_alloc               (alloc),
       .o_alloc_has_tag       (alloc_has_tag),
       .o_pin_req_valid       (pin_req_valid),
@@ -278,6 +286,8 @@ module tb_vb_sched
   int          cap_change_percent;
   bit          check_service;
   bit          check_fairness;
+  bit          check_hold;
+  bit          key_by_queue;
 
   // descriptor engine model
   bit          chunk_ready        [ NUM_QUEUES];
@@ -302,6 +312,11 @@ module tb_vb_sched
   int          slow_key;
   int          ring_queue;
   bit          prev_free          [  NUM_PIPES] [          2];
+
+  // hold check: the queue of each pipe refused only by its pipe's room
+  int          hold_queue         [  NUM_PIPES];
+  int          hold_refusals;
+  int          hold_passes;
 
   // measurement
   longint      granted_bytes      [ NUM_QUEUES];
@@ -333,7 +348,7 @@ module tb_vb_sched
     chunk_first[q] = first;
     if (first) begin
       chunks_left[q] = $urandom_range(job_chunks_max[q], job_chunks_min[q]);
-      chunk_key[q]   = $urandom_range(MAX_KEY_SLOTS - 1, 0);
+      chunk_key[q]   = key_by_queue ? q : $urandom_range(MAX_KEY_SLOTS - 1, 0);
       chunk_zero[q]  = $urandom_range(99, 0) < zero_percent[q];
       if (chunk_zero[q]) chunks_left[q] = 1;
     end else begin
@@ -454,6 +469,8 @@ module tb_vb_sched
     cap_change_percent = 0;
     check_service = 1'b0;
     check_fairness = 1'b0;
+    check_hold = 1'b0;
+    key_by_queue = 1'b0;
     slow_key = -1;
     ring_queue = 17;
     run_cycles = 100000;
@@ -483,7 +500,7 @@ module tb_vb_sched
     int tenants;
     defaults();
     if (NUM_QUEUES < 18 && scenario != "legal" && scenario != "pins" && scenario != "caps" &&
-        scenario != "bind" && scenario != "service") begin
+        scenario != "bind" && scenario != "service" && scenario != "hold") begin
       $fatal(1, "scenario %s needs 18 queues", scenario);
     end
     used = NUM_QUEUES;
@@ -580,6 +597,25 @@ module tb_vb_sched
         measure_from = 20000;
       end
 
+      // Landing slots of each pipe are scarce, and a candidate refused only by
+      // its pipe's room must get the next slot of that pipe. Four tenants of
+      // equal weight with two queues each, one key slot per queue so that the
+      // pin request names the candidate.
+      "hold": begin
+        for (int q = 0; q < 8; q++) begin
+          set_queue(q, q / 2, 1, QUEUE_SATURATE, 64, 256, 1, 4);
+        end
+        for (int t = 0; t < 4; t++) tenant_cfg[t].weight = 1;
+        key_by_queue = 1'b1;
+        check_hold = 1'b1;
+        land_slots = 3;
+        land_delay_min = 20;
+        land_delay_max = 90;
+        gap_max = 2;
+        run_cycles = 40000;
+        measure_from = 2000;
+      end
+
       // a tenant of zero-length chunks beside one of 256-byte chunks
       "zero": begin
         tenant_cfg[0].weight = 1;
@@ -662,6 +698,16 @@ module tb_vb_sched
     retire_delay_max = 50;
   endfunction
 
+  // free list heads
+  task automatic drive_heads();
+    for (int p = 0; p < pipe_count; p++) begin
+      land_avail[p] = land_free_list[p].size() > 0 && (pool_slots == 0 || pool_free > 0);
+      land_id[p] = land_avail[p] ? land_t'(land_free_list[p][0]) : '0;
+      tag_avail[p] = tag_free_list[p].size() > 0 && (pool_slots == 0 || pool_free > 0);
+      tag_id[p] = tag_avail[p] ? read_tag_t'(tag_free_list[p][0]) : '0;
+    end
+  endtask
+
   // drive the inputs of one cycle
   task automatic drive_cycle();
     release_t item;
@@ -704,13 +750,7 @@ module tb_vb_sched
       random_tenant_caps($urandom_range(5, 0));
     end
 
-    // free list heads
-    for (int p = 0; p < pipe_count; p++) begin
-      land_avail[p] = land_free_list[p].size() > 0 && (pool_slots == 0 || pool_free > 0);
-      land_id[p] = land_avail[p] ? land_t'(land_free_list[p][0]) : '0;
-      tag_avail[p] = tag_free_list[p].size() > 0 && (pool_slots == 0 || pool_free > 0);
-      tag_id[p] = tag_avail[p] ? read_tag_t'(tag_free_list[p][0]) : '0;
-    end
+    drive_heads();
 
     // pin answer to the registered request
     pin_ack = $urandom_range(99, 0) < ack_percent;
@@ -785,6 +825,7 @@ module tb_vb_sched
       q = int'(grant.queue);
       $display("grant %0d %0d %0d %0d %0d", now, q, queue_cfg[q].tenant, offer[q].len, grant.pipe);
     end
+    if (check_hold) track_hold();
     if (inline_grant) fail("inline grant without an inline offer");
     if (!grant.valid) begin
       if (alloc != '0 || alloc_has_tag != '0 || pin_commit) fail("allocation without a grant");
@@ -867,6 +908,76 @@ module tb_vb_sched
       if (land_free_valid[i]) model.on_land_free(int'(land_free_tenant[i]));
     end
     if (retire_valid) model.on_retire(int'(retire.queue), int'(retire.tenant));
+  endtask
+
+  // Next values of the avail flags, as the data mover prepares them for a
+  // cycle with and without a pop. The one that applies is the flag the free
+  // lists will show in the next cycle. The other is the value the lists would
+  // show had the pop gone the other way, so a scheduler that takes the wrong
+  // one sees a different flag whenever a list is down to its last entry.
+  task automatic drive_next_room();
+    bit land_next;
+    bit tag_next;
+    bit pool_next;
+    for (int p = 0; p < pipe_count; p++) begin
+      pool_next = pool_slots == 0 || pool_free > 0;
+      land_next = land_free_list[p].size() > 0 && pool_next;
+      tag_next  = tag_free_list[p].size() > 0 && pool_next;
+      if (alloc[p]) begin
+        land_avail_pop[p]  = land_next;
+        land_avail_keep[p] = 1'b1;
+      end else begin
+        land_avail_keep[p] = land_next;
+        land_avail_pop[p]  = land_free_list[p].size() > 1 && (pool_slots == 0 || pool_free > 1);
+      end
+      if (alloc_has_tag[p]) begin
+        tag_avail_pop[p]  = tag_next;
+        tag_avail_keep[p] = 1'b1;
+      end else begin
+        tag_avail_keep[p] = tag_next;
+        tag_avail_pop[p]  = tag_free_list[p].size() > 1 && (pool_slots == 0 || pool_free > 1);
+      end
+    end
+  endtask
+
+  // A candidate whose commit fails only for the room of its pipe (its offer,
+  // caps and pin are fine) holds that pipe: the next grant on the pipe must
+  // be its own while its offer stands. The candidate is known by its key
+  // slot, one per queue in this scenario, and its pipe by the binding rule.
+  task automatic track_hold();
+    int x;
+    int p;
+    bit room;
+    for (int i = 0; i < pipe_count; i++) begin
+      x = hold_queue[i];
+      if (x >= 0 && (!offer[x].valid || queue_discard[x])) hold_queue[i] = -1;
+    end
+    if (grant.valid) begin
+      p = int'(grant.pipe);
+      x = hold_queue[p];
+      if (x >= 0 && x != int'(grant.queue)) begin
+        hold_passes++;
+        if (hold_passes <= 3) begin
+          $display("hold: cycle %0d, queue %0d took the room of pipe %0d while queue %0d held it",
+                   now, grant.queue, p, x);
+        end
+      end
+      hold_queue[p] = -1;
+    end else if (pin_req_valid && pin_ack) begin
+      x = int'(pin_req_slot);
+      if (x < queue_count && offer[x].valid && !queue_discard[x] && model.must_keep(
+              x, offer[x].first
+          ) && model.cap_ok(
+              int'(queue_cfg[x].tenant), !offer[x].zero, tenant_cfg[queue_cfg[x].tenant]
+          )) begin
+        p = model.pipe_of[x];
+        room = land_avail[p] && (tag_avail[p] || offer[x].zero);
+        if (!room) begin
+          hold_refusals++;
+          if (hold_queue[p] < 0) hold_queue[p] = x;
+        end
+      end
+    end
   endtask
 
   task automatic remember_room();
@@ -1164,6 +1275,9 @@ module tb_vb_sched
     now = 0;
     configure();
     if (check_service) service_bound = compute_service_bound();
+    for (int p = 0; p < pipe_count; p++) hold_queue[p] = -1;
+    hold_refusals = 0;
+    hold_passes = 0;
     service_active = 1'b0;
 
     pool_free = pool_slots;
@@ -1185,6 +1299,10 @@ module tb_vb_sched
     backlog = '0;
     tag_avail = '0;
     land_avail = '0;
+    tag_avail_keep = '1;
+    tag_avail_pop = '1;
+    land_avail_keep = '1;
+    land_avail_pop = '1;
     pin_ack = 1'b0;
     pin_entry = '0;
     tag_free_valid = 1'b0;
@@ -1199,7 +1317,10 @@ module tb_vb_sched
       land_free_tenant[p] = '0;
     end
     repeat (4) @(posedge clk);
+    // The free lists show their heads as soon as the reset ends, as the data
+    // mover's do.
     #0.5 rst_n = 1'b1;
+    drive_heads();
     service_active = check_service;
     $display("scenario %s: %0d queues, %0d pipes, %0d cycles", scenario, NUM_QUEUES, NUM_PIPES,
              run_cycles);
@@ -1212,6 +1333,7 @@ module tb_vb_sched
       @(negedge clk);
       if (check_service) track_service();
       check_cycle();
+      drive_next_room();
       remember_room();
     end
 
@@ -1222,6 +1344,11 @@ module tb_vb_sched
     if (scenario == "late") check_late();
     if (scenario == "isolate") check_watch();
     if (scenario == "zero") check_zero();
+    if (check_hold) begin
+      $display("hold: %0d candidates refused only by room, %0d grants passed a held pipe",
+               hold_refusals, hold_passes);
+      if (hold_passes != 0) fail("the room of a pipe went past the queue that held it");
+    end
     if (grant_count < run_cycles / 50) fail($sformatf("only %0d grants", grant_count));
     errors += model.errors;
     if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);

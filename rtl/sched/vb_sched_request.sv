@@ -1,0 +1,244 @@
+module vb_sched_request
+  import vb_pkg::*;
+#(
+    parameter int unsigned NUM_QUEUES = 64,
+    parameter int unsigned NUM_PIPES  = 2
+) (
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    // queue state
+    input  logic       [NUM_TENANTS-1:0] i_queue_tenant       [NUM_QUEUES],
+    input  logic       [ NUM_QUEUES-1:0] i_queue_live,
+    input  logic       [ NUM_QUEUES-1:0] i_queue_clear,
+    input  logic       [ NUM_QUEUES-1:0] i_queue_discard,
+    input  logic       [ NUM_QUEUES-1:0] i_queue_backlog_held,
+    input  logic       [ NUM_QUEUES-1:0] i_offer_valid,
+    input  logic       [ NUM_QUEUES-1:0] i_offer_first,
+    input  logic       [ NUM_QUEUES-1:0] i_offer_zero,
+    input  pipe_t                        i_queue_pipe         [NUM_QUEUES],
+    input  logic       [ NUM_QUEUES-1:0] i_queue_spread,
+    input  logic       [ NUM_QUEUES-1:0] i_queue_idle_nxt,
+    // room under the caps
+    input  logic       [NUM_TENANTS-1:0] i_tag_room,
+    input  logic       [NUM_TENANTS-1:0] i_tag_room_zero,
+    input  logic       [NUM_TENANTS-1:0] i_buf_room,
+    // free lists of the next cycle
+    input  logic       [  NUM_PIPES-1:0] i_land_avail_keep,
+    input  logic       [  NUM_PIPES-1:0] i_land_avail_pop,
+    input  logic       [  NUM_PIPES-1:0] i_tag_avail_keep,
+    input  logic       [  NUM_PIPES-1:0] i_tag_avail_pop,
+    input  logic       [  NUM_PIPES-1:0] i_alloc,
+    input  logic       [  NUM_PIPES-1:0] i_alloc_has_tag,
+    // queue round state of the next cycle
+    input  logic       [ NUM_QUEUES-1:0] i_queue_had_nxt,
+    input  logic       [ NUM_QUEUES-1:0] i_queue_positive_nxt,
+    input  logic       [ NUM_QUEUES-1:0] i_queue_solvent_nxt,
+    // grant and hazards
+    input  logic                         i_grant,
+    input  logic                         i_queue_grant,
+    input  logic       [ NUM_QUEUES-1:0] i_grant_queue,
+    input  logic       [NUM_TENANTS-1:0] i_grant_tenant,
+    input  logic                         i_grant_inline,
+    input  logic                         i_grant_express,
+    input  chunk_len_t                   i_grant_charge,
+    input  logic       [ NUM_QUEUES-1:0] i_granted1,
+    input  logic       [ NUM_QUEUES-1:0] i_granted2,
+    input  logic       [ NUM_QUEUES-1:0] i_pin_wait_nxt,
+    input  logic                         i_inline_granted1,
+    input  logic                         i_inline_granted2,
+    input  logic                         i_inline_pin_wait_nxt,
+    input  logic                         i_tenant_round_end,
+    input  logic       [NUM_TENANTS-1:0] i_tenant_clear,
+    // inline offer
+    input  logic                         i_inline_offer_valid,
+    input  logic       [NUM_TENANTS-1:0] i_inline_offer_tenant,
+    // requests for the select of the next cycle
+    output logic       [NUM_TENANTS-1:0] o_queue_tenant       [NUM_QUEUES],
+    output logic       [ NUM_QUEUES-1:0] o_eligible,
+    output logic       [ NUM_QUEUES-1:0] o_credit,
+    output logic       [ NUM_QUEUES-1:0] o_fresh,
+    output logic       [ NUM_QUEUES-1:0] o_express,
+    output logic       [ NUM_QUEUES-1:0] o_express_more,
+    output logic                         o_inline_eligible
+);
+
+  localparam int unsigned EXPRESS_W = $clog2(2 * CHUNK_MAX_BYTES + 1);
+
+  typedef logic [NUM_QUEUES-1:0] queue_vec_t;
+  typedef logic [NUM_TENANTS-1:0] tenant_vec_t;
+
+  queue_vec_t                  queue_cap;
+  queue_vec_t                  queue_room;
+  queue_vec_t                  hazard;
+  queue_vec_t                  eligible;
+  queue_vec_t                  express_start;
+  queue_vec_t                  express_more;
+  queue_vec_t                  express_room;
+  logic        [NUM_PIPES-1:0] land_room;
+  logic        [NUM_PIPES-1:0] tag_room;
+  logic        [NUM_PIPES-1:0] free_zero;
+  logic        [NUM_PIPES-1:0] free_tag;
+  logic                        inline_eligible;
+  queue_vec_t                  queue_dry_r;
+  queue_vec_t                  queue_dry_nxt;
+  queue_vec_t                  express_job_r;
+  queue_vec_t                  express_job_nxt;
+  queue_vec_t                  express_job_kept;
+  logic        [EXPRESS_W-1:0] express_bytes_r   [NUM_TENANTS];
+  logic        [EXPRESS_W-1:0] express_bytes_nxt [NUM_TENANTS];
+  logic        [EXPRESS_W-1:0] express_bytes_kept[NUM_TENANTS];
+  tenant_vec_t                 express_open;
+  tenant_vec_t                 queue_tenant_r    [ NUM_QUEUES];
+  queue_vec_t                  eligible_r;
+  queue_vec_t                  credit_r;
+  queue_vec_t                  fresh_r;
+  queue_vec_t                  express_r;
+  queue_vec_t                  express_more_r;
+  logic                        inline_eligible_r;
+
+  // room of the next cycle
+  // The data mover prepares the next value of each avail flag for a cycle
+  // with and without a pop, and the scheduler's own allocation picks one, so
+  // the select sees the room of its own cycle from registers.
+  assign land_room = (i_land_avail_pop & i_alloc) | (i_land_avail_keep & ~i_alloc);
+  assign tag_room  = (i_tag_avail_pop & i_alloc_has_tag) | (i_tag_avail_keep & ~i_alloc_has_tag);
+  assign free_zero = land_room;
+  assign free_tag  = land_room & tag_room;
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      queue_cap[q] = |(i_queue_tenant[q] & i_buf_room &
+          (i_offer_zero[q] ? i_tag_room_zero : i_tag_room));
+      if (i_queue_spread[q]) begin
+        queue_room[q] = |(i_offer_zero[q] ? free_zero : free_tag);
+      end else begin
+        queue_room[q] = i_offer_zero[q] ? free_zero[i_queue_pipe[q]] : free_tag[i_queue_pipe[q]];
+      end
+    end
+  end
+
+  // offer hazard window
+  // An offer sampled up to two cycles after a grant to its queue may be
+  // stale, and the select reads the offers of the cycle before. A granted
+  // queue is therefore kept out of the requests for the three cycles after
+  // its commit, and the select masks the candidate being committed.
+  assign hazard = (i_grant_queue & {NUM_QUEUES{i_queue_grant}}) | i_granted1 | i_granted2;
+
+  // An offer implies a backlog, which therefore has no part in the
+  // eligibility. The commit checks offer, discard, caps and room again.
+  assign eligible = i_queue_live & i_offer_valid & queue_cap & queue_room & ~hazard &
+      ~i_pin_wait_nxt;
+
+  assign inline_eligible = i_inline_offer_valid &&
+      |(i_inline_offer_tenant & i_buf_room & i_tag_room_zero) && land_room[0] &&
+      !(i_grant_inline && i_grant) && !i_inline_granted1 && !i_inline_granted2 &&
+      !i_inline_pin_wait_nxt;
+
+  // express state
+  // A queue that stays backlogged but is granted rarely retires its chunks
+  // between turns. It must have run dry since its last grant to start an
+  // express job, or every job of it would go ahead of the round. An express
+  // job ends with a grant outside the express class or with the tenant round
+  // it started in, so its debt stays within one budget.
+  assign queue_dry_nxt = (queue_dry_r & ~(i_grant_queue & {NUM_QUEUES{i_queue_grant}})) |
+      ~i_queue_backlog_held;
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (i_queue_clear[q] || i_queue_discard[q]) begin
+        express_job_kept[q] = 1'b0;
+      end else if (i_queue_grant && i_grant_queue[q]) begin
+        express_job_kept[q] = i_grant_express;
+      end else begin
+        express_job_kept[q] = express_job_r[q];
+      end
+      express_job_nxt[q] = express_job_kept[q] && !i_tenant_round_end;
+    end
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      if (i_queue_grant && i_grant_express && i_grant_tenant[t]) begin
+        express_bytes_kept[t] = express_bytes_r[t] + EXPRESS_W'(i_grant_charge);
+      end else begin
+        express_bytes_kept[t] = express_bytes_r[t];
+      end
+      express_bytes_nxt[t] = (i_tenant_round_end || i_tenant_clear[t]) ? '0 : express_bytes_kept[t];
+      express_open[t] = i_tenant_round_end || i_tenant_clear[t] ||
+          express_bytes_kept[t] <= EXPRESS_W'(CHUNK_MAX_BYTES);
+    end
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      express_room[q] = |(i_queue_tenant[q] & express_open);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queue_dry_r   <= '1;
+      express_job_r <= '0;
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        express_bytes_r[t] <= '0;
+      end
+    end else begin
+      queue_dry_r     <= queue_dry_nxt;
+      express_job_r   <= express_job_nxt;
+      express_bytes_r <= express_bytes_nxt;
+    end
+  end
+
+  // level two classes
+  // An express job starts on a queue with nothing in flight that offers the
+  // first chunk of a job and owes less than a chunk. Its later chunks stay
+  // express while the tenant's express budget for the round lasts.
+  assign express_start = eligible & i_offer_first & i_queue_idle_nxt & queue_dry_nxt &
+      i_queue_solvent_nxt;
+  assign express_more = eligible & ~i_offer_first & express_job_nxt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      eligible_r <= '0;
+      credit_r <= '0;
+      fresh_r <= '0;
+      express_r <= '0;
+      express_more_r <= '0;
+      inline_eligible_r <= 1'b0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        queue_tenant_r[q] <= '0;
+      end
+    end else begin
+      eligible_r <= eligible;
+      credit_r <= eligible & i_queue_had_nxt & i_queue_positive_nxt;
+      fresh_r <= eligible & ~i_queue_had_nxt;
+      express_r <= (express_start | express_more) & express_room;
+      express_more_r <= express_more;
+      inline_eligible_r <= inline_eligible;
+      queue_tenant_r <= i_queue_tenant;
+    end
+  end
+
+  assign o_queue_tenant = queue_tenant_r;
+  assign o_eligible = eligible_r;
+  assign o_credit = credit_r;
+  assign o_fresh = fresh_r;
+  assign o_express = express_r;
+  assign o_express_more = express_more_r;
+  assign o_inline_eligible = inline_eligible_r;
+
+`ifndef SYNTHESIS
+  logic [TENANT_W-1:0] grant_tenant_index;
+
+  always_comb begin
+    grant_tenant_index = '0;
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      grant_tenant_index |= TENANT_W'(t) & {TENANT_W{i_grant_tenant[t]}};
+    end
+  end
+
+  a_express_budget :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_queue_grant && i_grant_express |->
+      32'(express_bytes_r[grant_tenant_index]) <= CHUNK_MAX_BYTES);
+  a_request_classes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (credit_r & fresh_r) == '0 && ((credit_r | fresh_r | express_r | express_more_r) &
+      ~eligible_r) == '0);
+`endif
+
+endmodule
