@@ -26,7 +26,7 @@ module vb_sched_credit
     output logic [    CLIENTS-1:0] o_ample,
     output logic [    CLIENTS-1:0] o_after,
     output logic [    CLIENTS-1:0] o_last,
-    // round state of the next cycle
+    // round state of the next cycle, the credit flags for a backlogged client
     output logic [    CLIENTS-1:0] o_had_nxt,
     output logic [    CLIENTS-1:0] o_solvent_nxt,
     output logic [    CLIENTS-1:0] o_positive_nxt
@@ -175,16 +175,32 @@ module vb_sched_credit
     end
   end
 
-  assign o_had          = had_r;
-  assign o_solvent      = solvent_r;
-  assign o_positive     = positive_r;
-  assign o_ample        = ample_r;
-  assign o_after        = after_r;
-  assign o_last         = last_r;
+  assign o_had      = had_r;
+  assign o_solvent  = solvent_r;
+  assign o_positive = positive_r;
+  assign o_ample    = ample_r;
+  assign o_after    = after_r;
+  assign o_last     = last_r;
 
-  assign o_had_nxt      = had_nxt;
-  assign o_solvent_nxt  = solvent_nxt;
-  assign o_positive_nxt = positive_nxt;
+  // A client that is not backlogged cannot be picked, so the flags it would
+  // drop leave its next flags out, and the round ends that forgive it stay
+  // out of the request stage's path.
+  assign o_had_nxt  = had_nxt;
+
+  always_comb begin
+    for (int i = 0; i < CLIENTS; i++) begin
+      if (i_clear[i]) begin
+        o_solvent_nxt[i]  = 1'b1;
+        o_positive_nxt[i] = 1'b0;
+      end else if (hit[i]) begin
+        o_solvent_nxt[i]  = charged_solvent;
+        o_positive_nxt[i] = charged_positive;
+      end else begin
+        o_solvent_nxt[i]  = solvent_r[i];
+        o_positive_nxt[i] = positive_r[i];
+      end
+    end
+  end
 
 `ifndef SYNTHESIS
   for (genvar i = 0; i < CLIENTS; i++) begin : g_check
@@ -213,6 +229,9 @@ module vb_sched_credit
   a_charge_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_grant |-> i_grant_charge != '0 && 32'(i_grant_charge) <= CHUNK_MAX_BYTES);
+  a_backlogged_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_backlog & ((o_solvent_nxt ^ solvent_nxt) | (o_positive_nxt ^ positive_nxt))) == '0);
   a_last_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(last_r & i_pointer_group));
 `endif

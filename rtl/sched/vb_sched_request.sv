@@ -161,8 +161,7 @@ module vb_sched_request
         express_bytes_kept[t] = express_bytes_r[t];
       end
       express_bytes_nxt[t] = (i_tenant_round_end || i_tenant_clear[t]) ? '0 : express_bytes_kept[t];
-      express_open[t] = i_tenant_round_end || i_tenant_clear[t] ||
-          express_bytes_kept[t] <= EXPRESS_W'(CHUNK_MAX_BYTES);
+      express_open[t] = i_tenant_clear[t] || express_bytes_kept[t] <= EXPRESS_W'(CHUNK_MAX_BYTES);
     end
     for (int q = 0; q < NUM_QUEUES; q++) begin
       express_room[q] = |(i_queue_tenant[q] & express_open);
@@ -186,10 +185,12 @@ module vb_sched_request
   // level two classes
   // An express job starts on a queue with nothing in flight that offers the
   // first chunk of a job and owes less than a chunk. Its later chunks stay
-  // express while the tenant's express budget for the round lasts.
+  // express while the tenant's express budget for the round lasts. A tenant
+  // round end, which comes late from the select, clears every budget and
+  // ends every express job, so it only selects between the two results.
   assign express_start = eligible & i_offer_first & i_queue_idle_nxt & queue_dry_nxt &
       i_queue_solvent_nxt;
-  assign express_more = eligible & ~i_offer_first & express_job_nxt;
+  assign express_more = eligible & ~i_offer_first & express_job_kept;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -206,8 +207,8 @@ module vb_sched_request
       eligible_r <= eligible;
       credit_r <= eligible & i_queue_had_nxt & i_queue_positive_nxt;
       fresh_r <= eligible & ~i_queue_had_nxt;
-      express_r <= (express_start | express_more) & express_room;
-      express_more_r <= express_more;
+      express_r <= i_tenant_round_end ? express_start : (express_start | express_more) & express_room;
+      express_more_r <= express_more & ~{NUM_QUEUES{i_tenant_round_end}};
       inline_eligible_r <= inline_eligible;
       queue_tenant_r <= i_queue_tenant;
     end
