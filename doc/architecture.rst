@@ -365,7 +365,16 @@ their heads (``o_tag_avail[p]``, ``o_tag_id[p]``, ``o_land_avail[p]``,
 ``o_land_id[p]``). A grant on pipe ``p`` pulses ``i_alloc[p]`` with
 ``i_alloc_has_tag[p]``, which pops the landing slot and, when set, the tag.
 Read tag IDs are global (0 to 63); pipe ``p`` owns tags
-``[p*64/NUM_PIPES, (p+1)*64/NUM_PIPES)``. The data mover reports
+``[p*64/NUM_PIPES, (p+1)*64/NUM_PIPES)``. For each pipe it also shows the
+value that ``o_tag_avail[p]`` will have in the next cycle if this cycle pops
+no tag of the pipe (``o_tag_avail_keep[p]``) and if it pops one
+(``o_tag_avail_pop[p]``), and the same for the landing slots
+(``o_land_avail_keep[p]``, ``o_land_avail_pop[p]``). The four are formed
+from registers only. A free list shows a released entry one cycle after the
+release, so they are the free count plus the release of the cycle before,
+at least one and at least two. Whatever else comes to gate ``o_tag_avail``
+or ``o_land_avail`` must gate these values with its own next value, formed
+from registers. The data mover reports
 ``o_tag_free_valid`` with the tenant when a read tag is released (pulse, one
 per cycle) and ``o_retire_valid`` with ``o_retire`` (retire_t) when every write
 of a chunk is acknowledged, or at once for a chunk without writes, and every
@@ -1046,60 +1055,84 @@ computed with the caps of the cycle before. A tenant whose CAP_READ_TAGS or
 CAP_BUF_BYTES has just changed has no room for that cycle, so a grant never
 passes a cap that was lowered.
 
-The scheduler has a readiness stage ahead of its select and commit stages.
-At the end of every cycle it registers, for every queue, whether the queue is
-enabled and not discarded, offers a chunk and has room under its tenant's
-caps, together with the offer's first chunk and zero length flags, the pipe
-the queue would take and the queue's tenant. The inline client's offer and
-room are registered in the same way. The select in the next cycle masks this
-snapshot with the offer hazard and the pin retry and with the landing slot
-and read tag of each queue's pipe in its own cycle, and runs the picks on it.
-It takes the picked chunk's length, key slot, pipe and weights from the
-inputs of its own cycle. The commit checks the offer, enable, discard, caps
-and room again in its cycle, so a change after the snapshot costs a
-candidate and never passes a cap.
+The scheduler works in three stages, one cycle each:
 
-The landing slots and read tags are left out of the snapshot because the
-unit fairness runs, in which slots are scarce, moved the share of a queue
-inside its tenant to 5.47% off in a window (against 5%) when the select read
-the room of the cycle before, and to 3.39% when it read the room of its own
-cycle (3.76% before the readiness stage).
+========  ================  ===================================================
+Stage     Module            Work
+========  ================  ===================================================
+Request   vb_sched_request  forms and registers the request bits of every queue
+                            and of the inline client for the next select
+Select    vb_sched_select   masks the candidate, runs the 16 level-two picks and
+                            the level-one pick, ends and holds the rounds, and
+                            registers the picked chunk as the candidate
+Commit    vb_sched          checks the candidate again, grants, and updates the
+                            credit (vb_sched_credit) and the counts
+                            (vb_sched_count)
+========  ================  ===================================================
 
-The backlog input is not part of the snapshot, because an offer implies a
+At the end of every cycle the request stage registers, for every queue,
+whether the queue may be picked in the next cycle and in which classes it
+is: credit left from a turn, a fresh turn, express, and the continuation of
+an express job. A queue may be picked when it is not discarded, offers a
+chunk, has room under its tenant's caps, finds a landing slot (and a read
+tag unless the chunk is of length zero) on its pipe in the next cycle, and
+is outside the offer hazard and the pin retry. The credit, express and
+in-flight flags that the classes need are taken at their next state, the
+values the select cycle holds, so the registered bits are exactly the bits
+that the select would form from the state of its own cycle. vb_sched
+forms them again in the select cycle in simulation and compares
+(``a_request_eligible``, ``a_request_credit``, ``a_request_fresh``). The
+select then masks only the queue of the candidate being committed, which is
+the select of the cycle before, and the express requests of a tenant whose
+express chunk is being committed. The picks start from registers, and no
+count, cap compare or input lies in front of them.
+
+The room of the next cycle comes from the data mover. For each pipe and for
+its read tags and landing slots, vb_dma shows the value its avail flag will
+have in the next cycle if this cycle pops no entry and if it pops one, both
+formed from registers. The scheduler's own allocation of the cycle selects
+one. The select therefore sees the room of its own cycle, which
+``a_room_exact`` checks in every test. The room must be exact. With the room
+of the cycle before, the unit fairness runs (``make test-sched``, fair
+scenarios) moved the share of a queue inside its tenant to 5.47% off in a
+window against 5%, and with that room cleared after each of the scheduler's
+own allocations to 27.4% off. A room bit that is set wrongly yields a
+candidate that fails its commit, and because a candidate's queue sits out
+the next select, the queue that was first in the round loses the slot that
+frees next to a later one. A room bit that is clear wrongly lets the select
+take a later client in the round order.
+
+A request bit formed in cycle ``c-1`` is used in cycle ``c`` and cannot
+grant twice. The queue granted in ``c-1``, ``c-2`` or ``c-3`` is left out of
+the request, whose hazard is formed with the grant of ``c-1``. The
+candidate of ``c`` is masked in the select. The commit checks the offer,
+the discard, the caps, the cap settle rule, the room and the pin in its own
+cycle, so a bit that went stale in any other way costs a candidate and
+never grants. A grant in cycle ``g`` keeps its queue out of the selects of
+``g`` to ``g+3``, because the offer registered in ``g+2`` may still show
+the granted chunk. An offer first valid in cycle ``v`` is granted in ``v+2``
+at the earliest, and a queue is granted at most once in five cycles. The
+inline client has the same window.
+
+The caps seen by the request are one cycle older than those of the commit.
+The commit therefore also needs the tenant's caps unchanged in the cycle
+before (``o_cap_settled`` of vb_sched_count), so a tenant gets no grant in
+the cycle its CAP_READ_TAGS or CAP_BUF_BYTES changes value and in the two
+cycles after it.
+
+The backlog input is not part of the request, because an offer implies a
 backlog (asserted). It is read in its own cycle by the credit units, the
 round holds and ends and the express rule's record of running out of work.
+A tenant's readiness and eligibility for the round ends are OR reductions of
+its queues' masked request bits, so the round ends, which update the credit,
+do not wait for a pick.
 
-The snapshot adds one cycle to the offer hazard. A grant in cycle ``g`` keeps
-its queue out of the selects of ``g`` to ``g+3``, because the snapshot taken
-in ``g+2`` may show the granted chunk again. The inline client has the same
-window.
-
-Caps seen in the snapshot are one cycle older than those of the commit. The
-commit therefore also needs the tenant's caps unchanged in the cycle before
-(``o_cap_settled`` of vb_sched_count), so a tenant gets no grant in the
-cycle its CAP_READ_TAGS or CAP_BUF_BYTES changes value and in the two cycles
-after it.
-
-With its hierarchy kept, vb_sched misses 1,875 ps by 65.7 ps at 8 queues and
-one pipe (336.5 ps before the readiness stage) and by 434.8 ps at 64 queues
-and two pipes (714.0 ps before), with every input 375 ps into the cycle
-(``make synth UNIT=vb_sched HIERARCHY=1``, with
-``PARAMS="NUM_QUEUES=8 NUM_PIPES=1"`` for the smaller build). Both worst
-paths start at ``i_land_avail``, the room read in the select cycle. At 8
-queues the path runs through both picks and the tenant round end into the
-queue credit. At 64 queues it runs through both picks and the mux of the
-picked chunk into ``cand_slot_r``, and the room bit takes about 540 ps from
-the input to the eligibility of the 64 queues, most of it in a chain of
-buffers. With the room in the snapshot as well, and before vb_sched_count
-formed its counts ahead of the grant, the 8-queue build met the clock by
-36.2 ps, at the cost of the fairness result above.
-
-The backlog now reaches only the credit, hold and round end logic. The paths
-from ``i_backlog`` meet the clock by 596.2 ps at 8 queues and 474.1 ps at 64
-queues with the same input delay (37.5 ps and -280.8 ps before), so the
-backlog may arrive that much later in a whole build. These figures are from
-OpenSTA on the netlists of the two runs above with the paths taken from
-``i_backlog``.
+The synthesis figures of vb_sched at both sizes are in the implementation
+document. At 64 queues and two pipes the longest paths run from the
+candidate registers through the level-one classes, the level-one pick and
+the tenant round end into the request registers, and from the request
+registers through both picks and the chunk mux into the candidate
+registers.
 
 Each pick (one per tenant over its queues, and one over the 17 level-one
 clients) lists every class in rank order, lowest rank first, and finds the

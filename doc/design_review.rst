@@ -10,7 +10,9 @@ scheduler's registered room flags, made after their RTL was written, which
 found no fault in the inline port. A review of the rule that cuts no chunk
 of a queue whose destination request is parked found no fault. Rows W1 and W2 come from a review of the
 write flight budget of the take, made before its RTL. Rows P1 to P3 come from a review of the scheduler's
-registered readiness stage, made before its RTL. Each finding below was worked as a concrete case
+registered readiness stage, made before its RTL. Rows Q1 to Q5 come from a
+review of the scheduler's request stage and of a waiter per pipe for the
+room, made before their RTL. Each finding below was worked as a concrete case
 and the plan was changed. The last column names the test or run that covers
 the case, or says that none does yet.
 
@@ -407,3 +409,60 @@ Findings
      - vb_sched takes no enable, because a queue without fetched jobs offers
        nothing and the interface lets fetched jobs run to their end.
      - tb_queue_disable and tb_queue_error_disable at seeds 1 and 2.
+   * - Q1
+     - A waiter for the room of one pipe masks its whole tenant. Tenant T
+       has q0 bound to pipe 0 and q1 bound to pipe 1, tenant U has q2 on
+       pipe 1, all backlogged at weight 1. Pipe 0's landing slots stay held
+       (write responses withheld for 4,000 cycles), q0 becomes the waiter,
+       and q1 gets nothing while q2 is granted on pipe 1 about once in five
+       cycles, 10 KiB apart in 200 cycles against the bound of 4,864 bytes.
+     - high
+     - A waiter masks only its own queue and the queues bound to its pipe,
+       and its tenant is picked and charged as usual on the other pipe. The
+       waiter is not built yet.
+     - None yet. The scenario hold of the unit testbench checks the rule the
+       waiter serves and fails on the present scheduler (known issues).
+   * - Q2
+     - Requests formed before a waiter exists, and the inline client, which
+       always uses pipe 0, can take the waiter's room. q0 becomes the
+       waiter of pipe 0 in cycle x, the candidate committed in x+1 is q5 of
+       pipe 0, selected before, and a slot of pipe 0 that shows in x+1 goes
+       to q5.
+     - medium
+     - The inline client is masked while pipe 0 has a waiter, and every
+       commit other than the waiter's is dropped while its pipe has a
+       waiter. The waiter is not built yet.
+     - None yet, as Q1.
+   * - Q3
+     - The formal harness replaces the assumption that a free list shrinks
+       only by an allocation with one on the next avail flags, which leaves
+       those flags free. The solver drops the room of pipe 0 for one cycle
+       whenever the watched queue would be committed, the wait counter
+       restarts, and the service bound holds without showing service.
+     - medium
+     - The harness keeps the old assumption and adds that each avail flag
+       equals the flag prepared for it a cycle before.
+     - sched_safety (passes); sched, sched_share and sched_bound as listed
+       in the known issues.
+   * - Q4
+     - The next avail flags were planned as the free lists' next values.
+       If the data mover gates ``o_tag_avail`` with a read bound whose next
+       value depends on the R beat of the same cycle, the scheduler's copy
+       differs from the flag, and a select sees room that the commit
+       refuses.
+     - medium
+     - The data mover shows, for each flag, its next value without and with
+       a pop, formed from registers, and any gate on the flag must gate
+       both with its own next value. ``a_room_exact`` in vb_sched and
+       ``a_tag_avail_next``, ``a_land_avail_next`` in vb_dma check it.
+     - Every unit scenario of the scheduler and every top-level test.
+   * - Q5
+     - A next avail flag selected by the pop inside the data mover makes a
+       path from the scheduler's grant through the free list's pop and back
+       into the 64 request bits, which the unit synthesis, with every input
+       375 ps into the cycle, does not show.
+     - low
+     - The data mover's two values come from registers, and the scheduler
+       selects with its own allocation just before its registers.
+     - ``make synth UNIT=vb_sched HIERARCHY=1``. The whole build was not
+       synthesized.

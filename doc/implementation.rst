@@ -65,17 +65,18 @@ vb_dma_wr_take, hierarchy kept     61,020  +362.8     yes   the same and ``HIERA
 vb_dma_wr_take, one pipe,          41,517  +252.5     yes   the same and ``PARAMS="NUM_PIPES=1"``
 hierarchy kept
 vb_dma_records, 160 entries        53,784  +525.2     yes   ``UNIT=vb_dma_records``
-vb_sched, 8 queues, one pipe,      22,692  -65.7      no    ``UNIT=vb_sched HIERARCHY=1``
+vb_sched, 8 queues, one pipe,      24,306  +287.6     yes   ``UNIT=vb_sched HIERARCHY=1``
 hierarchy kept \*                                           ``PARAMS="NUM_QUEUES=8 NUM_PIPES=1"``
-vb_sched, 64 queues, two pipes,    87,379  -434.8     no    ``UNIT=vb_sched HIERARCHY=1``
+vb_sched, 64 queues, two pipes,    91,317  +83.2      yes   ``UNIT=vb_sched HIERARCHY=1``
 hierarchy kept \*
 =================================  ======  =========  ====  ==============================================
 
 A row marked \* was synthesized before the last change of the unit's RTL and
-has not been run again. The worst path of vb_sched at both sizes starts at the
-landing slot input and runs through both picks and the tenant round end into
-the queue credit (8 queues) or through the chunk mux into ``cand_slot_r`` (64
-queues). The key cache is above the 60,000 cells planned for it.
+has not been run again. Without its request stage, on the same tree
+otherwise, vb_sched missed the clock by 82.6 ps (22,788 cells) at 8 queues
+and by 397.7 ps (87,870 cells) at 64 queues, on paths from the landing slot
+input through both picks into the credit and the candidate. The key cache is
+above the 60,000 cells planned for it.
 
 ``make synth`` also writes, for every instance of a netlist, the worst setup
 slack among the endpoints inside it, the number of those endpoints and of the
@@ -127,7 +128,7 @@ register on a unit boundary, which moves when a pop or a doorbell is seen.
 The default build (64 queues, 1,024 key slots, two pipes) has not been
 synthesized whole on the current RTL. Its units whose picks span 64 queues or
 streams are expected to miss the clock: the mode dispatchers, vb_desc_fetch,
-vb_desc_ctrl_rd and vb_sched (-434.8 ps alone, above).
+and vb_desc_ctrl_rd. vb_sched meets the clock alone (above).
 
 Layout flow
 -----------

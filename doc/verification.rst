@@ -1026,7 +1026,7 @@ M018   vb_mode.sv:387                tenant compare == to !=         killed by m
 M021   vb_mode_dispatch.sv:365       slot merge OR to AND            killed by mode_mixed_s1
 M022   vb_desc_jobs.sv:251           release test inverted           killed by desc_smoke_s1
 M023   vb_desc.sv:269                discard settle test inverted    killed by desc_smoke_s1
-M024   vb_sched_credit.sv:130        ample flag on clear 0 to 1      killed by sched_q64_legal_s1
+M024   vb_sched_credit.sv:134        ample flag on clear 0 to 1      killed by sched_q64_legal_s1
 M025   vb_desc_admit.sv:73           GCM compare == to !=            killed by desc_smoke_s1
 M026   vb_desc_fetch.sv:280          normal claim term dropped       killed by desc_smoke_s1
 M027   vb_desc_fetch.sv:198          no-cap compare == to !=         killed by desc_smoke_s1
