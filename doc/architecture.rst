@@ -1138,11 +1138,12 @@ its queues' masked request bits, so the round ends, which update the credit,
 do not wait for a pick.
 
 The synthesis figures of vb_sched at both sizes are in the implementation
-document. At 64 queues and two pipes the longest paths run from the
-candidate registers through the level-one classes, the level-one pick and
-the tenant round end into the request registers, and from the request
-registers through both picks and the chunk mux into the candidate
-registers.
+document. At 64 queues and two pipes the longest path runs from the cap
+inputs through their compare with the caps of the cycle before into the
+request registers. The paths from the request registers through both picks
+and the chunk mux into the candidate, and from the candidate through the
+level-one pick and the tenant round end into the request registers, have
+more slack.
 
 Each pick (one per tenant over its queues, and one over the 17 level-one
 clients) lists every class in rank order, lowest rank first, and finds the

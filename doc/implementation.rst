@@ -65,10 +65,10 @@ vb_dma_wr_take, hierarchy kept     61,020  +362.8     yes   the same and ``HIERA
 vb_dma_wr_take, one pipe,          41,517  +252.5     yes   the same and ``PARAMS="NUM_PIPES=1"``
 hierarchy kept
 vb_dma_records, 160 entries        53,784  +525.2     yes   ``UNIT=vb_dma_records``
-vb_sched, 8 queues, one pipe,      24,306  +287.6     yes   ``UNIT=vb_sched HIERARCHY=1``
-hierarchy kept \*                                           ``PARAMS="NUM_QUEUES=8 NUM_PIPES=1"``
-vb_sched, 64 queues, two pipes,    91,317  +83.2      yes   ``UNIT=vb_sched HIERARCHY=1``
-hierarchy kept \*
+vb_sched, 8 queues, one pipe,      24,831  +307.0     yes   ``UNIT=vb_sched HIERARCHY=1``
+hierarchy kept                                              ``PARAMS="NUM_QUEUES=8 NUM_PIPES=1"``
+vb_sched, 64 queues, two pipes,    91,958  +147.6     yes   ``UNIT=vb_sched HIERARCHY=1``
+hierarchy kept
 =================================  ======  =========  ====  ==============================================
 
 A row marked \* was synthesized before the last change of the unit's RTL and
