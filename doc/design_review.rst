@@ -442,8 +442,8 @@ Findings
      - medium
      - The harness keeps the old assumption and adds that each avail flag
        equals the flag prepared for it a cycle before.
-     - sched_safety (passes); sched, sched_share and sched_bound as listed
-       in the known issues.
+     - sched_safety and sched_share pass with the new harness. sched and
+       sched_bound, listed in the known issues, were not run again.
    * - Q4
      - The next avail flags were planned as the free lists' next values.
        If the data mover gates ``o_tag_avail`` with a read bound whose next
