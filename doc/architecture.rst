@@ -263,6 +263,9 @@ the load data is zero, which gives the reset values. The few bits that reset
 to one are set by an OR with the reset. A queue has 21 gates and a tenant 9.
 The error log gates each of its 16 entries, and an entry loads one of two
 lanes, because the two events of a cycle always land in consecutive entries.
+Every gated byte and log entry is one vb_csr_gated_reg, which holds the clock
+gate and the flip-flops. Its owner drives the enable and the load data, reset
+values included, so the module itself has no reset.
 The doorbells, the control bits and the coalescing count and timer keep their
 own reset and next-state logic, since hardware changes them too.
 

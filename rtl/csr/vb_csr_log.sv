@@ -60,25 +60,19 @@ module vb_csr_log
   end
 
   for (genvar e = 0; e < LOG_DEPTH; e++) begin : g_entry
-    logic       entry_enable;
-    logic       entry_clk;
-    log_event_t entry_r;
+    logic entry_enable;
 
     assign entry_enable = (take[0] && slot[0] == POINTER_W'(e)) ||
         (take[1] && slot[1] == POINTER_W'(e));
 
-    vb_clkgate u_gate (
-        .i_clk    (i_clk),
-        .i_en     (entry_enable),
-        .i_test_en(1'b0),
-        .o_clk    (entry_clk)
+    vb_csr_gated_reg #(
+        .WIDTH($bits(log_event_t))
+    ) u_entry (
+        .i_clk (i_clk),
+        .i_en  (entry_enable),
+        .i_data(lane_event[e%2]),
+        .o_data(entries[e])
     );
-
-    always_ff @(posedge entry_clk) begin
-      entry_r <= lane_event[e%2];
-    end
-
-    assign entries[e] = entry_r;
   end
 
   assign o_head  = (count_r == '0) ? '0 : entries[read_pointer_r];

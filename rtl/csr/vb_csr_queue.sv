@@ -56,7 +56,6 @@ module vb_csr_queue
 
   // configuration
   logic      [       GATES-1:0] gate_enable;
-  logic      [       GATES-1:0] gate_clk;
   logic      [      BASE_W-1:0] sq_base_r;
   logic      [      BASE_W-1:0] cq_base_r;
   logic      [             3:0] sq_log2_r;
@@ -169,15 +168,6 @@ module vb_csr_queue
     gate_enable = gate_enable | {GATES{!i_rst_n}};
   end
 
-  for (genvar g = 0; g < GATES; g++) begin : g_gate
-    vb_clkgate u_gate (
-        .i_clk    (i_clk),
-        .i_en     (gate_enable[g]),
-        .i_test_en(1'b0),
-        .o_clk    (gate_clk[g])
-    );
-  end
-
   // Gated registers load this data, which is zero in reset while every gate
   // is open, so most reset values need no term of their own. A size written
   // as zero is kept as one, which is also the reset value of the sizes.
@@ -188,50 +178,73 @@ module vb_csr_queue
   // base byte b is bits [8*b+15:8*b+8] of the ring address
   for (genvar b = 0; b < BASE_BYTES; b++) begin : g_base
     localparam int unsigned LANE = (b < BASE_LOW_BYTES) ? b + 1 : b - BASE_LOW_BYTES;
-    logic [7:0] sq_byte_r;
-    logic [7:0] cq_byte_r;
 
-    always_ff @(posedge gate_clk[GATE_SQ_BASE+b]) begin
-      sq_byte_r <= load_data[8*LANE+:8];
-    end
+    vb_csr_gated_reg u_sq_byte (
+        .i_clk (i_clk),
+        .i_en  (gate_enable[GATE_SQ_BASE+b]),
+        .i_data(load_data[8*LANE+:8]),
+        .o_data(sq_base_r[8*b+:8])
+    );
 
-    always_ff @(posedge gate_clk[GATE_CQ_BASE+b]) begin
-      cq_byte_r <= load_data[8*LANE+:8];
-    end
-
-    assign sq_base_r[8*b+:8] = sq_byte_r;
-    assign cq_base_r[8*b+:8] = cq_byte_r;
+    vb_csr_gated_reg u_cq_byte (
+        .i_clk (i_clk),
+        .i_en  (gate_enable[GATE_CQ_BASE+b]),
+        .i_data(load_data[8*LANE+:8]),
+        .o_data(cq_base_r[8*b+:8])
+    );
   end
 
-  always_ff @(posedge gate_clk[GATE_SQ_SIZE]) begin
-    sq_log2_r <= sq_log2_written;
-  end
+  vb_csr_gated_reg #(
+      .WIDTH($bits(sq_log2_r))
+  ) u_sq_log2 (
+      .i_clk (i_clk),
+      .i_en  (gate_enable[GATE_SQ_SIZE]),
+      .i_data(sq_log2_written),
+      .o_data(sq_log2_r)
+  );
 
-  always_ff @(posedge gate_clk[GATE_CQ_SIZE]) begin
-    cq_log2_r <= cq_log2_written;
-  end
+  vb_csr_gated_reg #(
+      .WIDTH($bits(cq_log2_r))
+  ) u_cq_log2 (
+      .i_clk (i_clk),
+      .i_en  (gate_enable[GATE_CQ_SIZE]),
+      .i_data(cq_log2_written),
+      .o_data(cq_log2_r)
+  );
 
-  always_ff @(posedge gate_clk[GATE_TENANT]) begin
-    tenant_r <= load_data[TENANT_W-1:0];
-  end
+  vb_csr_gated_reg #(
+      .WIDTH(TENANT_W)
+  ) u_tenant (
+      .i_clk (i_clk),
+      .i_en  (gate_enable[GATE_TENANT]),
+      .i_data(load_data[TENANT_W-1:0]),
+      .o_data(tenant_r)
+  );
 
   // weight resets to one
-  always_ff @(posedge gate_clk[GATE_WEIGHT]) begin
-    weight_r <= {load_data[WEIGHT_W-1:1], load_data[0] || !i_rst_n};
-  end
+  vb_csr_gated_reg #(
+      .WIDTH(WEIGHT_W)
+  ) u_weight (
+      .i_clk (i_clk),
+      .i_en  (gate_enable[GATE_WEIGHT]),
+      .i_data({load_data[WEIGHT_W-1:1], load_data[0] || !i_rst_n}),
+      .o_data(weight_r)
+  );
 
-  always_ff @(posedge gate_clk[GATE_THRESHOLD]) begin
-    coal_threshold_r <= load_data[7:0];
-  end
+  vb_csr_gated_reg u_threshold (
+      .i_clk (i_clk),
+      .i_en  (gate_enable[GATE_THRESHOLD]),
+      .i_data(load_data[7:0]),
+      .o_data(coal_threshold_r)
+  );
 
   for (genvar b = 0; b < TIMER_W / 8; b++) begin : g_timeout
-    logic [7:0] timeout_byte_r;
-
-    always_ff @(posedge gate_clk[GATE_TIMEOUT+b]) begin
-      timeout_byte_r <= load_data[16+8*b+:8];
-    end
-
-    assign coal_timeout_r[8*b+:8] = timeout_byte_r;
+    vb_csr_gated_reg u_timeout_byte (
+        .i_clk (i_clk),
+        .i_en  (gate_enable[GATE_TIMEOUT+b]),
+        .i_data(load_data[16+8*b+:8]),
+        .o_data(coal_timeout_r[8*b+:8])
+    );
   end
 
   // sizes after this write, for cutting the stored doorbells

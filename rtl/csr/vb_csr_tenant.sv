@@ -47,7 +47,6 @@ module vb_csr_tenant
   localparam int unsigned GATES = GATE_CACHE + 1;
 
   logic  [       GATES-1:0] gate_enable;
-  logic  [       GATES-1:0] gate_clk;
   logic  [    WEIGHT_W-1:0] weight_r;
   logic  [  CAP_PIPE_W-1:0] cap_pipe_r;
   logic  [  CAP_TAGS_W-1:0] cap_tags_r;
@@ -88,54 +87,69 @@ module vb_csr_tenant
     gate_enable = gate_enable | {GATES{in_reset}};
   end
 
-  for (genvar g = 0; g < GATES; g++) begin : g_gate
-    vb_clkgate u_gate (
-        .i_clk    (i_clk),
-        .i_en     (gate_enable[g]),
-        .i_test_en(1'b0),
-        .o_clk    (gate_clk[g])
-    );
-  end
-
   // Gated registers load the write data, zero in reset while every gate is
   // open, with the ones of their reset value added then.
-  always_ff @(posedge gate_clk[GATE_WEIGHT]) begin
-    weight_r <= load_data[WEIGHT_W-1:0] | {{(WEIGHT_W - 1) {1'b0}}, in_reset};
-  end
+  vb_csr_gated_reg #(
+      .WIDTH(WEIGHT_W)
+  ) u_weight (
+      .i_clk (i_clk),
+      .i_en  (gate_enable[GATE_WEIGHT]),
+      .i_data(load_data[WEIGHT_W-1:0] | {{(WEIGHT_W - 1) {1'b0}}, in_reset}),
+      .o_data(weight_r)
+  );
 
-  always_ff @(posedge gate_clk[GATE_PIPE]) begin
-    cap_pipe_r <= load_data[CAP_PIPE_W-1:0];
-  end
+  vb_csr_gated_reg #(
+      .WIDTH(CAP_PIPE_W)
+  ) u_cap_pipe (
+      .i_clk (i_clk),
+      .i_en  (gate_enable[GATE_PIPE]),
+      .i_data(load_data[CAP_PIPE_W-1:0]),
+      .o_data(cap_pipe_r)
+  );
 
-  always_ff @(posedge gate_clk[GATE_TAGS]) begin
-    cap_tags_r <= load_data[CAP_TAGS_W-1:0] | (CAP_TAGS_RESET & {CAP_TAGS_W{in_reset}});
-  end
+  vb_csr_gated_reg #(
+      .WIDTH(CAP_TAGS_W)
+  ) u_cap_tags (
+      .i_clk (i_clk),
+      .i_en  (gate_enable[GATE_TAGS]),
+      .i_data(load_data[CAP_TAGS_W-1:0] | (CAP_TAGS_RESET & {CAP_TAGS_W{in_reset}})),
+      .o_data(cap_tags_r)
+  );
 
   for (genvar b = 0; b < BYTES_LANES; b++) begin : g_bytes
     localparam int unsigned WIDTH = (b == BYTES_LANES - 1) ? BUF_BYTES_W - 8 * b : 8;
-    logic [WIDTH-1:0] byte_r;
 
-    always_ff @(posedge gate_clk[GATE_BYTES+b]) begin
-      byte_r <= load_data[8*b+:WIDTH] | (CAP_BYTES_RESET[8*b+:WIDTH] & {WIDTH{in_reset}});
-    end
-
-    assign cap_bytes_r[8*b+:WIDTH] = byte_r;
+    vb_csr_gated_reg #(
+        .WIDTH(WIDTH)
+    ) u_byte (
+        .i_clk (i_clk),
+        .i_en  (gate_enable[GATE_BYTES+b]),
+        .i_data(load_data[8*b+:WIDTH] | (CAP_BYTES_RESET[8*b+:WIDTH] & {WIDTH{in_reset}})),
+        .o_data(cap_bytes_r[8*b+:WIDTH])
+    );
   end
 
   for (genvar b = 0; b < JOBS_LANES; b++) begin : g_jobs
     localparam int unsigned WIDTH = (b == JOBS_LANES - 1) ? CAP_JOBS_W - 8 * b : 8;
-    logic [WIDTH-1:0] byte_r;
 
-    always_ff @(posedge gate_clk[GATE_JOBS+b]) begin
-      byte_r <= load_data[8*b+:WIDTH] | (CAP_JOBS_RESET[8*b+:WIDTH] & {WIDTH{in_reset}});
-    end
-
-    assign cap_jobs_r[8*b+:WIDTH] = byte_r;
+    vb_csr_gated_reg #(
+        .WIDTH(WIDTH)
+    ) u_byte (
+        .i_clk (i_clk),
+        .i_en  (gate_enable[GATE_JOBS+b]),
+        .i_data(load_data[8*b+:WIDTH] | (CAP_JOBS_RESET[8*b+:WIDTH] & {WIDTH{in_reset}})),
+        .o_data(cap_jobs_r[8*b+:WIDTH])
+    );
   end
 
-  always_ff @(posedge gate_clk[GATE_CACHE]) begin
-    cap_cache_r <= load_data[CAP_CACHE_W-1:0] | (CAP_CACHE_RESET & {CAP_CACHE_W{in_reset}});
-  end
+  vb_csr_gated_reg #(
+      .WIDTH(CAP_CACHE_W)
+  ) u_cap_cache (
+      .i_clk (i_clk),
+      .i_en  (gate_enable[GATE_CACHE]),
+      .i_data(load_data[CAP_CACHE_W-1:0] | (CAP_CACHE_RESET & {CAP_CACHE_W{in_reset}})),
+      .o_data(cap_cache_r)
+  );
 
   // a start while one is running has no effect
   assign start_nxt = word_write[TREG_RESET] && i_wr_strb[0] && i_wr_data[0] &&
