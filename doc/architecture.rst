@@ -199,15 +199,17 @@ vb_desc      ``i_queue_enable``, ``i_queue_sq_base``, ``i_queue_cq_base``,   ``i
 vb_keycache  none                                                            ``i_tenant_cap_cache``
 vb_mode      none                                                            ``i_tenant_cap_pipe_slots``
 vb_dma       none                                                            ``i_tenant_weight``
-vb_inline    none                                                            ``i_tenant_cap_jobs``
+vb_inline    none                                                            ``i_inline_cap_jobs``
 ===========  ==============================================================  ==================================
 
 Inside vb_desc, vb_desc_fetch takes the enable, SQ base, SQ size, SQ tail and
 tenant of each queue and the job caps, and vb_desc_cmpl takes the CQ base,
 both ring sizes and the CQ head. vb_desc reads the tenants for its busy
-vector. The write engine take (vb_dma_wr_take) still takes a whole
-``tenant_cfg_t`` array and reads only its weights, so vb_dma_wr_ctrl fills
-one with the weights and zero caps.
+vector. vb_inline reads the job cap of the inline tenant only, so vb_top
+selects that cap (``i_inline_cap_jobs``) instead of passing the array. The
+write engine take (vb_dma_wr_take) still takes a whole ``tenant_cfg_t`` array
+and reads only its weights, so vb_dma_wr_ctrl fills one with the weights and
+zero caps.
 
 The pins below are the port bits of each module elaborated alone, before and
 after the split. The default columns use the sizes of the default whole
@@ -228,7 +230,7 @@ vb_mode           2,657               1,873               2,577             1,79
 vb_mode_dispatch  1,609               825                 1,234             450
 vb_dma            3,517               2,733               3,095             2,311
 vb_dma_wr_ctrl    1,413               629                 1,372             588
-vb_inline         2,291               1,523               no size           no size
+vb_inline         2,291               1,388               no size           no size
 ================  ==================  ==================  ================  ================
 
 Each figure is the ``port bits`` line of the Yosys ``stat`` of the module,

@@ -2,75 +2,72 @@ module vb_inline
   import vb_pkg::*;
   import vb_inline_pkg::*;
 (
-    input  logic                                            i_clk,
-    input  logic                                            i_rst_n,
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
     // configuration
-    input  logic                                            i_engine_enable,
-    input  tenant_t                                         i_inline_tenant,
-    // only the job cap is used
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic        [  NUM_TENANTS-1:0][CAP_JOBS_W-1:0] i_tenant_cap_jobs,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  logic        [  NUM_TENANTS-1:0]                 i_treset_active,
-    output logic        [  NUM_TENANTS-1:0]                 o_tenant_busy,
-    output logic                                            o_idle,
+    input  logic                            i_engine_enable,
+    input  tenant_t                         i_inline_tenant,
+    input  logic        [   CAP_JOBS_W-1:0] i_inline_cap_jobs,
+    input  logic        [  NUM_TENANTS-1:0] i_treset_active,
+    output logic        [  NUM_TENANTS-1:0] o_tenant_busy,
+    output logic                            o_idle,
     // sectors in
-    input  logic                                            i_in_tvalid,
-    output logic                                            o_in_tready,
-    input  beat_t                                           i_in_tdata,
-    input  logic                                            i_in_tlast,
-    input  logic        [INLINE_USER_W-1:0]                 i_in_tuser,
+    input  logic                            i_in_tvalid,
+    output logic                            o_in_tready,
+    input  beat_t                           i_in_tdata,
+    input  logic                            i_in_tlast,
+    input  logic        [INLINE_USER_W-1:0] i_in_tuser,
     // sectors out
-    output logic                                            o_out_tvalid,
-    input  logic                                            i_out_tready,
-    output beat_t                                           o_out_tdata,
-    output logic                                            o_out_tlast,
-    output status_e                                         o_out_tuser,
+    output logic                            o_out_tvalid,
+    input  logic                            i_out_tready,
+    output beat_t                           o_out_tdata,
+    output logic                            o_out_tlast,
+    output status_e                         o_out_tuser,
     // key check and free interlock
-    output logic                                            o_adm_valid,
-    output key_slot_t                                       o_adm_slot,
-    output tenant_t                                         o_adm_tenant,
-    input  logic                                            i_adm_rsp_valid,
-    input  logic                                            i_adm_rsp_ok,
-    input  logic                                            i_free_query_valid,
-    input  key_slot_t                                       i_free_query_slot,
-    output logic                                            o_free_busy,
+    output logic                            o_adm_valid,
+    output key_slot_t                       o_adm_slot,
+    output tenant_t                         o_adm_tenant,
+    input  logic                            i_adm_rsp_valid,
+    input  logic                            i_adm_rsp_ok,
+    input  logic                            i_free_query_valid,
+    input  key_slot_t                       i_free_query_slot,
+    output logic                            o_free_busy,
     // scheduler
-    output logic                                            o_offer_valid,
-    output key_slot_t                                       o_offer_slot,
-    output tenant_t                                         o_offer_tenant,
-    input  logic                                            i_grant_valid,
-    input  land_t                                           i_grant_land,
-    input  entry_t                                          i_grant_entry,
-    output logic                                            o_retire_valid,
-    output tenant_t                                         o_retire_tenant,
+    output logic                            o_offer_valid,
+    output key_slot_t                       o_offer_slot,
+    output tenant_t                         o_offer_tenant,
+    input  logic                            i_grant_valid,
+    input  land_t                           i_grant_land,
+    input  entry_t                          i_grant_entry,
+    output logic                            o_retire_valid,
+    output tenant_t                         o_retire_tenant,
     // chunks of the inline stream to the mode unit of pipe 0
-    output logic                                            o_chunk_valid,
-    output chunk_t                                          o_chunk,
-    output job_params_t                                     o_chunk_params,
-    output out_t                                            o_chunk_out,
-    output logic                                            o_discard,
+    output logic                            o_chunk_valid,
+    output chunk_t                          o_chunk,
+    output job_params_t                     o_chunk_params,
+    output out_t                            o_chunk_out,
+    output logic                            o_discard,
     // landing of pipe 0
-    input  logic                                            i_dma_land_valid,
-    output logic                                            o_land_valid,
-    output land_t                                           o_land_slot,
-    input  logic                                            i_land_rd_valid,
-    input  land_t                                           i_land_rd_slot,
-    input  logic        [              7:0]                 i_land_rd_offset,
-    output logic                                            o_land_rd_mine,
-    output logic                                            o_land_rd_data_mine,
-    output block_t                                          o_land_rd_data,
-    input  logic                                            i_land_free_valid,
-    input  land_t                                           i_land_free_slot,
+    input  logic                            i_dma_land_valid,
+    output logic                            o_land_valid,
+    output land_t                           o_land_slot,
+    input  logic                            i_land_rd_valid,
+    input  land_t                           i_land_rd_slot,
+    input  logic        [              7:0] i_land_rd_offset,
+    output logic                            o_land_rd_mine,
+    output logic                            o_land_rd_data_mine,
+    output block_t                          o_land_rd_data,
+    input  logic                            i_land_free_valid,
+    input  land_t                           i_land_free_slot,
     // results of pipe 0 in the port's output slots
-    input  logic                                            i_out_wr_valid,
-    input  out_t                                            i_out_wr_slot,
-    input  logic        [  OUT_BLOCK_W-1:0]                 i_out_wr_block,
-    input  block_t                                          i_out_wr_data,
-    input  logic                                            i_out_done_valid,
+    input  logic                            i_out_wr_valid,
+    input  out_t                            i_out_wr_slot,
+    input  logic        [  OUT_BLOCK_W-1:0] i_out_wr_block,
+    input  block_t                          i_out_wr_data,
+    input  logic                            i_out_done_valid,
     // the job, queue, byte count and ends of a hand-over are not used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  out_done_t                                       i_out_done
+    input  out_done_t                       i_out_done
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -202,8 +199,7 @@ module vb_inline
   assign beat_frame_error = beat_size_end != i_in_tlast;
 
   // Every record belongs to the inline tenant, which changes only while the port is idle.
-  assign cap_room = (i_tenant_cap_jobs[i_inline_tenant] == '0) ||
-      (CAP_JOBS_W'(rec_count_r) < i_tenant_cap_jobs[i_inline_tenant]);
+  assign cap_room = (i_inline_cap_jobs == '0) || (CAP_JOBS_W'(rec_count_r) < i_inline_cap_jobs);
 
   always_comb begin
     if (in_drop_r) begin

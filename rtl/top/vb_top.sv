@@ -109,6 +109,7 @@ module vb_top
   logic        [  NUM_TENANTS-1:0]                  treset_start;
   logic        [     WEIGHT_W-1:0]                  inline_weight;
   tenant_t                                          inline_tenant;
+  logic        [   CAP_JOBS_W-1:0]                  inline_cap_jobs;
   logic                                             inline_idle;
 
   // configuration fields
@@ -401,6 +402,8 @@ module vb_top
     assign tenant_cap_jobs[t]       = tenant_cfg[t].cap_jobs;
     assign tenant_cap_cache[t]      = tenant_cfg[t].cap_cache;
   end
+
+  assign inline_cap_jobs = tenant_cap_jobs[inline_tenant];
 
   vb_err #(
       .NUM_QUEUES(NUM_QUEUES),
@@ -897,7 +900,7 @@ module vb_top
       .i_rst_n            (i_rst_n),
       .i_engine_enable    (engine_enable),
       .i_inline_tenant    (inline_tenant),
-      .i_tenant_cap_jobs  (tenant_cap_jobs),
+      .i_inline_cap_jobs  (inline_cap_jobs),
       .i_treset_active    (treset_active),
       .o_tenant_busy      (busy_inline),
       .o_idle             (inline_idle),

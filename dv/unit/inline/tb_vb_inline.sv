@@ -32,7 +32,7 @@ module tb_vb_inline;
   int errors;
   longint cycle;
 
-  logic [NUM_TENANTS-1:0][CAP_JOBS_W-1:0] tenant_cap_jobs;
+  logic [CAP_JOBS_W-1:0] cap_jobs;
   logic [NUM_TENANTS-1:0] treset_active;
   logic [NUM_TENANTS-1:0] tenant_busy;
   logic idle;
@@ -97,7 +97,7 @@ module tb_vb_inline;
       .i_rst_n            (rst_n),
       .i_engine_enable    (engine_enable),
       .i_inline_tenant    (tenant_t'(TENANT)),
-      .i_tenant_cap_jobs  (tenant_cap_jobs),
+      .i_inline_cap_jobs  (cap_jobs),
       .i_treset_active    (treset_active),
       .o_tenant_busy      (tenant_busy),
       .o_idle             (idle),
@@ -529,7 +529,7 @@ module tb_vb_inline;
     out_wr_data = '0;
     out_done_valid = 1'b0;
     out_done = '0;
-    for (int t = 0; t < NUM_TENANTS; t++) tenant_cap_jobs[t] = '0;
+    cap_jobs = '0;
     reset_at = $test$plusargs("treset") ? 3000 : -1;
     in_reset_window = 0;
     sending = 0;
