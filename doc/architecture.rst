@@ -412,7 +412,13 @@ to vb_dma and vb_sched).
 A chunk claims an output slot (``i_out_avail``, ``i_out_slot``,
 ``o_out_claim``) only once its data has landed and its cache entry is ready
 (``i_entry_ready[e]``), so an output slot is never held by a chunk that waits
-for a key. Results are written with ``o_out_wr_valid``, ``o_out_wr_slot``,
+for a key. The streams whose queue is discarded (a queue abort or a tenant
+reset) claim ahead of all others: while any of them asks, the claim arbiter
+sees only them. Their chunks write nothing and the write engine releases
+their slots first, so a tenant under reset does not wait for slots that other
+tenants hold for their writes. With every queue busy and the W channel stalled
+in 30% of the cycles, the reset of a tenant holding 64 landed chunks then
+takes 486 cycles (``tb_treset_writes``, ``make test``). Results are written with ``o_out_wr_valid``, ``o_out_wr_slot``,
 ``o_out_wr_block`` and ``o_out_wr_data`` (a big-endian block, pulse). When the
 last result of a chunk is written, ``o_out_done_valid`` with ``o_out_done``
 (out_done_t: slot, job, queue, tenant, byte count, status, discard, first and
@@ -1017,7 +1023,9 @@ express budget, while an idle queue that receives a doorbell always qualifies.
 Express grants are limited by a budget per tenant and tenant round. A tenant
 may take an express grant while it has spent at most 256 bytes of express
 grants in the round, so a round holds at most 512 bytes of them per tenant,
-both levels together. At level one a tenant is an express client if one of
+both levels together. An express chunk whose commit fails, such as for a
+refused pin, is charged to the budget as well, because it has taken the
+commit slot ahead of the round. At level one a tenant is an express client if one of
 its queues is express and, for a new express job, its own deficit is above
 -256. The tenant being committed sits out a cycle, because its charge is not
 yet known. Express grants are charged to both deficits like any other. They
@@ -1054,6 +1062,44 @@ The deficit stays above -768 (one chunk for the start of an express job and
 the 512-byte budget), which is the floor the credit registers are sized and
 asserted for.
 
+Service bound
+~~~~~~~~~~~~~
+
+The wait bound of the interface specification (Scheduling) follows from the
+credit rules above. It counts from the first cycle in which queue ``x`` is
+ready with its own pins acknowledged, and it is the sum of worst cases that
+cannot all occur in one wait, so real waits are much shorter.
+
+A turn starts with at most two quanta and lasts while the deficit is
+positive, so a queue turn holds at most ``ceil(512 * w / L)`` grants and a
+tenant turn at most ``ceil(1024 * W / L)``. Ahead of ``x`` each sibling takes
+at most the rest of a turn under way and one turn in the next queue round
+(``G2``). At level one every other tenant and the inline port take at most
+one turn in each tenant round, and every tenant at most ``X`` express picks,
+granted or not. Tenant ``t`` is charged at least ``512 * W_t`` bytes in each
+tenant round in which it is ready. It starts above -768 and must pay for its
+siblings' turns (``B2``) and the chunk of ``x``, which takes the ``R`` rounds
+of the table, and the round under way adds one. Together these give ``G``.
+
+In a cycle of the wait without a grant the select picks a client whose
+commit then fails, or it picks none, because every ready client has spent its
+turn. The round holds count the second kind. Each level keeps a round open
+for at most ``H`` such cycles after its last grant and ends it in the next
+one, and after both levels have ended a round, ``x`` is first in its tenant
+or its tenant first at level one. A queue refused a pin sits out until the
+retry counter wraps, so every queue and the inline port are refused at most
+once per retry period, and a tenant picked for a refused sibling of ``x``
+may sit out the next cycle. A period therefore holds at least ``P - F``
+cycles that the holds count, and ``E`` follows, with the express picks, their
+sit-outs and the pick delay ``D`` added. The bound needs ``P > F``, which
+``PIN_RETRY_CYCLES = 2 * NUM_QUEUES`` meets for every tenant layout. The
+wait ``T`` is at most ``G + 1`` such gaps after the pick delay.
+
+At the scheduler harness's size (three queues in two tenants, every weight
+1, ``L = 128``, ``H = 3``, ``P = 6``, ``x`` queue 0 beside one sibling) the
+terms are ``X = 3``, ``G2 = 8``, ``R = 7``, ``G = 106``, ``F = 4``,
+``E = 38`` and ``T = 4,068`` cycles.
+
 vb_sched_count keeps the read tags, buffer slots and chunks each tenant holds.
 The cap room flags are registered from the next counts, so the count adders
 and the compares with the caps stay out of the pick path. The flags are
@@ -1072,7 +1118,9 @@ and read tag of each queue's pipe in its own cycle, and runs the picks on it.
 It takes the picked chunk's length, key slot, pipe and weights from the
 inputs of its own cycle. The commit checks the offer, enable, discard, caps
 and room again in its cycle, so a change after the snapshot costs a
-candidate and never passes a cap.
+candidate and never passes a cap. It also needs the queue undiscarded in the
+select cycle, because a discard drops the queue's credit in the cycle it is
+seen.
 
 The landing slots and read tags are left out of the snapshot because the
 unit fairness runs, in which slots are scarce, moved the share of a queue
@@ -1158,6 +1206,55 @@ After the pipe the post stage combines the result with the side word, writes
 it to the chunk's output slot and hands the slot over with the chunk's last
 slot. Stream state between blocks (counter, chaining block, carried bytes and
 the bytes left in the job) is kept in the context RAM.
+
+Issue pick
+~~~~~~~~~~
+
+The dispatcher picks in three stages, so that no path runs from the stream
+state through the request logic, the 65-way arbiter and the issue into the
+stream state in one cycle.
+
+======  ======================  ==============================================================
+Cycle   Module                  Work
+======  ======================  ==============================================================
+t-2     vb_mode_dispatch        issue request of every stream from its state, registered
+                                (``req_r``)
+t-1     vb_mode_dispatch_pick   round robin over ``req_r``, one-hot grant registered
+                                (``grant_r``)
+t       vb_mode_dispatch_issue  the picked stream's state selected by ``grant_r``, issue
+                                decoded, stream state, slot count and wheel written, pop
+======  ======================  ==============================================================
+
+A request bit is two cycles old when its grant reaches the issue stage, and
+the stream may have issued, popped its head, started a wait or reached its
+tenant's cap since. The issue stage therefore computes the request of every
+stream again from the current state and ANDs it with ``grant_r`` per stream.
+A grant whose stream no longer requests issues nothing, and every update of
+the stream (index, pop, wait, slot count) is gated by the same AND, so a
+stale request bit never issues a block twice. The tenant's cap flag read
+there already counts the issue of the cycle before, so the cap stays exact.
+The pick leaves out the stream in ``grant_r``, which issues in that cycle,
+unless no other bit is set, so a lone stream still issues in every cycle.
+The round-robin pointer moves only on an issue that passes the check, to just
+past the issued stream, so a dropped grant takes no turn from the streams
+behind it. A tenant that reaches a nonzero CAP_PIPE_SLOTS still has bits in
+the two request registers made before the cap was seen, and up to two of its
+grants per freed pipeline slot are dropped. Because an issue reads
+the current state and never a copy taken at the pick, a landing error, a
+discard or a refused key that arrives between the pick and the issue is seen
+by the issue.
+
+The wheel that holds a CBC encryption stream, a GCM stream before its tag
+issues and an XTS stream before its final partial block releases the stream
+two cycles before it may issue again (32 entries). The stream then requests,
+is granted and issues 35 cycles after its waiting block, as a stream without
+the two request stages would.
+
+A head chunk can issue six cycles after the pop of the chunk before it (load,
+claim request, claim, issue request, pick), two cycles later than a
+single-cycle pick would allow, so a lone stream of 256-byte chunks issues 17
+of every 22 cycles. With three
+or more ready streams in a pipe the gaps are filled by the other streams.
 
 XTS
 ~~~

@@ -10,7 +10,12 @@ scheduler's registered room flags, made after their RTL was written, which
 found no fault in the inline port. A review of the rule that cuts no chunk
 of a queue whose destination request is parked found no fault. Rows W1 and W2 come from a review of the
 write flight budget of the take, made before its RTL. Rows P1 to P3 come from a review of the scheduler's
-registered readiness stage, made before its RTL. Each finding below was worked as a concrete case
+registered readiness stage, made before its RTL. Row F1 comes from a
+counterexample of the scheduler's wait bound proof, traced against the
+bound's derivation, and row F2 from a unit test that failed after the fix
+of F1. Rows M1 to M3 come from a review of the dispatcher's pipelined
+issue pick and of the claim order of discarded chunks, made before their
+RTL. Each finding below was worked as a concrete case
 and the plan was changed. The last column names the test or run that covers
 the case, or says that none does yet.
 
@@ -407,3 +412,68 @@ Findings
      - vb_sched takes no enable, because a queue without fetched jobs offers
        nothing and the interface lets fetched jobs run to their end.
      - tb_queue_disable and tb_queue_error_disable at seeds 1 and 2.
+   * - F1
+     - Queue 1 of the scheduler harness holds an express job whose pins the
+       round-key cache refuses. After each refusal and retry period the queue
+       is picked again as express, ahead of its sibling queue 0 at level two
+       and ahead of tenant 1 at level one. A refused pick spent no express
+       budget, so in one tenant round queue 1 took six express picks, four of
+       them refused, where the budget allows three of 128 bytes, and queue 0
+       waited 37 cycles without a grant (abc bmc3, 46 cycles after reset).
+       The number of such picks was limited only by the length of the round,
+       so the scheduler was at fault and the bound had no term for it.
+     - minor
+     - An express candidate is charged to its tenant's express budget whether
+       or not its commit succeeds, so a tenant takes at most
+       ``256 / L + 1`` express picks per tenant round. The wait bound of the
+       interface specification counts these picks and the refused picks of
+       the other clients.
+     - sched proof with the old harness bound of 36 cycles (no longer wait
+       within 52 cycles of reset, bmc) and with the derived bound (60 cycles
+       from reset, bmc). sched_bound, which would cover every reachable
+       state, is undecided.
+   * - F2
+     - A queue is discarded for exactly the cycle in which the select picks it
+       with credit. The discard masks its held backlog, so its credit is
+       dropped at the end of that cycle, and in the next cycle the queue is
+       live again with its offer and the commit grants it with no credit left
+       (a_grant_with_credit of the queue credit unit). The schedule after the
+       fix of F1 reached the case in sched_q64_legal_s3.
+     - minor
+     - The commit also needs the queue live in the select cycle (``live_r``).
+     - sched_q64_legal_s3 and the other scheduler unit tests with discards of
+       1 to 40 cycles.
+   * - M1
+     - Tenant T has CAP_PIPE_SLOTS 1 and three streams A, B and C with
+       claimed heads, alone on a pipe. After each exit of T's block the
+       requests of three cycles hold A, B and C, A issues and the grants of
+       B and C are dropped by the issue check. A pointer that moves on every
+       grant ends past C each time, so A issues at every exit and B and C
+       wait until A's queue runs dry.
+     - high
+     - The pick's pointer moves only on an issue that passes the check, to
+       just past the issued stream, and the stream granted in the cycle
+       before is left out of the pick unless it is the only request, so
+       the streams of a capped tenant take turns.
+     - Assertion a_service_bound of vb_mode_dispatch (a requesting stream
+       issues within ``4 * NUM_STREAMS + 16`` cycles) in the mode unit tests
+       (profiles caps and capped_tail) and every top-level test.
+   * - M2
+     - A tenant that reaches its cap still has bits in the two request
+       registers made before the cap was seen, so up to two grants per
+       freed pipeline slot are dropped, not one, and those cycles are lost
+       to the other tenants of the pipe.
+     - minor
+     - No fix. The architecture gives the cost. It applies only while a
+       tenant sits at a nonzero CAP_PIPE_SLOTS.
+     - Not measured.
+   * - M3
+     - A discarded chunk that takes no output slot at all would need a
+       hand-over without a slot number, which the write engine's take does
+       not have, because it keeps every record at the index of an output
+       slot.
+     - medium
+     - Not built. Discarded chunks keep claiming output slots, ahead of every
+       other stream of their pipe, and their slots return without a write.
+     - tb_treset_writes and tb_treset_writes_access (reset of tenant 7 done
+       in 486 cycles).

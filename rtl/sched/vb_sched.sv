@@ -70,6 +70,7 @@ module vb_sched
 
   // queue decode
   queue_vec_t                  queue_live;
+  queue_vec_t                  live_r;
   queue_vec_t                  queue_backlog;
   queue_vec_t                  queue_backlog_held;
   queue_vec_t                  offer_valid;
@@ -329,6 +330,16 @@ module vb_sched
     end
   end
 
+  // A queue discarded in the select cycle has dropped its credit there, so
+  // its candidate is not committed in the cycle after.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r <= '0;
+    end else begin
+      live_r <= queue_live;
+    end
+  end
+
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -457,6 +468,9 @@ module vb_sched
   // express job also needs the tenant to owe less than a chunk. The tenant
   // being committed sits out, because its charge is not known yet, and an
   // express chunk being committed is not yet in the budget.
+  // An express candidate spends the budget also when its commit fails. A
+  // refused pin would otherwise let the queue take the commit slot ahead of
+  // its siblings and the other tenants on every retry.
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
       express_room[t] = express_bytes_r[t] <= EXPRESS_W'(CHUNK_MAX_BYTES) &&
@@ -476,7 +490,7 @@ module vb_sched
       for (int t = 0; t < NUM_TENANTS; t++) begin
         if (tenant_round_end || i_tenant_clear[t]) begin
           express_bytes_r[t] <= '0;
-        end else if (queue_grant && cand_queue_express_r && cand_tenant_oh_r[t]) begin
+        end else if (cand_valid_r && cand_queue_express_r && cand_tenant_oh_r[t]) begin
           express_bytes_r[t] <= express_bytes_r[t] + EXPRESS_W'(cand_charge_r);
         end
       end
@@ -609,7 +623,7 @@ module vb_sched
 
   // The caps must also be unchanged since the select, so a tenant gets no
   // grant in the cycle its caps change or in the two after it.
-  assign commit_live = |(cand_queue_oh_r & queue_live & offer_valid) ||
+  assign commit_live = |(cand_queue_oh_r & queue_live & live_r & offer_valid) ||
       (cand_inline_r && i_inline_offer_valid);
   assign commit_cap = |(cand_tenant_oh_r & cap_settled & buf_room &
       (cand_has_tag_r ? tag_room : tag_room_zero));
