@@ -241,13 +241,15 @@ vb_desc      ``i_queue_enable``, ``i_queue_sq_base``, ``i_queue_cq_base``,   ``i
 vb_keycache  none                                                            ``i_tenant_cap_cache``
 vb_mode      none                                                            ``i_tenant_cap_pipe_slots``
 vb_dma       none                                                            ``i_tenant_weight``
-vb_inline    none                                                            ``i_tenant_cap_jobs``
+vb_inline    none                                                            ``i_inline_cap_jobs``
 ===========  ==============================================================  ==================================
 
 Inside vb_desc, vb_desc_fetch takes the enable, SQ base, SQ size, SQ tail and
 tenant of each queue and the job caps, and vb_desc_cmpl takes the CQ base,
 both ring sizes and the CQ head. vb_desc reads the tenants for its busy
-vector. vb_dma still takes ``i_tenant_weight``, but its take follows the
+vector. vb_inline reads the job cap of the inline tenant only, so vb_top
+selects that cap (``i_inline_cap_jobs``) instead of passing the array.
+vb_dma still takes ``i_tenant_weight``, but its take follows the
 handover order and no longer reads the weights, so vb_dma_wr_ctrl ends the
 port in an unused signal until vb_top drops it.
 
@@ -270,7 +272,7 @@ vb_mode           2,657               1,873               2,577             1,79
 vb_mode_dispatch  1,609               825                 1,234             450
 vb_dma            3,517               2,733               3,095             2,311
 vb_dma_wr_ctrl    1,413               629                 1,372             588
-vb_inline         2,291               1,523               no size           no size
+vb_inline         2,291               1,388               no size           no size
 ================  ==================  ==================  ================  ================
 
 Each figure is the ``port bits`` line of the Yosys ``stat`` of the module,
@@ -305,6 +307,9 @@ the load data is zero, which gives the reset values. The few bits that reset
 to one are set by an OR with the reset. A queue has 21 gates and a tenant 9.
 The error log gates each of its 16 entries, and an entry loads one of two
 lanes, because the two events of a cycle always land in consecutive entries.
+Every gated byte and log entry is one vb_csr_gated_reg, which holds the clock
+gate and the flip-flops. Its owner drives the enable and the load data, reset
+values included, so the module itself has no reset.
 The doorbells, the control bits and the coalescing count and timer keep their
 own reset and next-state logic, since hardware changes them too.
 
@@ -324,10 +329,12 @@ of the hierarchical build.
 Build at 64 queues          Cells before  Cells after  Slack before     Slack after
 ==========================  ============  ===========  ===============  ==============
 Hierarchy kept              129,860       79,214       -181.1 ps        +466.2 ps
-Flat                        106,516       66,510       +821.1 ps        +449.3 ps
+Flat                        106,516       67,225       +821.1 ps        +558.0 ps
 ==========================  ============  ===========  ===============  ==============
 
-The hierarchical figures are from
+The flat figure after the change is of the tree in which every gated
+register is a vb_csr_gated_reg, and the hierarchical one of the tree before
+that module. The hierarchical figures are from
 ``make synth UNIT=vb_csr HIERARCHY=1 PARAMS="NUM_QUEUES=64"`` and the flat ones
 from ``make synth UNIT=vb_csr PARAMS="NUM_QUEUES=64"``, at the slow corner and
 1,875 ps. With the hierarchy kept, a queue is now 1,029 to 1,062 cells (1,312

@@ -59,7 +59,7 @@ vb_sm4_round                       1,816   +518       yes   ``UNIT=vb_sm4_round`
 vb_sm4_pipe                        46,916  +447       yes   ``UNIT=vb_sm4_pipe``
 vb_keycache, 16 entries            99,019  +119.6     yes   ``UNIT=vb_keycache FILELIST=...``
 vb_ghash                           37,320  +709.2     yes   ``UNIT=vb_ghash``
-vb_csr, 64 queues, flat            66,510  +449.3     yes   ``UNIT=vb_csr PARAMS="NUM_QUEUES=64"``
+vb_csr, 64 queues, flat            67,225  +558.0     yes   ``UNIT=vb_csr PARAMS="NUM_QUEUES=64"``
 vb_csr, 64 queues, hierarchy kept  79,214  +466.2     yes   the same and ``HIERARCHY=1``
 vb_dma_wr_take, two pipes, flat    59,648  +416.3     yes   ``UNIT=vb_dma_wr_take``
 vb_dma_wr_take, hierarchy kept     61,020  +362.8     yes   the same and ``HIERARCHY=1``
@@ -72,8 +72,10 @@ vb_sched, 64 queues, two pipes,    91,958  +147.6     yes   ``UNIT=vb_sched HIER
 hierarchy kept
 =================================  ======  =========  ====  ==============================================
 
-A row marked \* was synthesized before the last change of the unit's RTL and
-has not been run again. Without its request stage, on the same tree
+The hierarchical row of vb_csr and the three rows of vb_dma_wr_take were
+synthesized before the last change of those units' RTL (the shared gated
+register of vb_csr and the take in handover order) and have not been run
+again. Without its request stage, on the same tree
 otherwise, vb_sched missed the clock by 82.6 ps (22,788 cells) at 8 queues
 and by 397.7 ps (87,870 cells) at 64 queues, on paths from the landing slot
 input through both picks into the credit and the candidate. The key cache is

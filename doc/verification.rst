@@ -1201,49 +1201,49 @@ resets them at the first edge and proves that their outputs never differ. The
 miter is used where the fault does change behaviour from states that reset
 never reaches, which eqy cannot rule out.
 
-=====  ============================  ==============================  ====================================
-Row    Line                          Fault                           Target and outcome
-=====  ============================  ==============================  ====================================
-M001   vb_sm4_pipe.sv:62             reset condition inverted        killed by sm4_pipe2_s1
-M002   vb_sm4_iter.sv:46             step compare inverted           killed by sm4_pipe2_s1
-M003   vb_keycache.sv:227            victim check AND to OR          killed by sm4_pipe2_s1
-M004   vb_keycache.sv:263            unpin match AND to OR           killed by sm4_pipe2_s1
-M005   vb_keycache.sv:298            fill flag cleared to set        killed by sm4_pipe2_s1
-M006   vb_keystore.sv:247            drain count step 1 to 0         equivalent, ``M006.sby``
-M007   vb_keystore.sv:337            admission check AND to OR       killed by keystore_k16_s1
-M008   vb_keystore.sv:192            inline busy term dropped        killed by keystore_k16_s1
-M009   vb_csr_log.sv:45              reset condition inverted        killed by csr_q64_s1
-M010   vb_csr_queue.sv:264           timer stop to start             killed by csr_q64_s1
-M011   vb_err.sv:197                 log valid OR to AND             killed by err_q64_s1
-M012   vb_dma_free_list.sv:102       push count plus to minus        killed by dma_p2_mixed_s1
-M013   vb_dma_records.sv:93          oldest term dropped             killed by dma_p2_mixed_s1
-M014   vb_dma_ram_fifo.sv:68         in-flight test inverted         killed by dma_p2_mixed_s1
-M015   vb_dma_free_list.sv:77        base offset plus to minus       equivalent, ``M015.eqy``
-M016   vb_dma_wr_ctrl.sv:419         response hit AND to OR          killed by dma_p2_mixed_s1
-M017   vb_mode_post.sv:119           write valid cleared to set      killed by mode_mixed_s1
-M018   vb_mode.sv:387                tenant compare == to !=         killed by mode_mixed_s1
-M021   vb_mode_dispatch.sv:365       slot merge OR to AND            killed by mode_mixed_s1
-M022   vb_desc_jobs.sv:251           release test inverted           killed by desc_smoke_s1
-M023   vb_desc.sv:270                discard settle test inverted    killed by desc_smoke_s1
-M024   vb_sched_credit.sv:134        ample flag on clear 0 to 1      killed by sched_q64_legal_s1
-M025   vb_desc_admit.sv:73           GCM compare == to !=            killed by desc_smoke_s1
-M026   vb_desc_fetch.sv:333          normal claim term dropped       killed by desc_smoke_s1
-M027   vb_desc_fetch.sv:210          no-cap compare == to !=         killed by desc_smoke_s1
-M028   vb_desc_ctrl_rd.sv:302        retire compare != to ==         killed by desc_smoke_s1
-M029   vb_desc_store.sv:51           free half inversion dropped     killed by desc_smoke_s1
-M030   vb_desc_jobs.sv:184           push select reset 0 to 1        killed by desc_smoke_s1
-M031   vb_mode_dispatch.sv:674       slot count AND to OR            killed by mode_mixed_s1
-M032   vb_ghash.sv:257               write valid reset 0 to 1        equivalent, ``M032.sby``
-M033   vb_ghash.sv:169               bypass stream == to !=          killed by ghash_random_s1
-M034   vb_skid.sv:40                 skid valid clear 0 to 1         killed by common_skid_s1
-M035   vb_skid.sv:56                 reset condition inverted        killed by common_skid_s1
-M036   vb_rr_arb.sv:50               grant mask AND to OR            killed by common_rr_arb_n5_s1
-M038   vb_mode_tweak.sv:146          engine busy != to ==            killed by mode_errors_s1
-M039   vb_inline_land.sv:65          free part test inverted         killed by inline_s1
-M040   vb_inline.sv:205              no-cap compare == to !=         killed by inline_s1
-M041   vb_inline.sv:202              frame error != to ==            killed by inline_s1
-M042   vb_top.sv:695                 read owner inversion dropped    killed by tb_ecb_one_s1
-=====  ============================  ==============================  ====================================
+=====  ===============================  ==============================  ====================================
+Row    Line                             Fault                           Target and outcome
+=====  ===============================  ==============================  ====================================
+M001   vb_sm4_pipe.sv:62                reset condition inverted        killed by sm4_pipe2_s1
+M002   vb_sm4_iter.sv:46                step compare inverted           killed by sm4_pipe2_s1
+M003   vb_keycache.sv:227               victim check AND to OR          killed by sm4_pipe2_s1
+M004   vb_keycache.sv:263               unpin match AND to OR           killed by sm4_pipe2_s1
+M005   vb_keycache.sv:298               fill flag cleared to set        killed by sm4_pipe2_s1
+M006   vb_keystore.sv:247               drain count step 1 to 0         equivalent, ``M006.sby``
+M007   vb_keystore.sv:337               admission check AND to OR       killed by keystore_k16_s1
+M008   vb_keystore.sv:192               inline busy term dropped        killed by keystore_k16_s1
+M009   vb_csr_log.sv:45                 reset condition inverted        killed by csr_q64_s1
+M010   vb_csr_queue.sv:277              timer stop to start             killed by csr_q64_s1
+M011   vb_err.sv:197                    log valid OR to AND             killed by err_q64_s1
+M012   vb_dma_free_list.sv:102          push count plus to minus        killed by dma_p2_mixed_s1
+M013   vb_dma_records.sv:93             oldest term dropped             killed by dma_p2_mixed_s1
+M014   vb_dma_ram_fifo.sv:68            in-flight test inverted         killed by dma_p2_mixed_s1
+M015   vb_dma_free_list.sv:77           base offset plus to minus       equivalent, ``M015.eqy``
+M016   vb_dma_wr_ctrl.sv:468            response hit AND to OR          killed by dma_p2_mixed_s1
+M017   vb_mode_post.sv:119              write valid cleared to set      killed by mode_mixed_s1
+M018   vb_mode.sv:387                   tenant compare == to !=         killed by mode_mixed_s1
+M021   vb_mode_dispatch_issue.sv:104    slot merge OR to AND            killed by mode_mixed_s1
+M022   vb_desc_jobs.sv:251              release test inverted           killed by desc_smoke_s1
+M023   vb_desc.sv:270                   discard settle test inverted    killed by desc_smoke_s1
+M024   vb_sched_credit.sv:134           ample flag on clear 0 to 1      killed by sched_q64_legal_s1
+M025   vb_desc_admit.sv:73              GCM compare == to !=            killed by desc_smoke_s1
+M026   vb_desc_fetch.sv:333             normal claim term dropped       killed by desc_smoke_s1
+M027   vb_desc_fetch.sv:210             no-cap compare == to !=         killed by desc_smoke_s1
+M028   vb_desc_ctrl_rd.sv:302           retire compare != to ==         killed by desc_smoke_s1
+M029   vb_desc_store.sv:51              free half inversion dropped     killed by desc_smoke_s1
+M030   vb_desc_jobs.sv:184              push select reset 0 to 1        killed by desc_smoke_s1
+M031   vb_mode_dispatch_slots.sv:33     slot count AND to OR            killed by mode_mixed_s1
+M032   vb_ghash.sv:257                  write valid reset 0 to 1        equivalent, ``M032.sby``
+M033   vb_ghash.sv:169                  bypass stream == to !=          killed by ghash_random_s1
+M034   vb_skid.sv:40                    skid valid clear 0 to 1         killed by common_skid_s1
+M035   vb_skid.sv:56                    reset condition inverted        killed by common_skid_s1
+M036   vb_rr_arb.sv:50                  grant mask AND to OR            killed by common_rr_arb_n5_s1
+M038   vb_mode_tweak.sv:146             engine busy != to ==            killed by mode_errors_s1
+M039   vb_inline_land.sv:65             free part test inverted         killed by inline_s1
+M040   vb_inline.sv:202                 no-cap compare == to !=         killed by inline_s1
+M041   vb_inline.sv:199                 frame error != to ==            killed by inline_s1
+M042   vb_top.sv:706                    read owner inversion dropped    killed by tb_ecb_one_s1
+=====  ===============================  ==============================  ====================================
 
 ``M006.sby`` holds ``vb_keystore`` at 4 key slots and two pipes. Besides the
 outputs, it asserts that every register except the free counter is equal in
