@@ -76,7 +76,7 @@ module tb_pool_account
   for (genvar p = 0; p < NUM_PIPES; p++) begin : g_pipe
     always_comb begin
       for (int t = 0; t < NUM_TENANTS; t++) begin
-        pipe_slots[p][t]  = int'(tb_top.u_dut.g_pipe[p].u_mode.u_dispatch.slots_r[t]);
+        pipe_slots[p][t]  = int'(tb_top.u_dut.g_pipe[p].u_mode.u_dispatch.u_slots.slots_r[t]);
         pipe_work[p][t]   = 1'b0;
         pipe_issued[p][t] = 1'b0;
         pipe_capped[p][t] = 1'b0;
@@ -251,7 +251,7 @@ module tb_pool_account
 
       if (tb_top.u_dut.u_sched.queue_backlog[q]) backlog[t] = 1;
       if (!(tb_top.u_dut.u_sched.queue_live[q] && tb_top.u_dut.u_sched.offer_valid[q]) ||
-          tb_top.u_dut.u_sched.hazard[q])
+          tb_top.u_dut.u_sched.u_request.hazard[q])
         continue;
       offer[t] = 1;
       if (spread) begin
@@ -264,13 +264,14 @@ module tb_pool_account
       if (tb_top.u_dut.u_sched.pin_wait_r[q]) pin_block[t] = 1;
       if (!land_room) land_block[t] = 1;
       else if (!zero && !tag_room) tag_block[t] = 1;
-      if (land_room && (zero || tag_room) && tb_top.u_dut.u_sched.queue_cap[q] &&
+      if (land_room && (zero || tag_room) && tb_top.u_dut.u_sched.u_request.queue_cap[q] &&
           !tb_top.u_dut.u_sched.pin_wait_r[q])
         go[t] = 1;
     end
 
     // the inline client
-    if (tb_top.u_dut.u_sched.i_inline_offer_valid && !tb_top.u_dut.u_sched.inline_hazard) begin
+    if (tb_top.u_dut.u_sched.i_inline_offer_valid &&
+        !(tb_top.u_dut.u_sched.inline_granted1_r || tb_top.u_dut.u_sched.inline_granted2_r)) begin
       int t = int'(tb_top.u_dut.u_sched.i_inline_offer_tenant);
       offer[t]   = 1;
       backlog[t] = 1;
