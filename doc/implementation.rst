@@ -175,7 +175,7 @@ Unit                    Pins   Die
 vb_err                  734    60 by 60 µm
 vb_csr at 8 queues      2,895  180 by 180 µm
 vb_sched at 8 queues    2,723  170 by 170 µm
-vb_inline               1,523  140 by 140 µm
+vb_inline               1,388  200 by 200 µm
 vb_desc_cmpl            2,602  160 by 160 µm
 vb_desc_fetch           1,396  90 by 90 µm
 vb_desc_jobs            2,710  170 by 170 µm
@@ -212,8 +212,8 @@ vb_mode        not measured            its parts at 9 streams and 4    187,364
                                        cache entries
 vb_sm4_pipe    46,916                  its round stage vb_sm4_round,   49,175
                                        of which the pipe holds 32
-vb_keystore    67,569 (flow            whole                           not measured
-               synthesis)
+vb_keystore    67,569 (flow            NUM_KEY_SLOTS 64                7,844 (flow
+               synthesis)                                              synthesis)
 vb_top         not measured            small build                     682,922
 =============  ======================  ==============================  =================
 
@@ -235,8 +235,8 @@ laid out last. Most of vb_mode_gcm is its GHASH unit (65,834 cells), which is
 also laid out alone at its default size. The write control vb_dma_wr_ctrl
 (116,644 cells) is laid out through its take and its records, and its
 remaining 33,788 cells (free lists and FIFOs) are not laid out. The key store
-has no reduced size in ``syn/pnr/unit/config.mk`` and is laid out at its
-default 1,024 slots, above the 40,000 cells of a whole-unit layout.
+is laid out at the 64 slots of the small build, because at its default 1,024
+slots it is above the 40,000 cells of a whole-unit layout.
 
 Layout results
 --------------
@@ -262,11 +262,17 @@ vb_dma_out_buf       4,192   +425.3     +85.6    +927.7     +41.1    0    0     
 vb_dma_rd            10,380  +404.0     +49.2    +967.7     +11.8    0    0         11 min     pass
 vb_keycache          28,765                                                         3 h 13     stopped
                                                                                     min
-vb_keystore          67,569                                                         30 min     stopped
+vb_keystore, 1,024   67,569                                                         30 min     stopped
+slots
+vb_keystore, 64      7,844   +382.2     +40.4    +958.8     +13.2    0    0         50 min     pass
+slots
+vb_inline, 140 by    23,265                                                         28 min     stopped
+140 µm
 ===================  ======  =========  =======  =========  =======  ===  ========  =========  ======
 
-Only vb_dma_rd was run with the hold margin of 20 ps. The other passing runs
-were made without it and have not been repeated. vb_err has gained one input
+Only vb_dma_rd and vb_keystore at 64 slots were run with the hold margin of
+20 ps. The other passing runs were made without it and have not been
+repeated. vb_err has gained one input
 since its run (the inline port's busy vector of the tenant reset), and the
 other passing units have not changed since theirs.
 
@@ -276,8 +282,15 @@ stopped in detailed routing at 30% of a later pass with 9,736 violations and
 detailed routing at half of its first pass with 4,992 violations and 17.9 GB
 resident. Neither result is a pass.
 
+The run of vb_inline on a 140 by 140 µm die stopped in clock tree synthesis,
+when detailed placement could not legalize the 9,924 hold buffers that the
+repair after the clock tree inserted for 2,991 endpoints. Most of its inputs
+drive the data pins of its RAM macros, as in vb_dma_out_buf, so nearly every
+input bit takes hold buffers. ``syn/pnr/unit/config.mk`` now gives it a 200 by
+200 µm die, on which it has not been run yet.
+
 Not laid out on the current RTL are vb_csr (on its 180 µm die), vb_sched,
-vb_inline, vb_ghash, the other parts of vb_desc, vb_dma and vb_mode, the rest
+vb_inline (on its 200 µm die), vb_ghash, the other parts of vb_desc, vb_dma and vb_mode, the rest
 of vb_dma_wr_ctrl and the small whole build. The small build, at about
 690,000 cells, needs more memory than the machine had free beside the other
 runs.

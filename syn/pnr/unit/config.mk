@@ -7,15 +7,16 @@ endif
 # 80% of the slots taken. At two tracks apart vb_csr (8 queues, 120 by 120 um)
 # filled every second track along most of each edge, and detailed routing was
 # 70% through its first pass after an hour. vb_err passed at two tracks and
-# keeps them. vb_inline fills about half of its slots and keeps its side for
-# its cells and RAM macros (6,181 um2 from make synth UNIT=vb_inline) at about
-# 35% utilization.
+# keeps them. vb_inline takes a larger die than its pins need, because its
+# inputs drive the data pins of its RAM macros and the hold repair after the
+# clock tree adds about 10,000 buffers, which detailed placement could not
+# legalize on a 140 um die.
 PNR_SIDE_vb_err := 60
 PNR_PIN_TRACKS_vb_err := 2
 PNR_SIDE_vb_csr := 180
 PNR_DENSITY_vb_csr := 0.45
 PNR_SIDE_vb_sched := 170
-PNR_SIDE_vb_inline := 140
+PNR_SIDE_vb_inline := 200
 PNR_SIDE_vb_desc_admit := 40
 PNR_SIDE_vb_desc_store := 100
 PNR_SIDE_vb_desc_fetch := 90
