@@ -219,6 +219,10 @@ module vb_sched
         .o_queue_spread(queue_spread)
     );
   end else begin : g_one_pipe
+    // one pipe takes every queue, idle or not
+    logic unused_idle;
+    assign unused_idle = ^queue_idle;
+
     for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
       assign queue_pipe[q]   = '0;
       assign queue_spread[q] = 1'b0;
