@@ -70,9 +70,22 @@ vb_sched, 8 queues, one pipe,      24,831  +307.0     yes   ``UNIT=vb_sched HIER
 hierarchy kept                                              ``PARAMS="NUM_QUEUES=8 NUM_PIPES=1"``
 vb_sched, 64 queues, two pipes,    91,958  +147.6     yes   ``UNIT=vb_sched HIERARCHY=1``
 hierarchy kept
+vb_mode_dispatch, 65 streams,      75,266  +115.5     yes   ``UNIT=vb_mode_dispatch HIERARCHY=1``
+hierarchy kept                                              ``PARAMS="NUM_STREAMS=65"``
+vb_desc, hierarchy kept                    +146.0     yes   ``UNIT=vb_desc HIERARCHY=1``
+vb_desc_fetch, hierarchy kept              +158.7     yes   ``UNIT=vb_desc_fetch HIERARCHY=1``
+vb_desc_ctrl_rd, hierarchy kept            +543.7     yes   ``UNIT=vb_desc_ctrl_rd HIERARCHY=1``
+vb_desc_dst, hierarchy kept                +324.5     yes   ``UNIT=vb_desc_dst HIERARCHY=1``
+vb_desc_cut, hierarchy kept                +493.9     yes   ``UNIT=vb_desc_cut HIERARCHY=1``
+vb_mode_chunks, 65 streams,                +304.6     yes   ``UNIT=vb_mode_chunks HIERARCHY=1``
+hierarchy kept                                              ``PARAMS="NUM_STREAMS=65"``
 =================================  ======  =========  ====  ==============================================
 
-The hierarchical row of vb_csr and the three rows of vb_dma_wr_take were
+The dispatcher was synthesized before its claim arbiter took the streams of
+discarded queues first, which adds a 2:1 select in front of an arbiter with
++989 ps of slack, and vb_desc whole before the last change of the fetch
+winners, which touches only the drop of the fetched queue's winner. The
+hierarchical row of vb_csr and the three rows of vb_dma_wr_take were
 synthesized before the last change of those units' RTL (the shared gated
 register of vb_csr and the take in handover order) and have not been run
 again. Without its request stage, on the same tree
@@ -132,8 +145,9 @@ register on a unit boundary, which moves when a pop or a doorbell is seen.
 
 The default build (64 queues, 1,024 key slots, two pipes) has not been
 synthesized whole on the current RTL. Its units whose picks span 64 queues or
-streams are expected to miss the clock: the mode dispatchers, vb_desc_fetch,
-and vb_desc_ctrl_rd. vb_sched meets the clock alone (above).
+streams, the mode dispatchers, vb_desc and vb_sched, now meet the clock alone
+(above), and the two boundary paths of the small build were not synthesized
+again.
 
 Layout flow
 -----------

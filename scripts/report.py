@@ -239,10 +239,14 @@ def report_coverage(args):
             key = (name, number, fields.get("n", ""), fields.get("o", ""))
             arms[key] = max(arms.get(key, 0), count)
     results = Path(args.results)
+    known = read_known_issues(Path(args.known)) if args.known else {}
     without = [test for test in args.tests if not (results / f"{test}.dat").exists()]
     print(f"coverage data: {len(args.tests) - len(without)} of {len(args.tests)} tests")
+    # a listed test that fails may end before it writes its data
     for test in without:
-        print(f"  no data from {test}")
+        listed = known_reason(known, test)
+        print(f"  no data from {test}" + (", listed as a known issue" if listed else ""))
+    without = [test for test in without if not known_reason(known, test)]
     if not lines or not arms:
         print("coverage: no RTL line or branch points in the coverage data")
         return 1
@@ -268,7 +272,6 @@ def report_coverage(args):
     # every bin of the test plan's covergroups must be hit, and no illegal bin
     missed = sorted(key for key, count in bins.items() if count == 0)
     print(f"cover points: {len(bins) - len(missed)} of {len(bins)} bins hit")
-    known = read_known_issues(Path(args.known)) if args.known else {}
     for key in missed:
         reason = known.get(f"cover:{key}")
         print(f"  missed {key}" + (f", known issue: {reason}" if reason else ""))

@@ -122,36 +122,37 @@ is the test run of `make coverage` in the last `.ci/run` on the current RTL.
 
 | Result | Figure | Requirement | Measured by |
 |---|---|---|---|
-| SM4-XTS, 16 queues, 4 KiB sectors, 500 ns reads, 4 MiB | 132.7 Gb/s | 100 Gb/s | CI run, tb_measure_xts16 |
-| ECB, 16 queues of 4 KiB jobs, 500 ns reads, 1 MiB | 129.0 Gb/s | none | CI run, tb_measure_ecb16 |
-| CBC encryption, 32 queues of 4 KiB jobs, 500 ns reads, 1 MiB | 49.8 Gb/s | none | CI run, tb_measure_cbc32 |
-| Inline port alone, 4 KiB sectors, no output backpressure | 12.38 bytes per cycle (77.4% of pipe 0), 52.8 Gb/s | none | CI run, tb_measure_inline |
+| SM4-XTS, 16 queues, 4 KiB sectors, 500 ns reads, 4 MiB | 133.3 Gb/s | 100 Gb/s | CI run, tb_measure_xts16 |
+| ECB, 16 queues of 4 KiB jobs, 500 ns reads, 1 MiB | 130.0 Gb/s | none | CI run, tb_measure_ecb16 |
+| CBC encryption, 32 queues of 4 KiB jobs, 500 ns reads, 1 MiB | 60.5 Gb/s | none | CI run, tb_measure_cbc32 |
+| Inline port alone, 4 KiB sectors, no output backpressure | 11.29 bytes per cycle (70.6% of pipe 0), 48.1 Gb/s | none | CI run, tb_measure_inline |
 | Payload read bandwidth, 500 ns reads, 16 reads per pipe | 27.8 bytes per cycle | 23.5 bytes per cycle for 100 Gb/s | `make test`, dma_p2_bw_read_s1 |
 | Payload write bandwidth, 500 ns writes, 64 write tags | 0.966 beats per cycle (30.9 bytes per cycle) | 23.5 bytes per cycle for 100 Gb/s | `make test`, dma_p2_bw_write_s1 |
 | XTS pipe occupancy, 16 streams of 4 KiB sectors on one pipe | 100.0% | none | `make test`, mode_xts_load_16_s1 |
 | CBC encryption pipe occupancy, 32 and 48 streams on one pipe | 91.3% and 99.1% | none | `make test`, mode_cbc_load_32_s1, mode_cbc_load_48_s1 |
 | GCM encryption pipe occupancy, 32 streams of 2 KiB jobs on one pipe | 97.5% payload blocks | none | `make test`, mode_gcm_load_s1 |
-| Tenant reset, min build | 346 cycles | 3,000 cycles | CI run, tb_treset_min |
-| Tenant reset, 32 queues of 16 tenants busy, 500 ns reads and writes | 704 cycles, other tenants' output unchanged | 3,000 cycles | CI run, tb_measure_treset |
+| Tenant reset, min build | 354 cycles | 3,000 cycles | CI run, tb_treset_min |
+| Tenant reset, 32 queues of 16 tenants busy, 500 ns reads and writes | 352 cycles, other tenants' output unchanged | 3,000 cycles | CI run, tb_measure_treset |
 | Tenant reset, 64 queues of 16 tenants busy, W stalled in 30% of the cycles, writes answered after 250 cycles | not done within 3,000 cycles, missed | 3,000 cycles | CI run, tb_treset_writes |
 | The same with 500 ns writes and no W stall | 388 cycles, other tenants' output unchanged | 3,000 cycles | CI run, tb_treset_writes_500ns |
-| Bytes per tenant over the span, weights 1:2:4:8, 16-byte jobs at weight 1 | weight 1 -44.7%, weight 2 +35.9%, weight 4 +35.2%, weight 8 -21.0%, missed | within 5% of the share in every 256 KiB window | CI run, tb_measure_fair |
-| The same with the 16-byte jobs at weight 8 | weight 8 -89.5%, weight 1 +98.9%, weight 2 +103.8%, weight 4 +102.4%, missed | within 5% in every window | CI run, tb_measure_fair_w8 |
-| Bytes written per tenant, weights 1:2:4:8, 4 KiB jobs, W stalled in 30% of the cycles | 22,054 windows, weight 1 +34.8% to +83.1%, weight 2 +35.5% to +63.3%, weight 4 +32.9% to +39.9%, weight 8 -43.2% to -29.9%, missed | within 5% in every window | CI run, tb_measure_fair_writes |
-| Inline port at weight 4 beside four tenants weighted 1, 2, 4 and 8 | port -35.5% over the span and -48.1% to -25.8% in the windows, weight 1 +58.0%, weight 2 +54.8%, weight 4 +48.1%, weight 8 -27.2%, missed | within 5% in every window | CI run, tb_measure_inline_fair |
-| 64-byte GCM encryption from an idle queue, 63 queues of ECB and CTR | 1,079 cycles at seed 1, 1,418 at seed 4 | 1,500 cycles | CI run, tb_measure_isolation_gcm |
-| The same beside 63 queues of XTS, of GCM and of CBC encryption | XTS 1,079 and 1,418 (seeds 1 and 4), GCM 1,295 and 1,268 (seeds 1 and 6), CBC 1,023 | 1,500 cycles | CI run, tb_measure_isolation_gcm_xts, _gcm, _cbc |
-| 64-byte ECB job, then 64-byte CTR job, from an idle queue, 63 queues of ECB and CTR | 1,063 and 1,101 cycles at seed 1, 1,321 and 1,711 at seed 4, missed at seed 4 | 1,500 cycles (for GCM) | CI run, tb_measure_isolation_ecb |
-| The same beside 63 queues of CBC encryption | 957 and 946 cycles | 1,500 cycles (for GCM) | CI run, tb_measure_isolation_cbc |
-| 64-byte ECB job, then 64-byte CTR job, idle engine | 921 and 921 cycles | none | CI run, tb_measure_latency_idle |
-| Six tenants beside a tenant whose destination SGL tables answer after 5 us | throughput -15.7% (90.0 to 75.9 Gb/s), mean completion latency +26.4%, missed | -10% and +20% | CI run, tb_measure_slow_sgl |
-| Six tenants beside a tenant whose writes are answered after 5 us | throughput +4.6%, mean completion latency +5.2% | -10% and +20% | CI run, tb_measure_slow_write |
+| Bytes per tenant over the span, weights 1:2:4:8, 16-byte jobs at weight 1 | weight 1 -36.8% (-41.8% to -32.3% in the windows), weight 2 +7.8%, weight 4 +7.5%, weight 8 -1.1%, missed | within 5% of the share in every 256 KiB window | CI run, tb_measure_fair |
+| The same with the 16-byte jobs at weight 8 | weight 8 -87.9%, weight 1 +178.2%, weight 2 +178.2%, weight 4 +42.3%, missed | within 5% in every window | CI run, tb_measure_fair_w8 |
+| Bytes written per tenant, weights 1:2:4:8, 4 KiB jobs, W stalled in 30% of the cycles | 13,447 windows, weight 8 -47.7% over the span (-54.6% to -37.4% in the windows), weight 1 +113.0%, weight 2 +99.3%, weight 4 +17.4%, missed | within 5% in every window | CI run, tb_measure_fair_writes |
+| Inline port at weight 4 beside four tenants weighted 1, 2, 4 and 8 | port -41.6% over the span and -48.1% to -34.7% in the windows, weight 1 +136.9%, weight 2 +123.9%, weight 4 +30.7%, weight 8 -42.7%, missed | within 5% in every window | CI run, tb_measure_inline_fair |
+| 64-byte GCM encryption from an idle queue, 63 queues of ECB and CTR | 1,018 cycles at seed 1, 1,063 at seed 4 | 1,500 cycles | CI run, tb_measure_isolation_gcm |
+| The same beside 63 queues of XTS, of GCM and of CBC encryption | XTS 1,018 and 1,063 (seeds 1 and 4), GCM 1,111 and 1,068 (seeds 1 and 6), CBC 1,052 and 1,037 (seeds 1 and 2) | 1,500 cycles | CI run, tb_measure_isolation_gcm_xts, _gcm_gcm, _gcm_cbc |
+| 64-byte ECB job, then 64-byte CTR job, from an idle queue, 63 queues of ECB and CTR | 1,004 and 1,001 cycles at seed 1, 1,022 and 1,035 at seed 4 | 1,500 cycles (for GCM) | CI run, tb_measure_isolation_ecb |
+| The same beside 63 queues of CBC encryption | 1,000 and 989 cycles at seed 1, 966 and 959 at seed 2 | 1,500 cycles (for GCM) | CI run, tb_measure_isolation_cbc |
+| 64-byte ECB job, then 64-byte CTR job, idle engine | 924 and 924 cycles | none | CI run, tb_measure_latency_idle |
+| Six tenants beside a tenant whose destination SGL tables answer after 5 us | throughput -1.2%, mean completion latency +1.6% | -10% and +20% | CI run, tb_measure_slow_sgl |
+| Six tenants beside a tenant whose writes are answered after 5 us | throughput -3.6%, mean completion latency +6.8% | -10% and +20% | CI run, tb_measure_slow_write |
 | RTL lines and branch arms hit, 280 tests | 99.8% of lines, 99.7% of branch arms | 90% each | CI run |
 | Covergroup bins hit | 176 of 176 | every bin | CI run |
 | Proofs | keystore (abc pdr, unbounded), ownership at 2, 4 and 8 cache entries (k-induction, depth 3), sched_safety (k-induction, depth 4), sched (bmc, 60 cycles) and sched_share (bmc, 40 cycles) pass; order and sched_bound stay undecided and are listed | every proof passes | `make formal` in `.ci/run` |
 | Mutants, 39 rows | 36 killed by their tests, M006, M015 and M032 proved equivalent | every row killed or proved | `make mutants` on a clean clone |
 | CI times on 8 cores | lint 48 s, elab 1 min 7 s, coverage 33 min 4 s, formal 10 min 2 s, mutants 7 min 9 s | lint, elab and test in 10 min, all six in 30 min, missed | `.ci/run` |
 | SM4 pipe, slow corner | +447 ps, 46,916 cells | 1,875 ps | `make synth UNIT=vb_sm4_pipe` |
+| Scheduler, dispatcher and descriptor engine alone at the default size, hierarchy kept | vb_sched +147.6 ps (91,958 cells), vb_mode_dispatch +115.5 ps, vb_desc +146.0 ps (fetch +158.7, control reads +543.7, destination mapper +324.5, cutter +493.9) | 1,875 ps | `make synth UNIT=<unit> HIERARCHY=1` |
 | Small whole build, hierarchy kept | 682,922 cells, -61.4 ps on 278 of 108,523 endpoints, missed | 1,875 ps | `make synth UNIT=vb_top HIERARCHY=1 SYNTH_NAME=vb_top_small PARAMS=...` |
 | Layout, 11 units and parts | no negative slack at either corner, no DRC violation, no unrouted net | no violation | `make pnr UNIT=...`, `make pnr-report` |
 | Small whole build as gates | `smoke_regs_small` passes in Verilator, all 26 control outputs known after reset from X and from random starts (seeds 1 to 8), 1,010 reset bits of the take proved | every control output known | `make gls` |
