@@ -133,8 +133,9 @@ is the test run of `make coverage` in the last `.ci/run` on the current RTL.
 | GCM encryption pipe occupancy, 32 streams of 2 KiB jobs on one pipe | 97.5% payload blocks | none | `make test`, mode_gcm_load_s1 |
 | Tenant reset, min build | 354 cycles | 3,000 cycles | CI run, tb_treset_min |
 | Tenant reset, 32 queues of 16 tenants busy, 500 ns reads and writes | 352 cycles, other tenants' output unchanged | 3,000 cycles | CI run, tb_measure_treset |
-| Tenant reset, 64 queues of 16 tenants busy, W stalled in 30% of the cycles, writes answered after 250 cycles | not done within 3,000 cycles, missed | 3,000 cycles | CI run, tb_treset_writes |
-| The same with 500 ns writes and no W stall | 388 cycles, other tenants' output unchanged | 3,000 cycles | CI run, tb_treset_writes_500ns |
+| Tenant reset, 64 queues of 16 tenants busy, W stalled in 30% of the cycles, writes answered after 250 cycles | 394 cycles, other tenants' output unchanged, the same with the tenant's queue written in the first cycle after the reset | 3,000 cycles | CI run, tb_treset_writes, tb_treset_writes_access |
+| The same with 500 ns writes and no W stall | 683 cycles, other tenants' output unchanged | 3,000 cycles | CI run, tb_treset_writes_500ns |
+| Tenant reset requested 3,000 to 4,000 cycles into traffic of 16 queues of 8 tenants, W stalled, first host access right after the reset | 511 cycles, other tenants' output unchanged | 3,000 cycles | CI run, tb_treset_stages |
 | Bytes per tenant over the span, weights 1:2:4:8, 16-byte jobs at weight 1 | weight 1 -36.8% (-41.8% to -32.3% in the windows), weight 2 +7.8%, weight 4 +7.5%, weight 8 -1.1%, missed | within 5% of the share in every 256 KiB window | CI run, tb_measure_fair |
 | The same with the 16-byte jobs at weight 8 | weight 8 -87.9%, weight 1 +178.2%, weight 2 +178.2%, weight 4 +42.3%, missed | within 5% in every window | CI run, tb_measure_fair_w8 |
 | Bytes written per tenant, weights 1:2:4:8, 4 KiB jobs, W stalled in 30% of the cycles | 13,447 windows, weight 8 -47.7% over the span (-54.6% to -37.4% in the windows), weight 1 +113.0%, weight 2 +99.3%, weight 4 +17.4%, missed | within 5% in every window | CI run, tb_measure_fair_writes |
@@ -143,6 +144,7 @@ is the test run of `make coverage` in the last `.ci/run` on the current RTL.
 | The same beside 63 queues of XTS, of GCM and of CBC encryption | XTS 1,018 and 1,063 (seeds 1 and 4), GCM 1,111 and 1,068 (seeds 1 and 6), CBC 1,052 and 1,037 (seeds 1 and 2) | 1,500 cycles | CI run, tb_measure_isolation_gcm_xts, _gcm_gcm, _gcm_cbc |
 | 64-byte ECB job, then 64-byte CTR job, from an idle queue, 63 queues of ECB and CTR | 1,004 and 1,001 cycles at seed 1, 1,022 and 1,035 at seed 4 | 1,500 cycles (for GCM) | CI run, tb_measure_isolation_ecb |
 | The same beside 63 queues of CBC encryption | 1,000 and 989 cycles at seed 1, 966 and 959 at seed 2 | 1,500 cycles (for GCM) | CI run, tb_measure_isolation_cbc |
+| Every isolation case above at seeds 1 to 8 | 959 to 1,132 cycles, the longest beside GCM load | 1,500 cycles | `make sweep` (isolation cases) with the CI run |
 | 64-byte ECB job, then 64-byte CTR job, idle engine | 924 and 924 cycles | none | CI run, tb_measure_latency_idle |
 | Six tenants beside a tenant whose destination SGL tables answer after 5 us | throughput -1.2%, mean completion latency +1.6% | -10% and +20% | CI run, tb_measure_slow_sgl |
 | Six tenants beside a tenant whose writes are answered after 5 us | throughput -3.6%, mean completion latency +6.8% | -10% and +20% | CI run, tb_measure_slow_write |
@@ -154,13 +156,15 @@ is the test run of `make coverage` in the last `.ci/run` on the current RTL.
 | SM4 pipe, slow corner | +447 ps, 46,916 cells | 1,875 ps | `make synth UNIT=vb_sm4_pipe` |
 | Scheduler, dispatcher and descriptor engine alone at the default size, hierarchy kept | vb_sched +147.6 ps (91,958 cells), vb_mode_dispatch +115.5 ps, vb_desc +146.0 ps (fetch +158.7, control reads +543.7, destination mapper +324.5, cutter +493.9) | 1,875 ps | `make synth UNIT=<unit> HIERARCHY=1` |
 | Small whole build, hierarchy kept | 682,922 cells, -61.4 ps on 278 of 108,523 endpoints, missed | 1,875 ps | `make synth UNIT=vb_top HIERARCHY=1 SYNTH_NAME=vb_top_small PARAMS=...` |
-| Layout, 11 units and parts | no negative slack at either corner, no DRC violation, no unrouted net | no violation | `make pnr UNIT=...`, `make pnr-report` |
+| Layout, 12 units and parts | no negative slack at either corner, no DRC violation, no unrouted net | no violation | `make pnr UNIT=...`, `make pnr-report` |
 | Small whole build as gates | `smoke_regs_small` passes in Verilator, all 26 control outputs known after reset from X and from random starts (seeds 1 to 8), 1,010 reset bits of the take proved | every control output known | `make gls` |
 
-Not measured on the current RTL: the default whole build's synthesis, the
-layout of vb_csr, vb_sched, vb_inline, vb_ghash, the remaining parts of
-vb_desc, vb_dma and vb_mode and of the small whole build, and the seeds of the
-measurements outside the suite.
+Not measured on the current RTL: the synthesis of the default and the small
+whole builds, the gate-level checks, the layout of vb_csr, vb_sched,
+vb_inline, vb_ghash, the remaining parts of vb_desc, vb_dma and vb_mode and of
+the small whole build, and the seeds of `make sweep` other than those of the
+isolation cases. The small-build synthesis and gate-level rows are of an
+earlier tree.
 
 ## Known issues
 
@@ -169,15 +173,13 @@ Each line is explained in `dv/known_issues.txt`, `doc/verification.rst` or
 
 | Issue | Listed as |
 |---|---|
-| The tenant of 16-byte jobs gets far less than its weighted share, at weight 1 and at weight 8. | tb_measure_fair, tb_measure_fair_w8 |
+| The tenant of 16-byte jobs gets less than its weighted share, 36.8% less at weight 1, where the read tags are not handed out in the scheduler's order, and 87.9% less at weight 8, where the job cap and the limit of 12 descriptor reads sit below its need. | tb_measure_fair, tb_measure_fair_w8 |
 | Payload writes are not shared by weight when they are the bottleneck. | tb_measure_fair_writes |
-| The inline port gets 35.5% less than its share beside four weighted tenants. | tb_measure_inline_fair |
-| A 64-byte CTR job beside 63 queues of ECB and CTR load takes 1,711 cycles at seed 4. | tb_measure_isolation_ecb |
-| A tenant with slow destination SGL tables costs the other tenants 15.7% of their throughput and 26.4% of latency. | tb_measure_slow_sgl |
-| A tenant reset behind a W channel stalled in 30% of the cycles takes longer than 3,000 cycles. | tb_treset_writes |
-| The order proof's induction step is undecided within its time limit, and it covers ECB, CBC and CTR only. | formal:order/order |
+| The inline port gets 41.6% less than its share beside four weighted tenants, because each pipe serves its landed chunks round robin by stream. | tb_measure_inline_fair |
+| A queue refused only by its pipe's room does not keep the pipe's next slot. | sched_q64_hold, sched_q8p1_hold |
+| The order proof's induction step is undecided, and the proof covers ECB, CBC and CTR only, with no bounded proof of whole jobs. | formal:order/order |
 | The scheduler's unbounded wait proof is undecided within its time limit. | formal:sched/sched_bound |
-| The small whole build misses the clock by 61.4 ps, and the default build is not synthesized whole. | `doc/implementation.rst` |
-| `make pnr` has laid out 11 units and parts. vb_keycache and vb_keystore were stopped in detailed routing, and the other units and the small whole build have not been run. | `doc/implementation.rst` |
-| `.ci/run` takes 52 minutes on 8 cores against 10 minutes for lint, elab and test and 30 minutes for all six targets. | `.ci/run` |
+| The default build has not been synthesized whole on the current RTL, and the small build missed the clock by 61.4 ps on an earlier tree. | `doc/implementation.rst` |
+| `make pnr` has laid out 12 units and parts. vb_keycache, vb_keystore at 1,024 slots and vb_inline on a 140 µm die were stopped, and the other units and the small whole build have not been run. | `doc/implementation.rst` |
+| CI_TIME_PLACEHOLDER | `.ci/run` |
 | Caps left at their reset values keep a quarter of each pool from any one tenant. Software writes 0 to a cap to lift it. | `doc/interface.rst` |
