@@ -152,7 +152,7 @@ is the test run of `make coverage` in the last `.ci/run` on the current RTL.
 | Covergroup bins hit | 178 of 178 | every bin | CI run |
 | Proofs | keystore (abc pdr, unbounded), ownership at 2, 4 and 8 cache entries (k-induction, depth 3), sched_safety (k-induction, depth 4), sched (bmc, 60 cycles) and sched_share (bmc, 40 cycles) pass; order and sched_bound stay undecided and are listed | every proof passes | `make formal` in `.ci/run` |
 | Mutants, 39 rows | 36 killed by their tests, M006, M015 and M032 proved equivalent | every row killed or proved | `make mutants` in `.ci/run` |
-| CI times on 8 cores, beside a layout and a seed sweep | lint 58 s, elab 1 min 36 s, coverage 31 min 10 s, formal 10 min 3 s, mutants 8 min 0 s, 51 min 48 s in all, 217 CPU minutes | lint, elab and test in 10 min, all six in 30 min, about 180 CPU minutes for 2 cores, missed | `.ci/run` |
+| CI times on 8 cores | lint 42 s, elab 1 min 9 s, coverage 18 min 48 s, formal 10 min 2 s, mutants 6 min 37 s, 37 min 18 s in all, 213 CPU minutes | lint, elab and test in 10 min, all six in 30 min, about 180 CPU minutes for 2 cores, missed | `.ci/run` |
 | SM4 pipe, slow corner | +447 ps, 46,916 cells | 1,875 ps | `make synth UNIT=vb_sm4_pipe` |
 | Scheduler, dispatcher and descriptor engine alone at the default size, hierarchy kept | vb_sched +147.6 ps (91,958 cells), vb_mode_dispatch +115.5 ps, vb_desc +146.0 ps (fetch +158.7, control reads +543.7, destination mapper +324.5, cutter +493.9) | 1,875 ps | `make synth UNIT=<unit> HIERARCHY=1` |
 | Small whole build, hierarchy kept | 682,922 cells, -61.4 ps on 278 of 108,523 endpoints, missed | 1,875 ps | `make synth UNIT=vb_top HIERARCHY=1 SYNTH_NAME=vb_top_small PARAMS=...` |
@@ -181,5 +181,5 @@ Each line is explained in `dv/known_issues.txt`, `doc/verification.rst` or
 | The scheduler's unbounded wait proof is undecided within its time limit. | formal:sched/sched_bound |
 | The default build has not been synthesized whole on the current RTL, and the small build missed the clock by 61.4 ps on an earlier tree. | `doc/implementation.rst` |
 | `make pnr` has laid out 12 units and parts. vb_keycache, vb_keystore at 1,024 slots and vb_inline on a 140 µm die were stopped, and the other units and the small whole build have not been run. | `doc/implementation.rst` |
-| `.ci/run` takes 52 minutes and 217 CPU minutes on 8 cores, against 30 minutes and about 180 CPU minutes for a 2-core machine, and has not been run on 2 cores. | `.ci/run` |
+| `.ci/run` takes 37 minutes and 213 CPU minutes on 8 cores, against 30 minutes and about 180 CPU minutes for a 2-core machine, and has not been run on 2 cores. | `.ci/run` |
 | Caps left at their reset values keep a quarter of each pool from any one tenant. Software writes 0 to a cap to lift it. | `doc/interface.rst` |
