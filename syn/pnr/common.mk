@@ -33,6 +33,11 @@ export HOLD_SLACK_MARGIN ?= 20
 # worst setup and hold slack of each corner after routing
 export POST_FINAL_REPORT_TCL = $(PNR_CONFIG_DIR)/corners.tcl
 
+# vb_dma_records keeps its 160 record entries in flip-flops, because three ports
+# read them in the same cycle and every entry updates its status alone. The
+# flow counts that array as 256 rows of 23 bits, above its default of 4,096.
+export SYNTH_MEMORY_MAX_BITS = 8192
+
 # the fake macros have no layout
 export GDS_ALLOW_EMPTY = fake.*
 
