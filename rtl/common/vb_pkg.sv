@@ -20,12 +20,18 @@ package vb_pkg;
   localparam int unsigned RING_ALIGN_W = 8;
 
   // cipher
+  // A proof may build the cipher with fewer rounds, which shortens the pipe, the waits for
+  // its results and the tweak engines alike.
+`ifdef VB_PROOF_ROUNDS
+  localparam int unsigned ROUNDS = `VB_PROOF_ROUNDS;
+`else
   localparam int unsigned ROUNDS = 32;
+`endif
   localparam int unsigned WORD_W = 32;
   localparam int unsigned BLOCK_W = 128;
   localparam int unsigned BLOCK_BYTES = 16;
   localparam int unsigned KEY_W = 256;
-  localparam int unsigned SM4_PIPE_LATENCY = 34;
+  localparam int unsigned SM4_PIPE_LATENCY = ROUNDS + 2;
 
   // bus
   localparam int unsigned ADDR_W = 64;
