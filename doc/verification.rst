@@ -1318,9 +1318,26 @@ Proof                   Property                            Size                
                         step, for host chunks and for
                         the parts of inline sectors
 ``order``               every block of a chunk enters the   2 queues, 4 landing slots,  k-induction at depth 1,
-                        pipe, is written and handed over    4 output slots, 2 cache     step undecided in 10
-                        exactly once and in order within    entries, chunks up to 63    minutes, listed as a
-                        its queue, ECB, CBC and CTR only    bytes                       known issue
+                        pipe, is written and handed over    4 output slots, 2 cache     step fails on
+                        exactly once and in order within    entries, chunks up to 63    ``a_lemma_queue``,
+                        its queue, ECB, CBC and CTR only    bytes                       listed as a known issue
+``order_jobs``          every pipe slot belongs to the      2 queues, 4 landing slots,  bounded, 20 steps from
+                        oldest open chunk of its queue and  4 output slots, 2 cache     reset (smtbmc yices),
+                        keeps its output slot, a landing    entries, jobs of 1 to 48    passes, reaches no
+                        slot is released only after its     payload bytes, 4-round      hand-over
+                        chunk's end, and the checks of      cipher (6-cycle pipe)
+                        ``order_jobs_output``, for ECB,
+                        CBC, CTR, GCM and XTS
+``order_jobs_output``   every block of a job is written     as ``order_jobs``           bounded, 23 steps from
+                        once, in block order within its                                 reset (smtbmc yices),
+                        output slot and in chunk order                                  passes, reaches the
+                        within its queue, and every chunk                               first hand-over
+                        is handed over once, in order,
+                        with its job
+``order_jobs_cover``    the depth at which the harness of   as ``order_jobs``           cover, 30 steps from
+                        ``order_jobs`` hands over a first                               reset (smtbmc yices),
+                        chunk, one job and two jobs per                                 passes
+                        queue
 ``sched_safety``        grants go only to offering queues,  3 queues in 2 tenants       k-induction, depth 4
                         a pin is committed exactly with
                         its grant, deficits stay above
@@ -1448,19 +1465,25 @@ those the harness offers, keep the tweak front end and engines idle, bound
 every block count by one chunk's blocks so that no sum of counts wraps, and
 state how far the end of a queue's head must have travelled before the
 dispatcher loads, claims for and issues the next chunk. Each of these closed
-a counterexample of the induction step at depth 1. The last one failed
+a counterexample of the induction step at depth 1. One of them failed
 ``a_lemma_queue`` from a state in which the chunk list's register copy of its
 second entry (``second_r`` of ``vb_mode_chunks``, which keeps the head load to
 one table read) pointed outside the landing slots, so the pop of queue 1
-loaded head 35. A lemma now ties ``second_r`` and ``single_r`` to the list,
-and the step has not been decided within 10 minutes since, nor in one run
-of 50 minutes, so the invariant set is not shown to be complete. A bounded run from reset does not help
-either: abc bmc3 needed 133 s for its thirteenth cycle, and no job is handed
-over before its blocks have passed the 34-cycle pipe. The harness counts the
-jobs handed over whole per queue, and ``c_two_jobs`` covers two of them for
-every queue. Every invariant also runs as a concurrent assertion in the
-harness's simulation (``make test-order``), which passes. Even once it
-closes, the proof leaves out the following:
+loaded head 35. A lemma ties ``second_r`` and ``single_r`` to the list, after
+which the step stayed undecided within 10 minutes. On the present tree the
+step fails again on ``a_lemma_queue``, after 58 s of solver time (253 s with
+the model build, ``make formal.order__order``). The part that fails is the
+sixth of queue 0, which applies while the dispatcher's head chunk of the queue
+is loaded and has ended at the pipe input. In the first state of the step
+queue 0 is loaded and claimed and the chunk list pops queue 1, and in the
+second state both queues are loaded. Whether the first state is reachable
+has not been worked out, so the failure shows either a missing invariant or a
+fault, and the proof stays listed in ``dv/known_issues.txt``. The trace is
+written to ``engine_0/trace_induct.vcd`` in the proof's build folder. The
+harness counts the jobs handed over whole per queue, and ``c_two_jobs``
+covers two of them for every queue. Every invariant also runs as a concurrent
+assertion in the harness's simulation (``make test-order``), which passes.
+Even once it closes, the proof leaves out the following:
 
 * GCM and XTS chunks, because the harness does not model their AAD and
   payload sections, tag blocks and tweaks, and the tweak key port and the
@@ -1471,6 +1494,97 @@ closes, the proof leaves out the following:
   chunks, which are tied low.
 * More than 2 queues, 4 landing slots, 4 output slots, 2 cache entries and
   chunks of 63 bytes.
+
+The bounded order proof uses a second harness, ``fv_order_jobs``, which
+offers whole jobs of every mode and reads only the ports of ``vb_mode``, so
+it holds for any issue order the dispatcher may choose. When a queue starts a
+job, its mode, direction, payload length, GCM additional data and tag length,
+XTS data unit size and cache entry come from free inputs that pass the
+descriptor checks, with payloads of 1 to 48 bytes (a multiple of 16 for ECB
+and CBC, at least 16 for XTS), up to 32 bytes of additional data and tags of
+4 to 16 bytes. Every section of a job (additional data, payload, and the
+expected tag of a GCM decryption) is one chunk. The harness lands chunks in
+any order, with or without a read error, and lets the output slots, cache
+entries, tweak key reads and pipe slot caps hold the unit back in any cycle.
+From the job it works out how many blocks each chunk writes:
+
+* every full payload block,
+* a final partial block for CTR, XTS and GCM decryption (with XTS stealing
+  the stolen block writes nothing and the final partial block takes its
+  place, followed by the stolen head),
+* for a GCM encryption the tag, beside the partial block and in a second
+  block where the two do not fit in one,
+* nothing for additional data, an expected tag, or any chunk from a read
+  error in its job onwards.
+
+The first pipe slot of a chunk binds the output slot it carries to the oldest
+chunk of its queue that has not ended at the pipe input.
+
+==============================  ==============================================
+Assertion                       Check
+==============================  ==============================================
+``a_jobs_pipe_order``           every pipe slot belongs to the oldest open
+                                chunk of its queue, which has landed, carries
+                                the chunk's job, key slot and cache entry,
+                                keeps the output slot of the chunk's first
+                                slot, and is discarded only after a read
+                                error in its job
+``a_jobs_land_free_after_end``  a landing slot is released, for the chunk's
+                                tenant, only once the chunk's end marker has
+                                entered the pipe
+``a_jobs_write_order``          a write goes to the next block of a bound
+                                output slot, within the chunk's block count,
+                                and only once every chunk of the queue bound
+                                before it has written all its blocks
+``a_jobs_done_once``            a hand-over is of a slot whose chunk has left
+                                the pipe and written all its blocks, carries
+                                the chunk's queue, job and last flag, and is
+                                the next hand-over of its queue
+``a_jobs_unpin_at_end``         a cache entry is unpinned exactly when a
+                                chunk's end leaves the unit's exit stage, with
+                                the chunk's entry
+==============================  ==============================================
+
+The proof models the pipe as a delay of the slot tags. Its block output is
+zero, and its side word brings back only the GCM job record of a J0 slot,
+which the harness takes from its own record of the job, because the tag
+writes depend on it. The proof script cuts the GHASH tag and check result and
+the blocks of the tweak engines to free values and removes the RAM macros.
+The proof builds the design with ``VB_PROOF_ROUNDS=4``, which sets ``ROUNDS``
+in ``vb_pkg`` and with it ``SM4_PIPE_LATENCY`` (6 cycles instead of 34), the
+dispatcher's feedback wait and wheel, and the run time of the tweak engines.
+The property depends on the pipe returning every slot after a fixed delay,
+not on the round function or on the length of the delay. The abstraction
+leaves out the block data, the timing of the 34-cycle pipe and 34-step tweak
+engines, and the values of tags and tweaks. The harness's simulation
+(``order_jobs`` in ``make test-order``) runs the same checks as concurrent
+assertions at 32 rounds with random inputs.
+
+``make formal.order__order_jobs`` passes at 20 steps from reset, the first
+two of them in reset, in 685 s wall time and 150 s of process time as
+SymbiYosys counts it, at a load average of about 33 on 8 cores. The cover run
+(``make formal.order__order_jobs_cover``, 172 s wall time) finds the first
+hand-over at step 22, a whole job of each queue at step 23 and two whole jobs
+of each queue at step 29. So in the 20 steps of ``order_jobs`` only the pipe
+input, landing release and unpin checks can fire. ``order_jobs_output``
+asserts the write and hand-over checks without the pipe input checks, which
+are the hard part of the bounded run, and passes at 23 steps, which hold the
+first hand-over (``make formal.order__order_jobs_output``, 242 s wall time and
+30 s of process time). Neither run reaches two whole jobs per queue, and no
+cover run has yet shown two jobs per queue with a GCM tag block and an XTS
+steal among them, which the harness's simulation requires. In trial runs
+every further step took about twice as long as the one before, from the
+cycles in which the first chunks reach the pipe, with yices, bitwuzla,
+boolector and abc bmc3 alike, with the stalls tied off, and with chunks
+accepted back to back and landed in order, and abc pdr did not decide the
+checks. The proof also leaves out the following:
+
+* Payloads over 48 bytes, sections of more than one chunk (the carry between
+  the chunks of a section, which ``order`` models for ECB, CBC and CTR),
+  XTS data units that end inside a job, and jobs without a payload.
+* Queue discard (abort and tenant reset), refused cache entries, refused
+  tweak key reads and inline chunks, which are tied low.
+* More than 2 queues, 4 landing slots, 4 output slots and 2 cache entries.
 
 The ownership and order harnesses also build under Verilator with random
 inputs, where the same checks and invariants are concurrent assertions
@@ -1505,8 +1619,9 @@ Checker                       Bound into    Assertions
 ============================  ============  ===========================================
 
 The order checker follows every mode, but numbers data blocks only for
-ECB, CBC and CTR, as the proof does, because GCM and XTS chunks add J0, tag
-and stolen blocks. The service checker counts the cycles in which the
+ECB, CBC and CTR, as ``order`` does, because GCM and XTS chunks add J0, tag
+and stolen blocks. The block counts of GCM and XTS chunks are checked by the
+``fv_order_jobs`` harness, in its simulation and its bounded proofs. The service checker counts the cycles in which the
 scheduler's own eligibility holds (offer, backlog, room, caps, no pin retry
 and outside the hazard window after a grant). It works out the terms for
 every queue from the weights and tenants of the configuration inputs, with
