@@ -50,13 +50,26 @@ module tb_axi_memory
   localparam logic [1:0] BURST_INCR = 2'b01;
   localparam logic [3:0] CACHE_MODIFIABLE_BUFFERABLE = 4'b0011;
 
-  read_txn  read_queue   [AXI_IDS] [$];
-  write_txn write_queue  [AXI_IDS] [$];
-  write_txn write_pairing[      $];
-  int       read_current;
-  read_txn  r_txn;
-  write_txn b_txn;
-  bit       in_reset;
+  read_txn     read_queue         [AXI_IDS]      [$];
+  write_txn    write_queue        [AXI_IDS]      [$];
+  write_txn    write_pairing      [      $];
+  int          read_current;
+  read_txn     r_txn;
+  write_txn    b_txn;
+  bit          in_reset;
+
+  // port rule counts
+  int unsigned read_beats_out;
+  int unsigned read_beats_peak;
+  int unsigned tenant_reads       [int unsigned];
+  int unsigned tenant_read_peak   [int unsigned];
+  int unsigned tenant_writes      [int unsigned];
+  int unsigned tenant_write_peak  [int unsigned];
+  int unsigned tenant_stalled_peak[int unsigned];
+  int unsigned stall_base         [int unsigned];
+  bit          stalled            [int unsigned];
+  int unsigned tenant_jobs        [int unsigned];
+  int unsigned tenant_job_peak    [int unsigned];
 
   function automatic address_t beat_base(input address_t address);
     return address & ~64'h1F;
@@ -66,6 +79,12 @@ module tb_axi_memory
     foreach (read_queue[id]) read_queue[id].delete();
     foreach (write_queue[id]) write_queue[id].delete();
     write_pairing.delete();
+    read_beats_out = 0;
+    tenant_reads.delete();
+    tenant_writes.delete();
+    stall_base.delete();
+    stalled.delete();
+    tenant_jobs.delete();
     read_current = -1;
     r_txn        = null;
     b_txn        = null;
@@ -169,6 +188,202 @@ module tb_axi_memory
     if (id < PAYLOAD_READ_IDS) begin
       read_issued(beat_base(i_araddr), beat_base(i_araddr) + 64'(MEMORY_BEAT_BYTES * txn.beats),
                   cycle + 1);
+      count_read(txn);
+    end else begin
+      count_descriptors(txn);
+    end
+  endfunction
+
+  // job entries per tenant
+  // A write whose data came before its address may be a completion not yet
+  // counted, so each such write raises the bound by one.
+  function automatic void count_descriptors(input read_txn txn);
+    int unsigned slack = 0;
+    foreach (job_rings[i]) begin
+      int unsigned tenant = job_rings[i].tenant;
+      if (txn.address < job_rings[i].sq_low || txn.address >= job_rings[i].sq_high) continue;
+      tenant_jobs[tenant] = (tenant_jobs.exists(tenant) ? tenant_jobs[tenant] : 0) + txn.beats / 2;
+      if (!tenant_job_peak.exists(tenant) || tenant_jobs[tenant] > tenant_job_peak[tenant]) begin
+        tenant_job_peak[tenant] = tenant_jobs[tenant];
+      end
+      foreach (write_pairing[j]) slack += int'(!write_pairing[j].has_address);
+      if (job_caps.exists(tenant) && tenant_jobs[tenant] > job_caps[tenant] + slack) begin
+        fail($sformatf(
+             "AR id %0d: tenant %0d holds %0d job entries, more than %0d",
+             txn.id,
+             tenant,
+             tenant_jobs[tenant],
+             job_caps[tenant] + slack
+             ));
+      end
+      break;
+    end
+  endfunction
+
+  function automatic void release_job(input address_t entry);
+    foreach (job_rings[i]) begin
+      if (entry >= job_rings[i].cq_low && entry < job_rings[i].cq_high && tenant_jobs.exists(
+              job_rings[i].tenant
+          ) && tenant_jobs[job_rings[i].tenant] != 0) begin
+        tenant_jobs[job_rings[i].tenant]--;
+        break;
+      end
+    end
+  endfunction
+
+  // payload read beats in flight and reads per tenant, from AR to the last R beat
+  function automatic void count_read(input read_txn txn);
+    int unsigned tenant;
+    read_beats_out += txn.beats;
+    if (read_beats_out > read_beats_peak) read_beats_peak = read_beats_out;
+    if (read_beats_limit != 0 && read_beats_out > read_beats_limit) begin
+      fail($sformatf(
+           "AR id %0d: %0d payload read beats outstanding, more than %0d",
+           txn.id,
+           read_beats_out,
+           read_beats_limit
+           ));
+    end
+    if (!read_tracked_beats.exists(txn.address >> 5)) return;
+    tenant = read_tracked_beats[txn.address>>5];
+    txn.tenant = int'(tenant);
+    tenant_reads[tenant] = (tenant_reads.exists(tenant) ? tenant_reads[tenant] : 0) + 1;
+    if (!tenant_read_peak.exists(tenant) || tenant_reads[tenant] > tenant_read_peak[tenant]) begin
+      tenant_read_peak[tenant] = tenant_reads[tenant];
+    end
+    if (read_caps.exists(tenant) && tenant_reads[tenant] > read_caps[tenant]) begin
+      fail($sformatf(
+           "AR id %0d: tenant %0d has %0d payload reads outstanding, above its cap of %0d",
+           txn.id,
+           tenant,
+           tenant_reads[tenant],
+           read_caps[tenant]
+           ));
+    end
+  endfunction
+
+  function automatic void count_read_beat(input read_txn txn, input bit last);
+    read_beats_out--;
+    if (last && txn.tenant >= 0) tenant_reads[txn.tenant]--;
+  endfunction
+
+  // completion entry against its job's output
+  // The memory stores a write only when its B response is taken, so an entry
+  // written before a B of its job finds old bytes in the destination.
+  function automatic void check_completion_beat(input write_txn txn, input int beat);
+    address_t address = beat_base(txn.address) + 64'(MEMORY_BEAT_BYTES * beat);
+    for (int entry = 0; entry < 2; entry++) begin
+      address_t entry_address = address + 64'(16 * entry);
+      if (txn.strobes[beat][16*entry+:16] != 16'hFFFF) continue;
+      release_job(entry_address);
+      if (!completion_data.exists(entry_address)) continue;
+      foreach (completion_data[entry_address][i]) begin
+        completion_data_t check = completion_data[entry_address][i];
+        foreach (check.data[j]) begin
+          if (memory_read(check.destination + 64'(j)) != check.data[j]) begin
+            fail($sformatf(
+                 "line %0d: completion entry %h written while byte %h of its destination holds %h, not %h",
+                 check.line,
+                 entry_address,
+                 check.destination + 64'(j),
+                 memory_read(
+                     check.destination + 64'(j)
+                 ),
+                 check.data[j]
+                 ));
+            break;
+          end
+        end
+        completion_data_checked++;
+      end
+      completion_data.delete(entry_address);
+    end
+  endfunction
+
+  // payload write IDs held per tracked tenant, from AW to B
+  function automatic void count_write(input write_txn txn);
+    int unsigned tenant;
+    if (!tracked_beats.exists(txn.address >> 5)) return;
+    tenant = tracked_beats[txn.address>>5];
+    txn.tenant = int'(tenant);
+    tenant_writes[tenant] = (tenant_writes.exists(tenant) ? tenant_writes[tenant] : 0) + 1;
+    if (!tenant_write_peak.exists(
+            tenant
+        ) || tenant_writes[tenant] > tenant_write_peak[tenant]) begin
+      tenant_write_peak[tenant] = tenant_writes[tenant];
+    end
+  endfunction
+
+  // write IDs per tenant against the flowing and stalled limits
+  function automatic void check_write_ids();
+    bit now_stalled[int unsigned];
+    foreach (write_queue[id]) begin
+      if (id >= int'(PAYLOAD_WRITE_IDS)) continue;
+      foreach (write_queue[id][i]) begin
+        write_txn txn = write_queue[id][i];
+        if (txn.tenant >= 0 && cycle >= txn.beat_cycles[txn.beat_cycles.size()-1] +
+            longint'(write_ids_stall_cycles)) begin
+          now_stalled[txn.tenant] = 1'b1;
+        end
+      end
+    end
+    foreach (tenant_writes[tenant]) begin
+      int unsigned count = tenant_writes[tenant];
+      int unsigned bound = write_ids_limit + write_ids_carry;
+      if (now_stalled.exists(tenant)) begin
+        if (!stalled.exists(tenant) || !stalled[tenant]) begin
+          stall_base[tenant] = count > write_ids_stalled ? count : write_ids_stalled;
+        end
+        stalled[tenant] = 1'b1;
+        bound = stall_base[tenant] + write_ids_carry;
+        if (!tenant_stalled_peak.exists(tenant) || count > tenant_stalled_peak[tenant]) begin
+          tenant_stalled_peak[tenant] = count;
+        end
+      end else begin
+        stalled[tenant] = 1'b0;
+      end
+      if (count > bound) begin
+        fail($sformatf(
+             "tenant %0d holds %0d payload write IDs, more than %0d%s",
+             tenant,
+             count,
+             bound,
+             stalled[tenant] ? " while stalled" : ""
+             ));
+      end
+    end
+  endfunction
+
+  function automatic void report_port_checks();
+    if (read_beats_limit != 0) begin
+      $display("PORT read_beats peak=%0d limit=%0d", read_beats_peak, read_beats_limit);
+    end
+    foreach (tenant_read_peak[tenant]) begin
+      $display("PORT reads tenant=%0d peak=%0d cap=%0d", tenant, tenant_read_peak[tenant],
+               read_caps.exists(tenant) ? read_caps[tenant] : 0);
+    end
+    if (write_ids_checked) begin
+      foreach (tenant_write_peak[tenant]) begin
+        $display("PORT write_ids tenant=%0d peak=%0d stalled_peak=%0d", tenant,
+                 tenant_write_peak[tenant], tenant_stalled_peak.exists(tenant
+                 ) ? tenant_stalled_peak[tenant] : 0);
+      end
+    end
+    foreach (tenant_job_peak[tenant]) begin
+      if (job_caps.exists(tenant)) begin
+        $display("PORT jobs tenant=%0d peak=%0d limit=%0d", tenant, tenant_job_peak[tenant],
+                 job_caps[tenant]);
+      end
+    end
+    if (completion_data_checked != 0 || completion_data.size() != 0) begin
+      $display("PORT completion_data checked=%0d", completion_data_checked);
+    end
+    foreach (completion_data[address]) begin
+      fail($sformatf(
+           "line %0d: completion entry %h was never written",
+           completion_data[address][0].line,
+           address
+           ));
     end
   endfunction
 
@@ -250,6 +465,10 @@ module tb_axi_memory
     txn.id            = i_awid;
     txn.address       = i_awaddr;
     txn.beats         = int'(i_awlen) + 1;
+    if (int'(txn.id) < PAYLOAD_WRITE_IDS) count_write(txn);
+    if (int'(txn.id) >= CONTROL_ID_LOW) begin
+      foreach (txn.data[beat]) check_completion_beat(txn, beat);
+    end
     if (txn.data.size() > txn.beats || (txn.data_done && txn.data.size() != txn.beats)) begin
       fail($sformatf(
            "AW id %0d: %0d beats, WLAST came on beat %0d", txn.id, txn.beats, txn.data.size()));
@@ -283,6 +502,9 @@ module tb_axi_memory
     end
     if (!txn.has_address && txn.data.size() > 256) begin
       fail("W: more than 256 beats without WLAST");
+    end
+    if (txn.has_address && int'(txn.id) >= CONTROL_ID_LOW) begin
+      check_completion_beat(txn, txn.data.size() - 1);
     end
     if (i_wlast) txn.data_done = 1'b1;
     complete_writes();
@@ -441,14 +663,21 @@ module tb_axi_memory
                                         ) + 64'(MEMORY_BEAT_BYTES * r_txn.next_beat), o_rdata);
           end
           r_txn.next_beat++;
+          if (int'(r_txn.id) < PAYLOAD_READ_IDS) begin
+            count_read_beat(r_txn, r_txn.next_beat == r_txn.beats);
+          end
           if (r_txn.next_beat == r_txn.beats) void'(read_queue[int'(r_txn.id)].pop_front());
           r_txn = null;
         end
         if (o_bvalid && i_bready) begin
           apply_write(b_txn);
+          if (int'(b_txn.id) < PAYLOAD_WRITE_IDS && b_txn.tenant >= 0) begin
+            tenant_writes[b_txn.tenant]--;
+          end
           void'(write_queue[int'(b_txn.id)].pop_front());
           b_txn = null;
         end
+        if (write_ids_checked) check_write_ids();
       end
     end
   end

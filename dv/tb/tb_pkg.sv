@@ -92,6 +92,47 @@ package tb_pkg;
   // cycles at which each completion entry was taken by the memory
   longint unsigned completion_cycles[address_t][$];
 
+  // port rules
+
+  typedef struct {
+    address_t    destination;
+    byte_queue_t data;
+    int          line;
+  } completion_data_t;
+
+  // destination bytes that must be in memory when the completion entry is written
+  completion_data_t completion_data[address_t][$];
+  int unsigned completion_data_checked = 0;
+  // payload read beats outstanding, limit 0 when the rule is not checked
+  int unsigned read_beats_limit = 0;
+  // payload reads outstanding per tenant, by the tenant's source bytes
+  int unsigned read_tracked_beats[address_t];
+  int unsigned read_caps[int unsigned];
+  // payload write ID limits per tracked tenant
+  bit write_ids_checked = 1'b0;
+  int unsigned write_ids_limit;
+  int unsigned write_ids_stalled;
+  int unsigned write_ids_carry;
+  int unsigned write_ids_stall_cycles;
+
+  // rings whose descriptors and completions count the job entries of a tenant
+  typedef struct {
+    address_t    sq_low;
+    address_t    sq_high;
+    address_t    cq_low;
+    address_t    cq_high;
+    int unsigned tenant;
+  } job_rings_t;
+  job_rings_t job_rings[$];
+  int unsigned job_caps[int unsigned];
+
+  function automatic void read_track(input address_t low, input address_t high,
+                                     input int unsigned tenant);
+    for (address_t beat = low >> 5; beat < (high + 31) >> 5; beat++) begin
+      read_tracked_beats[beat] = tenant;
+    end
+  endfunction
+
   function automatic void track(input address_t low, input address_t high,
                                 input int unsigned tenant);
     for (address_t beat = low >> 5; beat < (high + 31) >> 5; beat++) tracked_beats[beat] = tenant;
@@ -228,6 +269,7 @@ package tb_pkg;
 
   class read_txn;
     logic [6:0] id;
+    int tenant = -1;
     address_t address;
     int unsigned beats;
     int unsigned next_beat;
@@ -238,6 +280,7 @@ package tb_pkg;
 
   class write_txn;
     logic [6:0] id;
+    int tenant = -1;
     address_t address;
     int unsigned beats;
     bit has_address;

@@ -597,8 +597,13 @@ module tb_top
   function automatic bit arity_ok(input string name, input int arguments);
     case (name)
       "end": return arguments == 0;
-      "interleave", "order", "wait", "reset", "inline_stall", "inline_pause", "inline_drain", "inline_share":
+      "interleave", "order", "wait", "reset", "inline_stall", "inline_pause", "inline_drain", "inline_share",
+          "read_beats_max":
       return arguments == 1;
+      "read_cap", "job_cap": return arguments == 2;
+      "job_track": return arguments == 5;
+      "cmpl_data", "rtrack": return arguments == 3;
+      "write_id_limit": return arguments == 4;
       "mem", "allow", "csr_w", "key_w", "irq", "expect", "check", "share", "backlog", "inline_bp",
           "inline_rate":
       return arguments == 2;
@@ -840,6 +845,48 @@ module tb_top
       "track": begin
         if (!operands(words, "hhd", values)) return;
         track(values[0], values[1], int'(values[2]));
+      end
+      "rtrack": begin
+        if (!operands(words, "hhd", values)) return;
+        read_track(values[0], values[1], int'(values[2]));
+      end
+      "read_cap": begin
+        if (!operands(words, "dd", values)) return;
+        read_caps[int'(values[0])] = int'(values[1]);
+      end
+      "job_track": begin
+        job_rings_t rings;
+        if (!operands(words, "hhhhd", values)) return;
+        rings.sq_low  = values[0];
+        rings.sq_high = values[1];
+        rings.cq_low  = values[2];
+        rings.cq_high = values[3];
+        rings.tenant  = int'(values[4]);
+        job_rings.push_back(rings);
+      end
+      "job_cap": begin
+        if (!operands(words, "dd", values)) return;
+        job_caps[int'(values[0])] = int'(values[1]);
+      end
+      "read_beats_max": begin
+        if (!operands(words, "d", values)) return;
+        read_beats_limit = int'(values[0]);
+      end
+      "write_id_limit": begin
+        if (!operands(words, "dddd", values)) return;
+        write_ids_checked      = 1'b1;
+        write_ids_limit        = int'(values[0]);
+        write_ids_stalled      = int'(values[1]);
+        write_ids_carry        = int'(values[2]);
+        write_ids_stall_cycles = int'(values[3]);
+      end
+      "cmpl_data": begin
+        completion_data_t check;
+        if (!operands(words, "hh", values) || !bytes(words[3], data)) return;
+        check.destination = values[1];
+        check.data        = data;
+        check.line        = command_line;
+        completion_data[values[0]].push_back(check);
       end
       "backlog": begin
         backlog_mark_t mark;
@@ -1191,6 +1238,7 @@ module tb_top
     end
     foreach (refusals[i]) check_refusal(refusals[i]);
     check_writes();
+    u_memory.report_port_checks();
     if (!u_inline_in.idle())
       fail($sformatf("%0d inline sectors were never taken", u_inline_in.sectors.size()));
     if (!u_inline_out.drained()) begin

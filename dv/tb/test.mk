@@ -134,6 +134,12 @@ $(eval $(call tb_case_script,key_stale_tweak,small,1 2 3))
 $(eval $(call tb_case_script,queue_disable,small,1 2))
 $(eval $(call tb_case_script,queue_error_disable,small,1 2))
 
+# port rules counted at the AXI port in every cycle: completion after the payload writes, payload
+# read beats in flight, read tags, write IDs and job entries per tenant
+$(eval $(call tb_generated,cmpl_after_writes,default,1))
+$(eval $(call tb_generated,write_ids,default,1))
+$(eval $(call tb_generated,job_caps,default,1))
+
 # random traffic of every mode with mid-run events
 $(eval $(call tb_generated,stress_mix,default,1))
 $(eval $(call tb_generated,stress_events,default,1 2))

@@ -51,6 +51,13 @@ ARITY = {
     "inline_drain": 1,
     "inline_rate": 2,
     "inline_share": 1,
+    "cmpl_data": 3,
+    "read_beats_max": 1,
+    "rtrack": 3,
+    "read_cap": 2,
+    "write_id_limit": 4,
+    "job_track": 5,
+    "job_cap": 2,
 }
 
 
@@ -397,7 +404,11 @@ def test_case_generates_a_wellformed_program(case):
             int(args[2])
             int(args[3])
             continue
-        if name in ("track", "backlog"):
+        if name in ("read_beats_max", "read_cap", "write_id_limit", "job_cap"):
+            for word in args:
+                int(word)
+            continue
+        if name in ("track", "backlog", "rtrack", "job_track"):
             int(args[-1])
             args = args[:-1]
         if name == "order":
@@ -735,3 +746,25 @@ def test_fairness_shares_use_the_drawn_weights():
     writes = dict(register_writes(text))
     shares = {int(args[0]): int(args[1]) for name, args in commands(text) if name == "share"}
     assert shares == {0: writes[0x3000], 1: writes[0x3020]}
+
+
+@pytest.mark.parametrize(
+    "case",
+    [case for case in CASES if tomllib.loads(case.read_text()).get("checks", {}).get("completion_data")],
+    ids=lambda case: case.stem,
+)
+def test_completion_data_matches_the_final_expectations(case):
+    """The bytes a completion entry must find are the bytes its destination holds at the end."""
+    expected = {}
+    checked = []
+    for name, args in commands(generated(case)):
+        if name == "expect":
+            data = bytes.fromhex(args[1])
+            for offset, value in enumerate(data):
+                expected[int(args[0], 16) + offset] = value
+        elif name == "cmpl_data":
+            checked.append((int(args[1], 16), bytes.fromhex(args[2])))
+    assert checked
+    for address, data in checked:
+        for offset, value in enumerate(data):
+            assert expected.get(address + offset) == value, hex(address + offset)

@@ -7,7 +7,7 @@ from . import interface as regs
 from . import modes
 from .engine import Engine
 from .generate_inline import InlineStimulus
-from .interface import Descriptor, Mode, encode_sgl, key_words, queue_register, tenant_register
+from .interface import Descriptor, Mode, Status, encode_sgl, key_words, queue_register, tenant_register
 from .memory import BEAT_BYTES, PAGE_BYTES, RESP_DECERR, RESP_SLVERR
 from .sm4 import Sm4
 
@@ -36,6 +36,8 @@ FAIRNESS_PERCENT = 5
 LATENCY_WAIT_CYCLES = 2000
 LATENCY_LIMIT_CYCLES = 1500
 COMPARE_PERCENT = (10, 20)
+# CAP_READ_TAGS of a tenant left at its reset value
+READ_TAGS_RESET = 48
 
 
 class CaseError(Exception):
@@ -254,6 +256,9 @@ class Generator:
         self.regions = {}
         self.timing_groups = {}
         self.cycles_per_byte = case.get("cycles_per_byte", 8)
+        self.checks = case.get("checks", {})
+        self.read_caps = {}
+        self.job_caps = {}
         self.inline = InlineStimulus(self)
 
     # setup
@@ -273,7 +278,19 @@ class Generator:
             p.emit("order", memory["order"])
         for entry in memory.get("range", []):
             p.emit("lat_range", f"{entry['low']:x}", f"{entry['high']:x}", *entry["latency"])
+        self.port_checks()
         self.setup()
+        if self.checks.get("read_caps"):
+            for tenant in range(regs.NUM_TENANTS):
+                cap = self.read_caps.get(tenant, READ_TAGS_RESET)
+                if cap:
+                    p.emit("read_cap", tenant, cap)
+        if self.checks.get("job_caps"):
+            # a CAP_JOBS written by software bounds the shared entries, and every queue adds its own
+            for tenant, cap in sorted(self.job_caps.items()):
+                queues = sum(1 for config in self.queue_config.values() if config["tenant"] == tenant)
+                if cap:
+                    p.emit("job_cap", tenant, cap + queues)
         steps = {}
         for group in self.case.get("jobs", []):
             steps.setdefault(group.get("step", 0), []).append(group)
@@ -297,6 +314,47 @@ class Generator:
         p.csr_w(regs.REG_IRQ_ENABLE, self.case.get("irq_enable", 0x1F))
         p.csr_w(regs.REG_CTRL, 1)
 
+    def port_checks(self):
+        """Port rules of the interface that the testbench checks in every cycle of the program."""
+        p = self.program
+        if "read_beats_max" in self.checks:
+            p.emit("read_beats_max", self.checks["read_beats_max"])
+        if "write_ids" in self.checks:
+            p.emit("write_id_limit", *self.checks["write_ids"])
+
+    def track_jobs(self, queue, jobs):
+        """Name the tenant of each job's source and destination bytes for the per-tenant port rules."""
+        p = self.program
+        tenant = self.queue_config[queue]["tenant"]
+        for job in jobs:
+            if self.checks.get("read_caps"):
+                for address, length in self.read_ranges.get(job.cookie, []):
+                    if length:
+                        p.emit("rtrack", f"{address:x}", f"{address + length:x}", tenant)
+            if "write_ids" in self.checks:
+                for address, length in self.dst_ranges.get(job.cookie, []):
+                    if length:
+                        p.emit("track", f"{address:x}", f"{address + length:x}", tenant)
+
+    def completion_data(self, jobs):
+        """Lines that make the testbench compare each job's destination when its completion is written."""
+        lines = []
+        for job in jobs:
+            if job.completion is None or job.output is None:
+                continue
+            if not job.statuses <= {Status.OK, Status.AUTH_FAIL}:
+                continue
+            position = 0
+            for address, length in job.dst.segments:
+                piece = job.output[position : position + length]
+                position += length
+                for offset in range(0, len(piece), LINE_BYTES):
+                    lines.append(
+                        f"cmpl_data {job.completion.address:x} {address + offset:x} "
+                        f"{hex_bytes(piece[offset : offset + LINE_BYTES])}"
+                    )
+        return lines
+
     def setup_tenant(self, tenant):
         number = tenant["id"]
         fields = {
@@ -313,6 +371,10 @@ class Generator:
                 self.program.csr_w(tenant_register(number, offset), value)
                 if name == "weight":
                     self.tenant_weights[number] = value
+                if name == "cap_read_tags":
+                    self.read_caps[number] = value
+                if name == "cap_jobs":
+                    self.job_caps[number] = value
 
     def load_key(self, key):
         p = self.program
@@ -361,6 +423,15 @@ class Generator:
             sq_base=sq_base, cq_base=cq_base, sq_size=1 << sq_log2, cq_size=1 << cq_log2, tenant=tenant
         )
         self.cq_ranges.append((cq_base, 16 << cq_log2))
+        if self.checks.get("job_caps"):
+            p.emit(
+                "job_track",
+                f"{sq_base:x}",
+                f"{sq_base + (64 << sq_log2):x}",
+                f"{cq_base:x}",
+                f"{cq_base + (16 << cq_log2):x}",
+                tenant,
+            )
         p.comment(f"queue {number} tenant {tenant}")
         p.csr_w(queue_register(number, regs.Q_SQ_BASE_LO), sq_base & 0xFFFFFFFF)
         p.csr_w(queue_register(number, regs.Q_SQ_BASE_HI), sq_base >> 32)
@@ -490,7 +561,13 @@ class Generator:
             for job in jobs:
                 p.mem(config["sq_base"] + 64 * tail, job.encode())
                 tail = (tail + 1) % config["sq_size"]
+            self.track_jobs(queue, jobs)
+            # the model runs the jobs at the doorbell, and their checks go in ahead of it
+            mark = len(p.lines)
+            known = len(self.engine.jobs)
             p.csr_w(queue_register(queue, regs.Q_SQ_TAIL), tail)
+            if self.checks.get("completion_data"):
+                p.lines[mark:mark] = self.completion_data(self.engine.jobs[known:])
             for job in jobs:
                 if job.cookie in self.timing_groups:
                     address = config["cq_base"] + 16 * entry
