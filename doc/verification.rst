@@ -263,6 +263,22 @@ Command                             Action
                                     loses more than TPUT percent of the throughput of
                                     BASE or has a mean latency more than LAT percent
                                     above it (both decimal)
+``cmpl_data ENTRY DST BYTES``       when the completion entry at ENTRY is written
+                                    (the later of its W beat and its AW), memory at
+                                    DST must already hold BYTES. An entry never
+                                    written fails at ``end``
+``read_beats_max N``                payload read beats outstanding, from each AR to
+                                    each R beat, must never exceed N (decimal)
+``rtrack LO HI TENANT``             payload reads touching [LO, HI) count for TENANT
+                                    (decimal)
+``read_cap TENANT N``               the payload reads of TENANT outstanding, from AR
+                                    to the last R beat, must never exceed N (decimal)
+``write_id_limit L S C AGE``        payload writes of every tracked tenant, from AW to
+                                    B, must never exceed L + C. A tenant is stalled
+                                    while one of its writes has waited AGE cycles for
+                                    B since its last W beat, and while it stays
+                                    stalled it holds at most the larger of its count
+                                    at the stall and S, plus C (all decimal)
 ``end``                             runs the final checks and ends the test
 ==================================  ===================================================
 
@@ -985,6 +1001,105 @@ new rings for three more jobs. The jobs fetched before the error run to their
 end without completions, and which of them were fetched depends on timing, so
 the model lets every job rung before the error write its destination and
 checks that each destination holds either its old bytes or the job's output.
+
+Port rules
+~~~~~~~~~~
+
+Some rules of the interface specification can be counted at the AXI port in
+every cycle rather than read from memory at the end. A ``[checks]`` table in a
+case turns them on (``dv/tests/cases/README.rst``), and the memory counts them
+from its own handshakes, so the design is not probed.
+
+=========================================  ==================================================
+Rule (interface specification)             Count at the port
+=========================================  ==================================================
+a completion is written only after every   when a completion entry is written (the later of
+payload write of its job has been          its W beat and its AW), its job's destination
+acknowledged (Completions)                 holds the job's output from the model. The
+                                           memory stores a write only when its B response
+                                           is taken, so a completion written before a B of
+                                           its job finds old bytes
+no new payload read while more than 280    payload read beats from each AR to each R beat,
+beats are outstanding, at most three       IDs 0 to 63, never above 304
+bursts past it (AXI IDs)
+CAP_READ_TAGS (Tenant registers)           payload reads of a tenant, by its source bytes,
+                                           from AR to the last R beat, never above its cap
+                                           (48 where the case writes none)
+48 payload write IDs per tenant, 16 once   payload writes of a tenant, by its destination
+stalled, up to 8 bursts past either        bytes, from AW to B, never above 56. A tenant
+(AXI IDs)                                  with a write 448 cycles past its last W beat
+                                           without B is stalled, and while it stays
+                                           stalled it holds at most the larger of its
+                                           count at the stall and 16, plus 8
+CAP_JOBS written by software               descriptors read from a tenant's submission
+(Tenant registers)                         rings less completion entries written to its
+                                           completion rings, never above the cap plus one
+                                           entry per queue. A write whose data came before
+                                           its address adds one, because it may be a
+                                           completion not yet counted
+=========================================  ==================================================
+
+The port counts can only be lower than the engine's own counts, because the
+engine takes a read tag, a write tag or a job entry before the request leaves
+it and the memory counts from the handshake. A CAP_JOBS left at its reset value
+is not checked, because it follows the tenant's flow (Tenant registers, job cap
+at its reset value).
+
+=======================  ====================================================================
+Test                     Content
+=======================  ====================================================================
+tb_cmpl_after_writes_s1  twelve queues of four tenants, jobs of every mode from 0 to 4 KiB
+                         with GCM additional data and a tenth of the GCM decryptions with a
+                         wrong tag, 20 % source and 30 % destination SGLs of 16 to 64 and
+                         200 to 1,024 bytes, then GCM and XTS jobs with half of their
+                         destinations in SGLs of 16 to 64 bytes. Destinations answer
+                         writes after 300 to 1,500 cycles, completion rings after 4 to 16,
+                         W stalled in 20 % of the cycles. Tenant 2 has CAP_READ_TAGS 3.
+                         Completion data, read beats and read tags are checked
+tb_write_ids_s1          tenant 0 with eight queues of 4 KiB ECB and CTR jobs whose
+                         destinations are SGLs of 16 to 48 bytes, written in short bursts
+                         answered after 300 to 380 cycles (never stalled), tenant 1 with
+                         four queues whose destinations answer writes after 2,665 cycles
+                         (stalled), tenant 2 with four queues of 1 to 4 KiB jobs. Write IDs,
+                         read beats, read tags and completion data are checked
+tb_job_caps_s1           twelve queues of three tenants with 100 jobs of 16 bytes each, reads
+                         and writes after 20 to 60 cycles, CAP_JOBS 3 for tenant 1 and 20
+                         for tenant 2 and the reset value for tenant 0. Job entries, read
+                         tags and completion data are checked
+=======================  ====================================================================
+
+Each check was shown to fail on a copy of the program of a passing run on
+the present tree. One byte of one ``cmpl_data`` changed, the read beat limit
+lowered to 296 and the read cap of tenant 2 lowered to 2 each fail
+tb_cmpl_after_writes_s1 at the first event that breaks them, and the job limit
+of tenant 1 lowered to 6 fails tb_job_caps_s1. The write ID check fails
+tb_write_ids_s1 as it stands.
+
+The figures below are the ``PORT`` lines of ``make test JOBS=2
+TESTS="tb_cmpl_after_writes_s1 tb_write_ids_s1 tb_job_caps_s1"`` on the
+present tree. The figures of tb_write_ids after its failure come from a copy of
+its program with a carry of 64, which runs to its end.
+
+=======================  ===========================================================  ======
+Test                     Figure                                                       Met
+=======================  ===========================================================  ======
+tb_cmpl_after_writes_s1  1,620 completion entries found their output, read beats      yes
+                         peak 302 of 304, tenant 2 peak 3 reads at its cap of 3, the
+                         others 23 and 24 of 48
+tb_write_ids_s1          tenant 0 holds 57 payload write IDs at cycle 35,539, above   no
+                         56. In the copy tenant 0 peaks at 64, all of them, tenant 1
+                         (stalled) at 19 against its bound of 24, tenant 2 at 15,
+                         read beats at 304 of 304, 8,808 completion entries checked
+tb_job_caps_s1           tenant 1 peaks at 7 job entries (cap 3 and four queues),     yes
+                         tenant 2 at 24 (cap 20 and four queues), 1,200 completion
+                         entries checked
+=======================  ===========================================================  ======
+
+tb_write_ids_s1 is listed in ``dv/known_issues.txt``. Its tenant 0 writes each
+256-byte chunk as up to 18 bursts into SGL elements of 16 to 48 bytes, and the
+limit of 48 is checked when a chunk is taken, so the carry past it is not
+bounded by 8 bursts as the interface specification states. This is the likely
+cause, and it was not traced inside the design.
 
 Random stress
 ~~~~~~~~~~~~~
