@@ -921,6 +921,18 @@ seed 2 in ``make sweep``. Both pass (``make test``),
 with resets of 442 and 348 cycles, and a copy of the seed 1 program with a
 limit of 300 cycles fails at its poll.
 
+``treset_doorbell`` (seed 1) resets tenant 5 while descriptor reads of its two
+queues, answered after 1,500 to 1,700 cycles, are outstanding, and writes
+SQ_TAIL = 3 to both queues right after the RESET write. RESET must still read 1
+after these writes, so they fall inside the reset, and once the reset is done
+SQ_TAIL must read 0, because the interface specification loses a doorbell
+written during a tenant reset. The queues are then enabled on new rings and
+run three jobs each beside tenant 6, and every destination and completion is
+compared with the model. The test passes (``make test``), with a reset of
+1,252 cycles, most of them the wait for the descriptor reads. A copy of its program
+that writes the same doorbells after the reset is seen done fails at the
+SQ_TAIL read (3 against 0).
+
 ``treset_key_first`` expects the FREE written right after the reset to
 complete with OK within 1,000 cycles, because nothing of the tenant is left
 in the engine, and the jobs that follow on the slot under its new owner to

@@ -126,6 +126,7 @@ $(eval $(call tb_generated,treset_writes,default,1))
 $(eval $(call tb_generated,treset_writes_500ns,default,1))
 $(eval $(call tb_generated,treset_stages,default,1 2))
 $(eval $(call tb_generated,treset_writes_access,default,1))
+$(eval $(call tb_generated,treset_doorbell,default,1))
 
 # tweak key slot freed and loaded again while dropped XTS jobs of its old owner may still read it
 $(eval $(call tb_case_script,key_stale_tweak,small,1 2 3))

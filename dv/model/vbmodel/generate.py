@@ -808,6 +808,12 @@ class Generator:
         p.csr_w(tenant_register(tenant, regs.T_RESET), 1)
         if options.get("treset_outstanding"):
             self.check_outstanding(batch, queues)
+        if "treset_doorbell" in options:
+            # a doorbell written while the reset runs is lost, so the model never sees it
+            for queue in queues:
+                tail = options["treset_doorbell"] % self.queue_config[queue]["sq_size"]
+                p.emit("csr_w", f"{queue_register(queue, regs.Q_SQ_TAIL):x}", f"{tail:x}")
+            p.emit("csr_r", f"{tenant_register(tenant, regs.T_RESET):x}", "1", "1")
         if swap is not None:
             swap(True)
         p.csr_poll(tenant_register(tenant, regs.T_RESET), 0x1, options.get("treset_cycles", TENANT_RESET_CYCLES))
