@@ -314,7 +314,8 @@ Plusarg                Meaning
 =====================  ==================================================================
 
 Programs come from three places. Hand-written programs in ``dv/tests/cases``
-(``smoke_regs*.prog``, ``queue_errors.prog`` and ``queue_completions.prog``)
+(``smoke_regs*.prog``, ``queue_errors.prog``, ``queue_completions.prog`` and
+``queue_enable_busy.prog``)
 check registers, the key port, interrupts, the error log and completion
 entries of zero-length jobs against values read from the interface
 specification and need no model.
@@ -1002,6 +1003,20 @@ completions. Both queues are then polled for six completions, queue 0 must
 read idle and disabled, and it is enabled again with its pointers at zero.
 The case runs three such rounds, and every destination and completion entry
 is compared with the model at the end.
+
+``tb_queue_enable_busy`` (hand-written, seed 1) disables queue 2 while the read
+of its one descriptor, answered after 3,000 cycles, is outstanding, and then
+writes CTRL.ENABLE = 1. By the queue registers section of the interface
+specification the write is dropped and logged, because the queue is not idle.
+STATUS must read disabled and not idle, CTRL.ENABLE 0, IRQ_STATUS only
+CFG_IGNORED, ``o_err_irq`` high, and LOG_POP one entry of code 5 for queue 2
+with detail 0x1C. The fetched job then runs to its end, the queue must become
+idle with nothing more logged, and the same write must then enable it with its
+four pointers at zero. The job's completion entry may or may not be written,
+because the interface specification does not say whether a descriptor whose
+read was issued before the disable counts as fetched; on the present tree it
+is written. The test passes (``make test``), and a copy that expects the
+dropped write to enable the queue fails at its STATUS read.
 
 ``tb_queue_error_disable`` (case ``queue_error_disable`` with its script,
 small build, seeds 1 and 2) answers SLVERR on the 32-byte beat that holds the

@@ -61,6 +61,7 @@ $(eval $(call tb_program,tb_smoke_regs_min,min,$(TB_CASES)/smoke_regs_min.prog,1
 $(eval $(call tb_program,tb_smoke_regs_small,small,$(TB_CASES)/smoke_regs_small.prog,1))
 $(eval $(call tb_program,tb_queue_errors,default,$(TB_CASES)/queue_errors.prog,1))
 $(eval $(call tb_program,tb_queue_completions,default,$(TB_CASES)/queue_completions.prog,1))
+$(eval $(call tb_program,tb_queue_enable_busy,default,$(TB_CASES)/queue_enable_busy.prog,1))
 
 # programs with payloads from the cryptography package
 $(eval $(call tb_scripted,reset_traffic,default,1 2))
