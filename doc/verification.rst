@@ -1058,19 +1058,20 @@ stalled, up to 8 bursts past either        bytes, from AW to B, never above 56. 
                                            without B is stalled, and while it stays
                                            stalled it holds at most the larger of its
                                            count at the stall and 16, plus 8
-CAP_JOBS written by software               descriptors read from a tenant's submission
-(Tenant registers)                         rings less completion entries written to its
-                                           completion rings, never above the cap plus one
-                                           entry per queue. A write whose data came before
-                                           its address adds one, because it may be a
-                                           completion not yet counted
+CAP_JOBS written by software, and the      descriptors read from a tenant's submission
+``NUM_JOBS / 8`` shared entries a flowing  rings less completion entries written to its
+tenant at the reset value leaves to the    completion rings, never above the cap (or 160
+others (Tenant registers)                  at the reset value) plus one entry per queue. A
+                                           write whose data came before its address adds
+                                           one, because it may be a completion not yet
+                                           counted
 =========================================  ==================================================
 
 The port counts can only be lower than the engine's own counts, because the
 engine takes a read tag, a write tag or a job entry before the request leaves
 it and the memory counts from the handshake. A CAP_JOBS left at its reset value
-is not checked, because it follows the tenant's flow (Tenant registers, job cap
-at its reset value).
+follows the tenant's flow (Tenant registers, job cap at its reset value), so it
+is checked only against the 160 shared entries that a flowing tenant may take.
 
 =======================  ====================================================================
 Test                     Content
@@ -1091,8 +1092,9 @@ tb_write_ids_s1          tenant 0 with eight queues of 4 KiB ECB and CTR jobs wh
                          read beats, read tags and completion data are checked
 tb_job_caps_s1           twelve queues of three tenants with 100 jobs of 16 bytes each, reads
                          and writes after 20 to 60 cycles, CAP_JOBS 3 for tenant 1 and 20
-                         for tenant 2 and the reset value for tenant 0. Job entries, read
-                         tags and completion data are checked
+                         for tenant 2 and the reset value for tenant 0, which may hold 160
+                         shared entries at most. Job entries, read tags and completion data
+                         are checked
 =======================  ====================================================================
 
 Each check was shown to fail on a copy of the program of a passing run on
@@ -1118,8 +1120,9 @@ tb_write_ids_s1          tenant 0 holds 57 payload write IDs at cycle 35,539, ab
                          (stalled) at 19 against its bound of 24, tenant 2 at 15,
                          read beats at 304 of 304, 8,808 completion entries checked
 tb_job_caps_s1           tenant 1 peaks at 7 job entries (cap 3 and four queues),     yes
-                         tenant 2 at 24 (cap 20 and four queues), 1,200 completion
-                         entries checked
+                         tenant 2 at 24 (cap 20 and four queues), tenant 0 at 148
+                         (its reset cap of 144 and four queues) against 164, 1,200
+                         completion entries checked
 =======================  ===========================================================  ======
 
 tb_write_ids_s1 is listed in ``dv/known_issues.txt``. Its tenant 0 writes each

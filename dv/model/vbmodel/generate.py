@@ -287,7 +287,9 @@ class Generator:
                     p.emit("read_cap", tenant, cap)
         if self.checks.get("job_caps"):
             # a CAP_JOBS written by software bounds the shared entries, and every queue adds its own
-            for tenant, cap in sorted(self.job_caps.items()):
+            limits = dict(self.job_caps)
+            limits.update({tenant: shared for tenant, shared in self.checks.get("job_limits", [])})
+            for tenant, cap in sorted(limits.items()):
                 queues = sum(1 for config in self.queue_config.values() if config["tenant"] == tenant)
                 if cap:
                     p.emit("job_cap", tenant, cap + queues)
