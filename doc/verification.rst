@@ -263,6 +263,22 @@ Command                             Action
                                     loses more than TPUT percent of the throughput of
                                     BASE or has a mean latency more than LAT percent
                                     above it (both decimal)
+``cmpl_data ENTRY DST BYTES``       when the completion entry at ENTRY is written
+                                    (the later of its W beat and its AW), memory at
+                                    DST must already hold BYTES. An entry never
+                                    written fails at ``end``
+``read_beats_max N``                payload read beats outstanding, from each AR to
+                                    each R beat, must never exceed N (decimal)
+``rtrack LO HI TENANT``             payload reads touching [LO, HI) count for TENANT
+                                    (decimal)
+``read_cap TENANT N``               the payload reads of TENANT outstanding, from AR
+                                    to the last R beat, must never exceed N (decimal)
+``write_id_limit L S C AGE``        payload writes of every tracked tenant, from AW to
+                                    B, must never exceed L + C. A tenant is stalled
+                                    while one of its writes has waited AGE cycles for
+                                    B since its last W beat, and while it stays
+                                    stalled it holds at most the larger of its count
+                                    at the stall and S, plus C (all decimal)
 ``end``                             runs the final checks and ends the test
 ==================================  ===================================================
 
@@ -298,7 +314,8 @@ Plusarg                Meaning
 =====================  ==================================================================
 
 Programs come from three places. Hand-written programs in ``dv/tests/cases``
-(``smoke_regs*.prog``, ``queue_errors.prog`` and ``queue_completions.prog``)
+(``smoke_regs*.prog``, ``queue_errors.prog``, ``queue_completions.prog`` and
+``queue_enable_busy.prog``)
 check registers, the key port, interrupts, the error log and completion
 entries of zero-length jobs against values read from the interface
 specification and need no model.
@@ -905,6 +922,18 @@ seed 2 in ``make sweep``. Both pass (``make test``),
 with resets of 442 and 348 cycles, and a copy of the seed 1 program with a
 limit of 300 cycles fails at its poll.
 
+``treset_doorbell`` (seed 1) resets tenant 5 while descriptor reads of its two
+queues, answered after 1,500 to 1,700 cycles, are outstanding, and writes
+SQ_TAIL = 3 to both queues right after the RESET write. RESET must still read 1
+after these writes, so they fall inside the reset, and once the reset is done
+SQ_TAIL must read 0, because the interface specification loses a doorbell
+written during a tenant reset. The queues are then enabled on new rings and
+run three jobs each beside tenant 6, and every destination and completion is
+compared with the model. The test passes (``make test``), with a reset of
+1,252 cycles, most of them the wait for the descriptor reads. A copy of its program
+that writes the same doorbells after the reset is seen done fails at the
+SQ_TAIL read (3 against 0).
+
 ``treset_key_first`` expects the FREE written right after the reset to
 complete with OK within 1,000 cycles, because nothing of the tenant is left
 in the engine, and the jobs that follow on the slot under its new owner to
@@ -975,6 +1004,20 @@ read idle and disabled, and it is enabled again with its pointers at zero.
 The case runs three such rounds, and every destination and completion entry
 is compared with the model at the end.
 
+``tb_queue_enable_busy`` (hand-written, seed 1) disables queue 2 while the read
+of its one descriptor, answered after 3,000 cycles, is outstanding, and then
+writes CTRL.ENABLE = 1. By the queue registers section of the interface
+specification the write is dropped and logged, because the queue is not idle.
+STATUS must read disabled and not idle, CTRL.ENABLE 0, IRQ_STATUS only
+CFG_IGNORED, ``o_err_irq`` high, and LOG_POP one entry of code 5 for queue 2
+with detail 0x1C. The fetched job then runs to its end, the queue must become
+idle with nothing more logged, and the same write must then enable it with its
+four pointers at zero. The job's completion entry may or may not be written,
+because the interface specification does not say whether a descriptor whose
+read was issued before the disable counts as fetched; on the present tree it
+is written. The test passes (``make test``), and a copy that expects the
+dropped write to enable the queue fails at its STATUS read.
+
 ``tb_queue_error_disable`` (case ``queue_error_disable`` with its script,
 small build, seeds 1 and 2) answers SLVERR on the 32-byte beat that holds the
 first two completion entries of queue 0, so the completion of its first job
@@ -985,6 +1028,108 @@ new rings for three more jobs. The jobs fetched before the error run to their
 end without completions, and which of them were fetched depends on timing, so
 the model lets every job rung before the error write its destination and
 checks that each destination holds either its old bytes or the job's output.
+
+Port rules
+~~~~~~~~~~
+
+Some rules of the interface specification can be counted at the AXI port in
+every cycle rather than read from memory at the end. A ``[checks]`` table in a
+case turns them on (``dv/tests/cases/README.rst``), and the memory counts them
+from its own handshakes, so the design is not probed.
+
+=========================================  ==================================================
+Rule (interface specification)             Count at the port
+=========================================  ==================================================
+a completion is written only after every   when a completion entry is written (the later of
+payload write of its job has been          its W beat and its AW), its job's destination
+acknowledged (Completions)                 holds the job's output from the model. The
+                                           memory stores a write only when its B response
+                                           is taken, so a completion written before a B of
+                                           its job finds old bytes
+no new payload read while more than 280    payload read beats from each AR to each R beat,
+beats are outstanding, at most three       IDs 0 to 63, never above 304
+bursts past it (AXI IDs)
+CAP_READ_TAGS (Tenant registers)           payload reads of a tenant, by its source bytes,
+                                           from AR to the last R beat, never above its cap
+                                           (48 where the case writes none)
+48 payload write IDs per tenant, 16 once   payload writes of a tenant, by its destination
+stalled, up to 8 bursts past either        bytes, from AW to B, never above 56. A tenant
+(AXI IDs)                                  with a write 448 cycles past its last W beat
+                                           without B is stalled, and while it stays
+                                           stalled it holds at most the larger of its
+                                           count at the stall and 16, plus 8
+CAP_JOBS written by software, and the      descriptors read from a tenant's submission
+``NUM_JOBS / 8`` shared entries a flowing  rings less completion entries written to its
+tenant at the reset value leaves to the    completion rings, never above the cap (or 160
+others (Tenant registers)                  at the reset value) plus one entry per queue. A
+                                           write whose data came before its address adds
+                                           one, because it may be a completion not yet
+                                           counted
+=========================================  ==================================================
+
+The port counts can only be lower than the engine's own counts, because the
+engine takes a read tag, a write tag or a job entry before the request leaves
+it and the memory counts from the handshake. A CAP_JOBS left at its reset value
+follows the tenant's flow (Tenant registers, job cap at its reset value), so it
+is checked only against the 160 shared entries that a flowing tenant may take.
+
+=======================  ====================================================================
+Test                     Content
+=======================  ====================================================================
+tb_cmpl_after_writes_s1  twelve queues of four tenants, jobs of every mode from 0 to 4 KiB
+                         with GCM additional data and a tenth of the GCM decryptions with a
+                         wrong tag, 20 % source and 30 % destination SGLs of 16 to 64 and
+                         200 to 1,024 bytes, then GCM and XTS jobs with half of their
+                         destinations in SGLs of 16 to 64 bytes. Destinations answer
+                         writes after 300 to 1,500 cycles, completion rings after 4 to 16,
+                         W stalled in 20 % of the cycles. Tenant 2 has CAP_READ_TAGS 3.
+                         Completion data, read beats and read tags are checked
+tb_write_ids_s1          tenant 0 with eight queues of 4 KiB ECB and CTR jobs whose
+                         destinations are SGLs of 16 to 48 bytes, written in short bursts
+                         answered after 300 to 380 cycles (never stalled), tenant 1 with
+                         four queues whose destinations answer writes after 2,665 cycles
+                         (stalled), tenant 2 with four queues of 1 to 4 KiB jobs. Write IDs,
+                         read beats, read tags and completion data are checked
+tb_job_caps_s1           twelve queues of three tenants with 100 jobs of 16 bytes each, reads
+                         and writes after 20 to 60 cycles, CAP_JOBS 3 for tenant 1 and 20
+                         for tenant 2 and the reset value for tenant 0, which may hold 160
+                         shared entries at most. Job entries, read tags and completion data
+                         are checked
+=======================  ====================================================================
+
+Each check was shown to fail on a copy of the program of a passing run on
+the present tree. One byte of one ``cmpl_data`` changed, the read beat limit
+lowered to 296 and the read cap of tenant 2 lowered to 2 each fail
+tb_cmpl_after_writes_s1 at the first event that breaks them, and the job limit
+of tenant 1 lowered to 6 fails tb_job_caps_s1. The write ID check fails
+tb_write_ids_s1 as it stands.
+
+The figures below are the ``PORT`` lines of ``make test JOBS=2
+TESTS="tb_cmpl_after_writes_s1 tb_write_ids_s1 tb_job_caps_s1"`` on the
+present tree. The figures of tb_write_ids after its failure come from a copy of
+its program with a carry of 64, which runs to its end.
+
+=======================  ===========================================================  ======
+Test                     Figure                                                       Met
+=======================  ===========================================================  ======
+tb_cmpl_after_writes_s1  1,620 completion entries found their output, read beats      yes
+                         peak 302 of 304, tenant 2 peak 3 reads at its cap of 3, the
+                         others 23 and 24 of 48
+tb_write_ids_s1          tenant 0 holds 57 payload write IDs at cycle 35,539, above   no
+                         56. In the copy tenant 0 peaks at 64, all of them, tenant 1
+                         (stalled) at 19 against its bound of 24, tenant 2 at 15,
+                         read beats at 304 of 304, 8,808 completion entries checked
+tb_job_caps_s1           tenant 1 peaks at 7 job entries (cap 3 and four queues),     yes
+                         tenant 2 at 24 (cap 20 and four queues), tenant 0 at 148
+                         (its reset cap of 144 and four queues) against 164, 1,200
+                         completion entries checked
+=======================  ===========================================================  ======
+
+tb_write_ids_s1 is listed in ``dv/known_issues.txt``. Its tenant 0 writes each
+256-byte chunk as up to 18 bursts into SGL elements of 16 to 48 bytes, and the
+limit of 48 is checked when a chunk is taken, so the carry past it is not
+bounded by 8 bursts as the interface specification states. This is the likely
+cause, and it was not traced inside the design.
 
 Random stress
 ~~~~~~~~~~~~~

@@ -61,6 +61,7 @@ $(eval $(call tb_program,tb_smoke_regs_min,min,$(TB_CASES)/smoke_regs_min.prog,1
 $(eval $(call tb_program,tb_smoke_regs_small,small,$(TB_CASES)/smoke_regs_small.prog,1))
 $(eval $(call tb_program,tb_queue_errors,default,$(TB_CASES)/queue_errors.prog,1))
 $(eval $(call tb_program,tb_queue_completions,default,$(TB_CASES)/queue_completions.prog,1))
+$(eval $(call tb_program,tb_queue_enable_busy,default,$(TB_CASES)/queue_enable_busy.prog,1))
 
 # programs with payloads from the cryptography package
 $(eval $(call tb_scripted,reset_traffic,default,1 2))
@@ -126,6 +127,7 @@ $(eval $(call tb_generated,treset_writes,default,1))
 $(eval $(call tb_generated,treset_writes_500ns,default,1))
 $(eval $(call tb_generated,treset_stages,default,1 2))
 $(eval $(call tb_generated,treset_writes_access,default,1))
+$(eval $(call tb_generated,treset_doorbell,default,1))
 
 # tweak key slot freed and loaded again while dropped XTS jobs of its old owner may still read it
 $(eval $(call tb_case_script,key_stale_tweak,small,1 2 3))
@@ -133,6 +135,12 @@ $(eval $(call tb_case_script,key_stale_tweak,small,1 2 3))
 # queue disabled while its fetched jobs run, alone and to recover from an error
 $(eval $(call tb_case_script,queue_disable,small,1 2))
 $(eval $(call tb_case_script,queue_error_disable,small,1 2))
+
+# port rules counted at the AXI port in every cycle: completion after the payload writes, payload
+# read beats in flight, read tags, write IDs and job entries per tenant
+$(eval $(call tb_generated,cmpl_after_writes,default,1))
+$(eval $(call tb_generated,write_ids,default,1))
+$(eval $(call tb_generated,job_caps,default,1))
 
 # random traffic of every mode with mid-run events
 $(eval $(call tb_generated,stress_mix,default,1))
