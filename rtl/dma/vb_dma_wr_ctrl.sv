@@ -4,54 +4,53 @@ module vb_dma_wr_ctrl
 #(
     parameter int unsigned NUM_PIPES = 2
 ) (
-    input  logic                                         i_clk,
-    input  logic                                         i_rst_n,
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
     // finished output slots
-    input  logic         [  NUM_PIPES-1:0]               i_out_done_valid,
-    input  out_done_t                                    i_out_done       [NUM_PIPES],
-    // tenant weights and resets in progress
-    input  logic         [NUM_TENANTS-1:0][WEIGHT_W-1:0] i_tenant_weight,
-    input  logic         [NUM_TENANTS-1:0]               i_treset_active,
+    input  logic         [  NUM_PIPES-1:0] i_out_done_valid,
+    input  out_done_t                      i_out_done       [NUM_PIPES],
+    // tenant resets in progress
+    input  logic         [NUM_TENANTS-1:0] i_treset_active,
     // destination mapping
-    output logic                                         o_dst_req_valid,
-    input  logic                                         i_dst_req_ready,
-    output dst_req_t                                     o_dst_req,
-    input  logic         [ MAX_QUEUES-1:0]               i_dst_queue_ready,
-    input  logic         [      QUEUE_W:0]               i_dst_park_count,
-    input  logic                                         i_dst_seg_valid,
-    output logic                                         o_dst_seg_ready,
-    input  dst_seg_t                                     i_dst_seg,
+    output logic                           o_dst_req_valid,
+    input  logic                           i_dst_req_ready,
+    output dst_req_t                       o_dst_req,
+    input  logic         [ MAX_QUEUES-1:0] i_dst_queue_ready,
+    input  logic         [      QUEUE_W:0] i_dst_park_count,
+    input  logic                           i_dst_seg_valid,
+    output logic                           o_dst_seg_ready,
+    input  dst_seg_t                       i_dst_seg,
     // data writes
-    output logic                                         o_burst_valid,
-    input  logic                                         i_burst_ready,
-    output write_burst_t                                 o_burst,
-    output logic                                         o_desc_valid,
-    input  logic                                         i_desc_ready,
-    output write_desc_t                                  o_desc,
+    output logic                           o_burst_valid,
+    input  logic                           i_burst_ready,
+    output write_burst_t                   o_burst,
+    output logic                           o_desc_valid,
+    input  logic                           i_desc_ready,
+    output write_desc_t                    o_desc,
     // output slots released without writes
-    output logic                                         o_slot_free_valid,
-    output pipe_t                                        o_slot_free_pipe,
-    output out_t                                         o_slot_free_slot,
+    output logic                           o_slot_free_valid,
+    output pipe_t                          o_slot_free_pipe,
+    output out_t                           o_slot_free_slot,
     // write address handshakes and write responses
-    input  logic                                         i_aw_fire,
-    input  logic         [   AXI_ID_W-1:0]               i_aw_id,
-    input  logic                                         i_data_done_valid,
-    input  write_tag_t                                   i_data_done_tag,
-    input  logic                                         i_m_bvalid,
-    output logic                                         o_m_bready,
-    input  logic         [   AXI_ID_W-1:0]               i_m_bid,
-    input  logic         [            1:0]               i_m_bresp,
+    input  logic                           i_aw_fire,
+    input  logic         [   AXI_ID_W-1:0] i_aw_id,
+    input  logic                           i_data_done_valid,
+    input  write_tag_t                     i_data_done_tag,
+    input  logic                           i_m_bvalid,
+    output logic                           o_m_bready,
+    input  logic         [   AXI_ID_W-1:0] i_m_bid,
+    input  logic         [            1:0] i_m_bresp,
     // retirement
-    output logic                                         o_retire_valid,
-    output retire_t                                      o_retire,
+    output logic                           o_retire_valid,
+    output retire_t                        o_retire,
     // control write responses
-    output logic                                         o_cw_rsp_valid,
-    output ctrl_tag_t                                    o_cw_rsp_tag,
-    output axi_resp_e                                    o_cw_rsp_resp,
+    output logic                           o_cw_rsp_valid,
+    output ctrl_tag_t                      o_cw_rsp_tag,
+    output axi_resp_e                      o_cw_rsp_resp,
     // status
-    output logic         [NUM_TENANTS-1:0]               o_tenant_busy,
-    output logic                                         o_log_valid,
-    output log_event_t                                   o_log
+    output logic         [NUM_TENANTS-1:0] o_tenant_busy,
+    output logic                           o_log_valid,
+    output log_event_t                     o_log
 );
 
   localparam int unsigned BURST_DEPTH = 4;
@@ -145,12 +144,6 @@ module vb_dma_wr_ctrl
   // occupancies the control does not need
   logic         [    $clog2(BURST_DEPTH+1)-1:0] unused_burst_count;
   logic         [    $clog2(BURST_DEPTH+1)-1:0] unused_desc_count;
-
-  // Payload writes follow the handover order, so the weights are not used
-  // here. The port stays until the top level drops it.
-  logic                                         unused_weight;
-
-  assign unused_weight = ^i_tenant_weight;
 
   // take from the queue lists in handover order
   vb_dma_wr_take #(

@@ -121,7 +121,6 @@ module vb_top
   ring_idx_t   [   NUM_QUEUES-1:0]                  queue_sq_tail;
   ring_idx_t   [   NUM_QUEUES-1:0]                  queue_cq_head;
   tenant_t     [   NUM_QUEUES-1:0]                  desc_queue_tenant;
-  logic        [  NUM_TENANTS-1:0][   WEIGHT_W-1:0] tenant_weight;
   logic        [  NUM_TENANTS-1:0][ CAP_PIPE_W-1:0] tenant_cap_pipe_slots;
   logic        [  NUM_TENANTS-1:0][ CAP_JOBS_W-1:0] tenant_cap_jobs;
   logic        [  NUM_TENANTS-1:0][CAP_CACHE_W-1:0] tenant_cap_cache;
@@ -402,7 +401,6 @@ module vb_top
   end
 
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_tenant_caps
-    assign tenant_weight[t]         = tenant_cfg[t].weight;
     assign tenant_cap_pipe_slots[t] = tenant_cfg[t].cap_pipe_slots;
     assign tenant_cap_jobs[t]       = tenant_cfg[t].cap_jobs;
     assign tenant_cap_cache[t]      = tenant_cfg[t].cap_cache;
@@ -870,7 +868,6 @@ module vb_top
       .i_out_wr_data    (out_wr_data),
       .i_out_done_valid (dma_out_done_valid),
       .i_out_done       (out_done),
-      .i_tenant_weight  (tenant_weight),
       .i_treset_active  (treset_active),
       .o_dst_req_valid  (dst_req_valid),
       .i_dst_req_ready  (dst_req_ready),

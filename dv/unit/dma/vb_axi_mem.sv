@@ -269,11 +269,11 @@ module vb_axi_mem
         wt.ready = mem_cycle + latency();
         if (slow_tenant_b != 0 && wt.addr >= addr_t'(WRITE_SLOW_BASE) &&
             wt.addr < addr_t'(WRITE_SLOW_BASE + WRITE_REGION_SIZE)) begin
-          wt.ready = mem_cycle + slow_tenant_b;
+          wt.ready = mem_cycle + longint'(slow_tenant_b);
         end
         if (slow_first_b != 0 && !slow_used) begin
           slow_used = 1;
-          wt.ready  = mem_cycle + slow_first_b;
+          wt.ready  = mem_cycle + longint'(slow_first_b);
           $display("slow B for id %0d at mem cycle %0d", wt.id, mem_cycle);
         end
         responses[wt.id].push_back(wt);

@@ -17,104 +17,107 @@ module vb_dma_tb;
 
   always #1 clk = !clk;
 
-  logic                                       m_awvalid;
-  logic                                       m_awready;
-  logic       [   AXI_ID_W-1:0]               m_awid;
-  addr_t                                      m_awaddr;
-  logic       [  AXI_LEN_W-1:0]               m_awlen;
-  logic       [            2:0]               m_awsize;
-  logic       [            1:0]               m_awburst;
-  logic       [            3:0]               m_awcache;
-  logic       [            2:0]               m_awprot;
-  logic                                       m_wvalid;
-  logic                                       m_wready;
-  beat_t                                      m_wdata;
-  strb_t                                      m_wstrb;
-  logic                                       m_wlast;
-  logic                                       m_bvalid;
-  logic                                       m_bready;
-  logic       [   AXI_ID_W-1:0]               m_bid;
-  logic       [            1:0]               m_bresp;
-  logic                                       m_arvalid;
-  logic                                       m_arready;
-  logic       [   AXI_ID_W-1:0]               m_arid;
-  addr_t                                      m_araddr;
-  logic       [  AXI_LEN_W-1:0]               m_arlen;
-  logic       [            2:0]               m_arsize;
-  logic       [            1:0]               m_arburst;
-  logic       [            3:0]               m_arcache;
-  logic       [            2:0]               m_arprot;
-  logic                                       m_rvalid;
-  logic                                       m_rready;
-  logic       [   AXI_ID_W-1:0]               m_rid;
-  beat_t                                      m_rdata;
-  logic       [            1:0]               m_rresp;
-  logic                                       m_rlast;
-  logic       [  NUM_PIPES-1:0]               tag_avail;
-  read_tag_t                                  tag_id          [NUM_PIPES];
-  logic       [  NUM_PIPES-1:0]               land_avail;
-  land_t                                      land_id         [NUM_PIPES];
-  logic       [  NUM_PIPES-1:0]               alloc;
-  logic       [  NUM_PIPES-1:0]               alloc_has_tag;
-  logic                                       chunk_valid;
-  chunk_t                                     chunk;
-  logic       [  NUM_PIPES-1:0]               land_valid;
-  land_t                                      land_slot       [NUM_PIPES];
-  status_e                                    land_status     [NUM_PIPES];
-  logic                                       tag_free_valid;
-  tenant_t                                    tag_free_tenant;
-  logic       [  NUM_PIPES-1:0]               land_rd_valid;
-  land_t                                      land_rd_slot    [NUM_PIPES];
-  logic       [            7:0]               land_rd_offset  [NUM_PIPES];
-  block_t                                     land_rd_data    [NUM_PIPES];
-  logic       [  NUM_PIPES-1:0]               land_free_valid;
-  land_t                                      land_free_slot  [NUM_PIPES];
-  logic       [  NUM_PIPES-1:0]               out_avail;
-  out_t                                       out_slot        [NUM_PIPES];
-  logic       [  NUM_PIPES-1:0]               out_claim;
-  logic       [  NUM_PIPES-1:0]               out_wr_valid;
-  out_t                                       out_wr_slot     [NUM_PIPES];
-  logic       [OUT_BLOCK_W-1:0]               out_wr_block    [NUM_PIPES];
-  block_t                                     out_wr_data     [NUM_PIPES];
-  logic       [  NUM_PIPES-1:0]               out_done_valid;
-  out_done_t                                  out_done        [NUM_PIPES];
-  logic                                       dst_req_valid;
-  logic                                       dst_req_ready;
-  dst_req_t                                   dst_req;
-  logic       [ MAX_QUEUES-1:0]               dst_queue_ready;
-  logic                                       dst_seg_valid;
-  logic                                       dst_seg_ready;
-  dst_seg_t                                   dst_seg;
-  logic                                       retire_valid;
-  retire_t                                    retire;
-  logic                                       cr_req_valid;
-  logic                                       cr_req_ready;
-  ctrl_tag_t                                  cr_req_tag;
-  addr_t                                      cr_req_addr;
-  logic       [            3:0]               cr_req_beats;
-  logic                                       cr_rsp_valid;
-  ctrl_tag_t                                  cr_rsp_tag;
-  beat_t                                      cr_rsp_data;
-  logic                                       cr_rsp_last;
-  axi_resp_e                                  cr_rsp_resp;
-  logic                                       cw_req_valid;
-  logic                                       cw_req_ready;
-  ctrl_tag_t                                  cw_req_tag;
-  addr_t                                      cw_req_addr;
-  logic       [            3:0]               cw_req_beats;
-  logic                                       cw_data_valid;
-  logic                                       cw_data_ready;
-  beat_t                                      cw_data;
-  strb_t                                      cw_strb;
-  logic                                       cw_data_last;
-  logic                                       cw_rsp_valid;
-  ctrl_tag_t                                  cw_rsp_tag;
-  axi_resp_e                                  cw_rsp_resp;
-  logic       [NUM_TENANTS-1:0]               tenant_busy;
-  logic       [NUM_TENANTS-1:0][WEIGHT_W-1:0] tenant_weight;
-  logic       [NUM_TENANTS-1:0]               treset_active;
-  logic                                       log_valid;
-  log_event_t                                 log_event;
+  logic                         m_awvalid;
+  logic                         m_awready;
+  logic       [   AXI_ID_W-1:0] m_awid;
+  addr_t                        m_awaddr;
+  logic       [  AXI_LEN_W-1:0] m_awlen;
+  logic       [            2:0] m_awsize;
+  logic       [            1:0] m_awburst;
+  logic       [            3:0] m_awcache;
+  logic       [            2:0] m_awprot;
+  logic                         m_wvalid;
+  logic                         m_wready;
+  beat_t                        m_wdata;
+  strb_t                        m_wstrb;
+  logic                         m_wlast;
+  logic                         m_bvalid;
+  logic                         m_bready;
+  logic       [   AXI_ID_W-1:0] m_bid;
+  logic       [            1:0] m_bresp;
+  logic                         m_arvalid;
+  logic                         m_arready;
+  logic       [   AXI_ID_W-1:0] m_arid;
+  addr_t                        m_araddr;
+  logic       [  AXI_LEN_W-1:0] m_arlen;
+  logic       [            2:0] m_arsize;
+  logic       [            1:0] m_arburst;
+  logic       [            3:0] m_arcache;
+  logic       [            2:0] m_arprot;
+  logic                         m_rvalid;
+  logic                         m_rready;
+  logic       [   AXI_ID_W-1:0] m_rid;
+  beat_t                        m_rdata;
+  logic       [            1:0] m_rresp;
+  logic                         m_rlast;
+  logic       [  NUM_PIPES-1:0] tag_avail;
+  logic       [  NUM_PIPES-1:0] tag_avail_keep;
+  logic       [  NUM_PIPES-1:0] tag_avail_pop;
+  logic       [  NUM_PIPES-1:0] land_avail_keep;
+  logic       [  NUM_PIPES-1:0] land_avail_pop;
+  read_tag_t                    tag_id          [NUM_PIPES];
+  logic       [  NUM_PIPES-1:0] land_avail;
+  land_t                        land_id         [NUM_PIPES];
+  logic       [  NUM_PIPES-1:0] alloc;
+  logic       [  NUM_PIPES-1:0] alloc_has_tag;
+  logic                         chunk_valid;
+  chunk_t                       chunk;
+  logic       [  NUM_PIPES-1:0] land_valid;
+  land_t                        land_slot       [NUM_PIPES];
+  status_e                      land_status     [NUM_PIPES];
+  logic                         tag_free_valid;
+  tenant_t                      tag_free_tenant;
+  logic       [  NUM_PIPES-1:0] land_rd_valid;
+  land_t                        land_rd_slot    [NUM_PIPES];
+  logic       [            7:0] land_rd_offset  [NUM_PIPES];
+  block_t                       land_rd_data    [NUM_PIPES];
+  logic       [  NUM_PIPES-1:0] land_free_valid;
+  land_t                        land_free_slot  [NUM_PIPES];
+  logic       [  NUM_PIPES-1:0] out_avail;
+  out_t                         out_slot        [NUM_PIPES];
+  logic       [  NUM_PIPES-1:0] out_claim;
+  logic       [  NUM_PIPES-1:0] out_wr_valid;
+  out_t                         out_wr_slot     [NUM_PIPES];
+  logic       [OUT_BLOCK_W-1:0] out_wr_block    [NUM_PIPES];
+  block_t                       out_wr_data     [NUM_PIPES];
+  logic       [  NUM_PIPES-1:0] out_done_valid;
+  out_done_t                    out_done        [NUM_PIPES];
+  logic                         dst_req_valid;
+  logic                         dst_req_ready;
+  dst_req_t                     dst_req;
+  logic       [ MAX_QUEUES-1:0] dst_queue_ready;
+  logic                         dst_seg_valid;
+  logic                         dst_seg_ready;
+  dst_seg_t                     dst_seg;
+  logic                         retire_valid;
+  retire_t                      retire;
+  logic                         cr_req_valid;
+  logic                         cr_req_ready;
+  ctrl_tag_t                    cr_req_tag;
+  addr_t                        cr_req_addr;
+  logic       [            3:0] cr_req_beats;
+  logic                         cr_rsp_valid;
+  ctrl_tag_t                    cr_rsp_tag;
+  beat_t                        cr_rsp_data;
+  logic                         cr_rsp_last;
+  axi_resp_e                    cr_rsp_resp;
+  logic                         cw_req_valid;
+  logic                         cw_req_ready;
+  ctrl_tag_t                    cw_req_tag;
+  addr_t                        cw_req_addr;
+  logic       [            3:0] cw_req_beats;
+  logic                         cw_data_valid;
+  logic                         cw_data_ready;
+  beat_t                        cw_data;
+  strb_t                        cw_strb;
+  logic                         cw_data_last;
+  logic                         cw_rsp_valid;
+  ctrl_tag_t                    cw_rsp_tag;
+  axi_resp_e                    cw_rsp_resp;
+  logic       [NUM_TENANTS-1:0] tenant_busy;
+  logic       [NUM_TENANTS-1:0] treset_active;
+  logic                         log_valid;
+  log_event_t                   log_event;
 
   vb_dma #(
       .NUM_PIPES(NUM_PIPES)
@@ -158,6 +161,10 @@ module vb_dma_tb;
       .o_tag_id         (tag_id),
       .o_land_avail     (land_avail),
       .o_land_id        (land_id),
+      .o_tag_avail_keep (tag_avail_keep),
+      .o_tag_avail_pop  (tag_avail_pop),
+      .o_land_avail_keep(land_avail_keep),
+      .o_land_avail_pop (land_avail_pop),
       .i_alloc          (alloc),
       .i_alloc_has_tag  (alloc_has_tag),
       .i_chunk_valid    (chunk_valid),
@@ -182,7 +189,6 @@ module vb_dma_tb;
       .i_out_wr_data    (out_wr_data),
       .i_out_done_valid (out_done_valid),
       .i_out_done       (out_done),
-      .i_tenant_weight  (tenant_weight),
       .i_treset_active  (treset_active),
       .o_dst_req_valid  (dst_req_valid),
       .i_dst_req_ready  (dst_req_ready),
@@ -416,10 +422,6 @@ module vb_dma_tb;
     ctrl_write_target = 0;
     stray_target = 0;
     grant_pct = 60;
-    // weights 0 to 8 set the write engine's tenant shares
-    for (int t = 0; t < NUM_TENANTS; t++) begin
-      tenant_weight[t] = WEIGHT_W'(pick(9));
-    end
     treset_active = '0;
     zero_chunk_pct = 8;
     chunk_limit = 64;
@@ -730,7 +732,8 @@ module vb_dma_tb;
   localparam int unsigned SLOW_WINDOW = 1000;
   localparam int unsigned SLOW_WINDOW_RECORDS = 50;
   bit          slow_seen;
-  int unsigned slow_start;
+  longint      slow_start;
+  int unsigned slow_span;
   int unsigned slow_window_retired;
   int unsigned slow_windows;
 
@@ -739,13 +742,14 @@ module vb_dma_tb;
       if (slow_used && !slow_seen) begin
         slow_seen = 1'b1;
         slow_start = cycle;
+        slow_span = (slow_first_b / SLOW_WINDOW) * SLOW_WINDOW;
         slow_window_retired = 0;
       end
-      if (slow_seen && cycle < slow_start + (slow_first_b / SLOW_WINDOW) * SLOW_WINDOW) begin
+      if (slow_seen && cycle < slow_start + longint'(slow_span)) begin
         if (retire_valid && retire.tenant == tenant_t'(1)) begin
           slow_window_retired++;
         end
-        if ((cycle - slow_start) % SLOW_WINDOW == SLOW_WINDOW - 1) begin
+        if ((cycle - slow_start) % longint'(SLOW_WINDOW) == longint'(SLOW_WINDOW) - 1) begin
           $display("slow window %0d: tenant 1 retired %0d records", slow_windows,
                    slow_window_retired);
           check(slow_window_retired >= SLOW_WINDOW_RECORDS, $sformatf(

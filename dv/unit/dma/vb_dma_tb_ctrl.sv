@@ -251,7 +251,7 @@ module vb_dma_tb_ctrl
     ctrl_read_item  r;
     ctrl_write_item w;
     if (i_arvalid && i_arready && i_arid >= 7'd64 && i_arid < 7'd64 + 7'(CTRL_READ_TAGS)) begin
-      r = reads[int'(i_arid) - 64];
+      r = reads[int'(i_arid)-64];
       check(r != null && !r.ar_seen, $sformatf("control read address for idle tag %0d", i_arid - 64
             ));
       if (r != null) begin
@@ -261,7 +261,7 @@ module vb_dma_tb_ctrl
       end
     end
     if (i_awvalid && i_awready && i_awid >= 7'd64 && i_awid < 7'd64 + 7'(CTRL_WRITE_TAGS)) begin
-      w = writes[int'(i_awid) - 64];
+      w = writes[int'(i_awid)-64];
       check(w != null && !w.aw_seen, $sformatf("control write address for idle tag %0d", i_awid - 64
             ));
       if (w != null) begin
@@ -300,7 +300,7 @@ module vb_dma_tb_ctrl
       end
     end
     if (i_cw_rsp_valid) begin
-      w = writes[i_cw_rsp_tag];
+      w = (int'(i_cw_rsp_tag) < CTRL_WRITE_TAGS) ? writes[CTRL_WRITE_TAG_W'(i_cw_rsp_tag)] : null;
       check(w != null && w.aw_seen && w.sent == w.beats, $sformatf(
             "control write response for tag %0d", i_cw_rsp_tag));
       if (w != null) begin

@@ -29,7 +29,7 @@ package vb_dma_tb_pkg;
   // slow region, and the share of jobs given to tenant 0
   int unsigned slow_tenant_b = 0;
   int unsigned slow_tenant_pct = 0;
-  bit slow_used = 0;
+  bit slow_used;
   bit two_queues = 0;
   int unsigned arready_pct = 100;
   int unsigned awready_pct = 100;
