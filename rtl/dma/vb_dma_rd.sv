@@ -111,7 +111,10 @@ module vb_dma_rd
   logic                                 stray;
   pipe_t                                beat_pipe;
   land_t                                beat_slot;
-  logic        [       LAND_WORD_W-1:0] beat_word;
+  logic        [       LAND_WORD_W-1:0] beat_word_r;
+  logic        [       LAND_WORD_W-1:0] beat_word_next;
+  read_tag_t                            arriving_tag;
+  logic        [       LAND_WORD_W-1:0] arriving_word;
   logic                                 burst_error;
   logic                                 burst_decerr;
   status_e                              burst_status;
@@ -246,12 +249,22 @@ module vb_dma_rd
     end
   end
 
+  // The landing word of an arriving beat is looked up as the beat is
+  // registered, because the word drives the address pins of every landing
+  // buffer bank. A beat of the tag the current beat advances takes the
+  // advanced word.
+  assign arriving_tag = read_tag_t'(i_m_rid);
+  assign beat_word_next = beat_last_r ? '0 : beat_word_r + 1'b1;
+  assign arriving_word = (data_hit && (beat_tag == arriving_tag)) ? beat_word_next :
+      tag_word_r[arriving_tag];
+
   always_ff @(posedge i_clk) begin
     if (i_m_rvalid) begin
       beat_id_r   <= i_m_rid;
       beat_data_r <= i_m_rdata;
       beat_resp_r <= i_m_rresp;
       beat_last_r <= i_m_rlast;
+      beat_word_r <= arriving_word;
     end
   end
 
@@ -264,7 +277,6 @@ module vb_dma_rd
 
   assign beat_pipe = pipe_t'({1'b0, beat_tag} >> PIPE_SHIFT);
   assign beat_slot = tag_slot_r[beat_tag];
-  assign beat_word = tag_word_r[beat_tag];
   assign burst_done = data_hit && beat_last_r;
 
   // the first error beat of a burst decides its status
@@ -290,7 +302,7 @@ module vb_dma_rd
   end
 
   assign o_land_wr_slot = beat_slot;
-  assign o_land_wr_word = beat_word;
+  assign o_land_wr_word = beat_word_r;
   assign o_land_wr_data = beat_data_r;
 
   // per-tag state
@@ -314,7 +326,7 @@ module vb_dma_rd
         ctrl_busy_r[beat_ctrl_tag] <= 1'b0;
       end
       if (data_hit) begin
-        tag_word_r[beat_tag]   <= beat_last_r ? '0 : beat_word + 1'b1;
+        tag_word_r[beat_tag]   <= beat_word_next;
         tag_error_r[beat_tag]  <= beat_last_r ? 1'b0 : burst_error;
         tag_decerr_r[beat_tag] <= beat_last_r ? 1'b0 : burst_decerr;
         if (beat_last_r) begin
@@ -465,9 +477,12 @@ module vb_dma_rd
   a_ctrl_tag_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ar_fire && ar_id[AXI_ID_W-1] |-> !ctrl_busy_r[ctrl_tag_t'(ar_id)]);
+  a_beat_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      data_hit |-> beat_word_r == tag_word_r[beat_tag]);
   a_read_beat_in_burst :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      data_hit && !beat_last_r |-> beat_word < tag_len_r[beat_tag]);
+      data_hit && !beat_last_r |-> beat_word_r < tag_len_r[beat_tag]);
   a_read_beats_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) data_hit |-> read_beats_r != '0);
   a_read_beats_bound :
@@ -475,7 +490,7 @@ module vb_dma_rd
       32'(read_beats_r) <= DATA_READ_TAGS * READ_BURST_BEATS);
   a_read_last_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      data_hit && beat_last_r |-> beat_word == tag_len_r[beat_tag]);
+      data_hit && beat_last_r |-> beat_word_r == tag_len_r[beat_tag]);
 `endif
 
 endmodule
