@@ -549,7 +549,7 @@ PROOF_MODULE ?= vb_dma_wr_take*
 PROOF_REGISTERS ?= record_nowrite_r* read_valid_r* nowrite_req_r* write_req_r* tenant_ready_r* \
   chosen_valid_r* nowrite_mask_r* pick_valid_r* claimed_r* tenant_entries_r* shared_entries_r* \
   entries_kept_r* entries_at_max_r* shared_full_r* flight_r* deficit_r* queue_pointer_r* request_r* \
-  list_valid_r* entries_past_r*
+  list_valid_r* entries_past_r* tenant_full_r*
 
 gls-proof:
 	@$(call logged,$(GLS_DIR)/proof.log,LIB_DIR=$(dir $(GLS_GATES))lib NETLIST=$(GLS_GATES) OUT=$(GLS_DIR) \

@@ -366,7 +366,7 @@ module tb_pool_account
         waiting[POOL_RECORDS][t]++;
         waiting[POOL_FLIGHT][t]++;
         if (tb_top.u_dut.u_dma.u_wr_ctrl.u_take.entry_limit[t]) capped[POOL_RECORDS][t]++;
-        if (tb_top.u_dut.u_dma.u_wr_ctrl.u_take.i_tenant_full[t]) capped[POOL_WRITE_TAGS][t]++;
+        if (tb_top.u_dut.u_dma.u_wr_ctrl.u_take.tenant_full_r[t]) capped[POOL_WRITE_TAGS][t]++;
         if (!tb_top.u_dut.u_dma.u_wr_ctrl.u_take.flight_room) refused[POOL_FLIGHT][t]++;
       end
       if (tb_top.u_dut.u_dma.u_wr_ctrl.seg_valid && tb_top.u_dut.u_dma.u_wr_ctrl.seg_burst &&

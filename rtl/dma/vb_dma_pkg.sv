@@ -111,6 +111,7 @@ package vb_dma_pkg;
   // output slot waiting for its destination segments
   typedef struct packed {
     record_t  entry;
+    job_t     job;
     queue_t   queue_id;
     tenant_t  tenant;
     out_len_t offset;

@@ -17,13 +17,11 @@ module vb_dma_records
     input  logic    i_seg_end,
     input  logic    i_seg_error,
     input  status_e i_seg_status,
-    output job_t    o_seg_job,
     // write responses
     input  logic    i_resp_valid,
     input  record_t i_resp_entry,
     input  logic    i_resp_error,
     input  status_e i_resp_status,
-    output job_t    o_resp_job,
     // retirement
     output logic    o_retire_valid,
     output retire_t o_retire
@@ -65,8 +63,6 @@ module vb_dma_records
 
   assign o_space = free_avail;
   assign o_entry = free_id;
-  assign o_seg_job = info_r[i_seg_entry].job;
-  assign o_resp_job = info_r[i_resp_entry].job;
 
   vb_dma_free_list #(
       .COUNT (RECORD_COUNT),

@@ -107,9 +107,11 @@ module vb_dma_wr_ctrl
   write_tag_t                                   tag_id;
   write_tag_t                                   tag_release        [              1];
   record_t                                      tag_entry_r        [DATA_WRITE_TAGS];
+  job_t                                         tag_job_r          [DATA_WRITE_TAGS];
   tenant_t                                      tag_tenant_r       [DATA_WRITE_TAGS];
   logic         [              TAG_COUNT_W-1:0] tenant_tags_r      [    NUM_TENANTS];
-  logic         [              NUM_TENANTS-1:0] tenant_full_r;
+  logic         [              TAG_COUNT_W-1:0] tenant_tags_nxt    [    NUM_TENANTS];
+  logic         [              NUM_TENANTS-1:0] tenant_full_nxt;
   logic         [          DATA_WRITE_TAGS-1:0] tag_sent_r;
   logic         [              WRITE_AGE_W-1:0] tag_age_r          [DATA_WRITE_TAGS];
   logic         [ $clog2(WRITE_AGE_PERIOD)-1:0] age_tick_r;
@@ -154,7 +156,7 @@ module vb_dma_wr_ctrl
       .i_out_done_valid (i_out_done_valid),
       .i_out_done       (i_out_done),
       .i_treset_active  (i_treset_active),
-      .i_tenant_full    (tenant_full_r),
+      .i_tenant_full_nxt(tenant_full_nxt),
       .i_dst_accept     (o_dst_req_valid && i_dst_req_ready),
       .i_seg_first      (seg_first),
       .i_retire_valid   (o_retire_valid),
@@ -244,6 +246,7 @@ module vb_dma_wr_ctrl
       end
       if (slot_set[p]) begin
         slot_wait_r[p][held.slot].entry <= record_entry;
+        slot_wait_r[p][held.slot].job <= held.job;
         slot_wait_r[p][held.slot].queue_id <= held.queue;
         slot_wait_r[p][held.slot].tenant <= held.tenant;
         slot_wait_r[p][held.slot].offset <= '0;
@@ -366,6 +369,7 @@ module vb_dma_wr_ctrl
   always_ff @(posedge i_clk) begin
     if (seg_go && seg_burst) begin
       tag_entry_r[tag_id]  <= seg_wait.entry;
+      tag_job_r[tag_id]    <= seg_wait.job;
       tag_tenant_r[tag_id] <= seg_wait.tenant;
     end
   end
@@ -419,22 +423,25 @@ module vb_dma_wr_ctrl
   // Write tags held per tenant. A tenant at its limit gets no new record
   // taken, and a stalled tenant has a lower limit, so a tenant whose writes
   // answer slowly leaves tags for the others. Records already taken may still
-  // add a few bursts past the limit.
+  // add a few bursts past the limit. The flag is registered in the take,
+  // because the take's pick would leave too little of the cycle to an input.
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      tenant_tags_nxt[t] = tenant_tags_r[t] +
+          TAG_COUNT_W'(seg_go && seg_burst && (seg_wait.tenant == tenant_t'(t))) -
+          TAG_COUNT_W'(resp_data_hit && (tag_tenant_r[resp_tag] == tenant_t'(t)));
+      tenant_full_nxt[t] = (32'(tenant_tags_nxt[t]) >= TENANT_WRITE_TAGS) ||
+          (tenant_stalled_r[t] && (32'(tenant_tags_nxt[t]) >= STALLED_WRITE_TAGS));
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int t = 0; t < NUM_TENANTS; t++) begin
         tenant_tags_r[t] <= '0;
       end
-      tenant_full_r <= '0;
     end else begin
-      for (int t = 0; t < NUM_TENANTS; t++) begin
-        logic [TAG_COUNT_W-1:0] tags;
-        tags = tenant_tags_r[t] + TAG_COUNT_W'(seg_go && seg_burst && (seg_wait.tenant == tenant_t'(t)))
-            - TAG_COUNT_W'(resp_data_hit && (tag_tenant_r[resp_tag] == tenant_t'(t)));
-        tenant_tags_r[t] <= tags;
-        tenant_full_r[t] <= (32'(tags) >= TENANT_WRITE_TAGS) ||
-            (tenant_stalled_r[t] && (32'(tags) >= STALLED_WRITE_TAGS));
-      end
+      tenant_tags_r <= tenant_tags_nxt;
     end
   end
 
@@ -518,18 +525,21 @@ module vb_dma_wr_ctrl
       .i_seg_end     (seg_end),
       .i_seg_error   (seg.error),
       .i_seg_status  (seg.status),
-      .o_seg_job     (seg_job),
       .i_resp_valid  (resp_data_hit),
       .i_resp_entry  (tag_entry_r[resp_tag]),
       .i_resp_error  (resp_code_r[1]),
       .i_resp_status (resp_status),
-      .o_resp_job    (resp_job),
       .o_retire_valid(o_retire_valid),
       .o_retire      (o_retire)
   );
 
   // A new job starts clean. Later chunks of a job skip their writes once a
-  // segment or a write response of the job has failed.
+  // segment or a write response of the job has failed. The job is kept with
+  // the slot and the tag rather than read from the record table, to keep the
+  // table's read off the path into the job flags.
+  assign seg_job  = seg_wait.job;
+  assign resp_job = tag_job_r[resp_tag];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int j = 0; j < MAX_JOBS; j++) begin
@@ -627,6 +637,12 @@ module vb_dma_wr_ctrl
   assign seg_live  = slot_live_r[seg.slot.pipe][seg.slot.index];
   assign seg_total = seg_wait.offset + seg.len;
 
+  a_segment_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      seg_valid |-> seg_job == u_records.info_r[seg_wait.entry].job);
+  a_response_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      resp_data_hit |-> resp_job == u_records.info_r[tag_entry_r[resp_tag]].job);
   a_tag_avail_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tag_avail == (tag_free_count != '0));
   a_inputs_known :

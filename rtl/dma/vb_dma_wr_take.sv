@@ -11,8 +11,8 @@ module vb_dma_wr_take
     input  out_done_t                     i_out_done       [    NUM_PIPES],
     // tenant resets in progress
     input  logic      [  NUM_TENANTS-1:0] i_treset_active,
-    // tenants at their write tag limit
-    input  logic      [  NUM_TENANTS-1:0] i_tenant_full,
+    // tenants at their write tag limit from the next cycle
+    input  logic      [  NUM_TENANTS-1:0] i_tenant_full_nxt,
     // requests accepted by the destination mapper, and first segments back
     input  logic                          i_dst_accept,
     input  logic                          i_seg_first,
@@ -91,6 +91,7 @@ module vb_dma_wr_take
   logic          [  NUM_TENANTS-1:0] entries_at_max_r;
   logic                              shared_full_r;
   logic          [  NUM_TENANTS-1:0] entry_limit;
+  logic          [  NUM_TENANTS-1:0] tenant_full_r;
   logic          [ENTRY_COUNT_W-1:0] tenant_entries_nxt [NUM_TENANTS];
   logic          [ENTRY_COUNT_W-1:0] shared_entries_nxt;
   logic          [  NUM_TENANTS-1:0] entries_kept_nxt;
@@ -323,7 +324,7 @@ module vb_dma_wr_take
     end
 
     assign head_nowrite = head_nowrite_r[q] || ((queue_member[q] & i_treset_active) != '0);
-    assign queue_limited[q] = (queue_member[q] & (entry_limit | i_tenant_full)) != '0;
+    assign queue_limited[q] = (queue_member[q] & (entry_limit | tenant_full_r)) != '0;
     assign head_old[q] = head_age_r[q] == AGE_OLD;
     assign nowrite_req[q] = list_valid_r[q] && head_nowrite && !claimed_r[q];
     assign write_req[q] = list_valid_r[q] && !head_nowrite && !claimed_r[q] && !request_r[q] &&
@@ -524,6 +525,14 @@ module vb_dma_wr_take
 
   assign entry_limit = entries_at_max_r | (entries_kept_r & {NUM_TENANTS{shared_full_r}});
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tenant_full_r <= '0;
+    end else begin
+      tenant_full_r <= i_tenant_full_nxt;
+    end
+  end
+
   // Writing records are counted from the take until the mapper accepts their
   // request, and again from their first segment until the segment that ends
   // them. A request inside the mapper, parked or not, is not counted, so a
@@ -638,7 +647,14 @@ module vb_dma_wr_take
 `ifndef SYNTHESIS
   a_inputs_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {i_out_done_valid, i_load, i_treset_active, i_tenant_full, i_dst_queue_ready, i_release_valid}
+      {
+        i_out_done_valid,
+        i_load,
+        i_treset_active,
+        i_tenant_full_nxt,
+        i_dst_queue_ready,
+        i_release_valid
+      }
   ));
   a_pick_listed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
