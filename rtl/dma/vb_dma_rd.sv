@@ -110,7 +110,7 @@ module vb_dma_rd
   logic                                 ctrl_hit;
   logic                                 stray;
   pipe_t                                beat_pipe;
-  land_t                                beat_slot;
+  land_t                                beat_slot_r;
   logic        [       LAND_WORD_W-1:0] beat_word_r;
   logic        [       LAND_WORD_W-1:0] beat_word_next;
   read_tag_t                            arriving_tag;
@@ -249,10 +249,11 @@ module vb_dma_rd
     end
   end
 
-  // The landing word of an arriving beat is looked up as the beat is
-  // registered, because the word drives the address pins of every landing
+  // The landing slot and word of an arriving beat are looked up as the beat
+  // is registered, because they drive the address pins of every landing
   // buffer bank. A beat of the tag the current beat advances takes the
-  // advanced word.
+  // advanced word. The slot of a tag is written when its burst is queued,
+  // before its address is sent, so it needs no such bypass.
   assign arriving_tag = read_tag_t'(i_m_rid);
   assign beat_word_next = beat_last_r ? '0 : beat_word_r + 1'b1;
   assign arriving_word = (data_hit && (beat_tag == arriving_tag)) ? beat_word_next :
@@ -265,6 +266,7 @@ module vb_dma_rd
       beat_resp_r <= i_m_rresp;
       beat_last_r <= i_m_rlast;
       beat_word_r <= arriving_word;
+      beat_slot_r <= tag_slot_r[arriving_tag];
     end
   end
 
@@ -276,7 +278,6 @@ module vb_dma_rd
   assign stray = beat_valid_r && !data_hit && !ctrl_hit;
 
   assign beat_pipe = pipe_t'({1'b0, beat_tag} >> PIPE_SHIFT);
-  assign beat_slot = tag_slot_r[beat_tag];
   assign burst_done = data_hit && beat_last_r;
 
   // the first error beat of a burst decides its status
@@ -301,7 +302,7 @@ module vb_dma_rd
     assign o_land_wr_valid[p] = data_hit && (beat_pipe == pipe_t'(p));
   end
 
-  assign o_land_wr_slot = beat_slot;
+  assign o_land_wr_slot = beat_slot_r;
   assign o_land_wr_word = beat_word_r;
   assign o_land_wr_data = beat_data_r;
 
@@ -377,7 +378,7 @@ module vb_dma_rd
 
     always_ff @(posedge i_clk) begin
       if (burst_lands) begin
-        land_slot_r[p]   <= beat_slot;
+        land_slot_r[p]   <= beat_slot_r;
         land_status_r[p] <= burst_status;
       end
     end
@@ -480,6 +481,9 @@ module vb_dma_rd
   a_beat_word :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       data_hit |-> beat_word_r == tag_word_r[beat_tag]);
+  a_beat_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      data_hit |-> beat_slot_r == tag_slot_r[beat_tag]);
   a_read_beat_in_burst :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       data_hit && !beat_last_r |-> beat_word_r < tag_len_r[beat_tag]);
