@@ -17,12 +17,12 @@ module vb_keycache_tenant
     input  logic                                         i_count_up,
     input  logic                                         i_count_down,
     input  entry_t                                       i_victim,
-    input  logic                                         i_retag,
-    input  entry_t                                       i_retag_entry,
+    input  logic    [CACHE_ENTRIES-1:0]                  i_retag_vec,
     input  logic                                         i_fill_refused,
     input  logic                                         i_fill_done,
     input  entry_t                                       i_fill_entry,
-    input  logic    [CACHE_ENTRIES-1:0]                  i_invalidate,
+    input  logic    [CACHE_ENTRIES-1:0]                  i_invalidate_ready,
+    input  logic                                         i_invalidate_now,
     // per tenant
     // only the assertions of the cache look at the counts
     /* verilator lint_off UNUSEDSIGNAL */
@@ -34,6 +34,9 @@ module vb_keycache_tenant
 
   localparam int unsigned COUNT_W = CAP_CACHE_W;
   localparam int unsigned INDEX_W = (CACHE_ENTRIES > 1) ? $clog2(CACHE_ENTRIES) : 1;
+  localparam int unsigned STEP_BASE = 4;
+  localparam int unsigned STEPS = STEP_BASE + 2;
+  localparam int unsigned STEP_W = $clog2(STEPS);
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [INDEX_W-1:0] position(input entry_t entry);
@@ -55,43 +58,39 @@ module vb_keycache_tenant
 
   // Entries per tenant. A reservation counts for the reserving tenant at once and for the old
   // owner until the entry is retagged, so a cap holds across drains. A tenant at its cap
-  // replaces one of its own entries and keeps its count. The request settles late in the
-  // cycle, so it only selects between counts computed without it.
+  // replaces one of its own entries and keeps its count. The request, the retag, the refused
+  // fill and the invalidation all settle late in the cycle, so they only select among the
+  // counts from four below to one above the current one, formed with their cap flags
+  // beforehand. At most one valid entry is invalidated in a cycle.
   always_comb begin
-    logic [COUNT_W-1:0] lost;
-    logic [COUNT_W-1:0] base;
-    logic               up;
-    logic               down;
+    logic [CACHE_ENTRIES-1:0] owned;
+    logic [      COUNT_W-1:0] stepped         [STEPS];
+    logic [        STEPS-1:0] capped;
+    logic                     lost_fill;
+    logic                     lost_retag;
+    logic                     lost_invalidate;
+    logic                     up;
+    logic                     down;
+    logic [       STEP_W-1:0] step;
     for (int unsigned t = 0; t < NUM_TENANTS; t++) begin
-      lost = '0;
-      if (i_retag && i_valid[position(
-              i_retag_entry
-          )] && i_owner[position(
-              i_retag_entry
-          )] == tenant_t'(t)) begin
-        lost = lost + 1'b1;
-      end
-      if (i_fill_refused && i_fill_done && i_owner[position(i_fill_entry)] == tenant_t'(t)) begin
-        lost = lost + 1'b1;
-      end
       for (int unsigned e = 0; e < CACHE_ENTRIES; e++) begin
-        if (i_invalidate[e] && i_valid[e] && i_owner[e] == tenant_t'(t)) begin
-          lost = lost + 1'b1;
-        end
+        owned[e] = i_valid[e] && (i_owner[e] == tenant_t'(t));
       end
-      base = count_r[t] - lost;
-      up   = i_count_up && (i_pin_req_tenant == tenant_t'(t));
+      for (int unsigned d = 0; d < STEPS; d++) begin
+        stepped[d] = count_r[t] + COUNT_W'(d) - COUNT_W'(STEP_BASE);
+        capped[d]  = cap_reached(stepped[d], i_tenant_cap_cache[t]);
+      end
+
+      lost_fill = i_fill_refused && i_fill_done &&
+          (i_owner[position(i_fill_entry)] == tenant_t'(t));
+      lost_retag = (i_retag_vec & owned) != '0;
+      lost_invalidate = i_invalidate_now && ((i_invalidate_ready & owned) != '0);
+      up = i_count_up && (i_pin_req_tenant == tenant_t'(t));
       down = i_count_down && (i_owner[position(i_victim)] == tenant_t'(t));
-      if (up && !down) begin
-        count_nxt[t]  = base + 1'b1;
-        at_cap_nxt[t] = cap_reached(base + 1'b1, i_tenant_cap_cache[t]);
-      end else if (down && !up) begin
-        count_nxt[t]  = base - 1'b1;
-        at_cap_nxt[t] = cap_reached(base - 1'b1, i_tenant_cap_cache[t]);
-      end else begin
-        count_nxt[t]  = base;
-        at_cap_nxt[t] = cap_reached(base, i_tenant_cap_cache[t]);
-      end
+      step = STEP_W'(STEP_BASE) + STEP_W'(up && !down) - STEP_W'(down && !up) -
+          STEP_W'(lost_fill) - STEP_W'(lost_retag) - STEP_W'(lost_invalidate);
+      count_nxt[t] = stepped[step];
+      at_cap_nxt[t] = capped[step];
     end
   end
 
@@ -125,5 +124,12 @@ module vb_keycache_tenant
   assign o_count = count_r;
   assign o_at_cap = at_cap_r;
   assign o_tenant_busy = tenant_busy_r;
+
+`ifndef SYNTHESIS
+  a_one_invalidation :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_invalidate_now |-> $onehot0(
+      i_invalidate_ready & i_valid
+  ));
+`endif
 
 endmodule
