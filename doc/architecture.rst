@@ -240,7 +240,7 @@ vb_desc      ``i_queue_enable``, ``i_queue_sq_base``, ``i_queue_cq_base``,   ``i
              ``i_queue_cq_head``, ``i_queue_tenant``
 vb_keycache  none                                                            ``i_tenant_cap_cache``
 vb_mode      none                                                            ``i_tenant_cap_pipe_slots``
-vb_dma       none                                                            ``i_tenant_weight``
+vb_dma       none                                                            none
 vb_inline    none                                                            ``i_inline_cap_jobs``
 ===========  ==============================================================  ==================================
 
@@ -249,9 +249,7 @@ tenant of each queue and the job caps, and vb_desc_cmpl takes the CQ base,
 both ring sizes and the CQ head. vb_desc reads the tenants for its busy
 vector. vb_inline reads the job cap of the inline tenant only, so vb_top
 selects that cap (``i_inline_cap_jobs``) instead of passing the array.
-vb_dma still takes ``i_tenant_weight``, but its take follows the
-handover order and no longer reads the weights, so vb_dma_wr_ctrl ends the
-port in an unused signal until vb_top drops it.
+vb_dma takes no tenant field, because its take follows the handover order.
 
 The pins below are the port bits of each module elaborated alone, before and
 after the split. The default columns use the sizes of the default whole
@@ -270,8 +268,8 @@ vb_desc_cmpl      18,722              12,194              3,418             2,60
 vb_keycache       3,923               3,091               2,578             1,746
 vb_mode           2,657               1,873               2,577             1,793
 vb_mode_dispatch  1,609               825                 1,234             450
-vb_dma            3,517               2,733               3,095             2,311
-vb_dma_wr_ctrl    1,413               629                 1,372             588
+vb_dma            3,517               2,620               3,095             2,194
+vb_dma_wr_ctrl    1,413               515                 1,372             474
 vb_inline         2,291               1,388               no size           no size
 ================  ==================  ==================  ================  ================
 

@@ -52,47 +52,64 @@ will be after placement.
 Synthesis of units
 ------------------
 
-=================================  ======  =========  ====  ==============================================
-Unit                               Cells   Slack, ps  Met   Arguments of ``make synth``
-=================================  ======  =========  ====  ==============================================
-vb_sm4_round                       1,816   +518       yes   ``UNIT=vb_sm4_round``
-vb_sm4_pipe                        46,916  +447       yes   ``UNIT=vb_sm4_pipe``
-vb_keycache, 16 entries            99,019  +119.6     yes   ``UNIT=vb_keycache FILELIST=...``
-vb_ghash                           37,320  +709.2     yes   ``UNIT=vb_ghash``
-vb_csr, 64 queues, flat            67,225  +558.0     yes   ``UNIT=vb_csr PARAMS="NUM_QUEUES=64"``
-vb_csr, 64 queues, hierarchy kept  79,214  +466.2     yes   the same and ``HIERARCHY=1``
-vb_dma_wr_take, two pipes, flat    59,648  +416.3     yes   ``UNIT=vb_dma_wr_take``
-vb_dma_wr_take, hierarchy kept     61,020  +362.8     yes   the same and ``HIERARCHY=1``
-vb_dma_wr_take, one pipe,          41,517  +252.5     yes   the same and ``PARAMS="NUM_PIPES=1"``
+====================================  =======  =========  ====  ==============================================
+Unit                                  Cells    Slack, ps  Met   Arguments of ``make synth``
+====================================  =======  =========  ====  ==============================================
+vb_sm4_round                          1,816    +518       yes   ``UNIT=vb_sm4_round``
+vb_sm4_pipe                           46,916   +447       yes   ``UNIT=vb_sm4_pipe``
+vb_keycache, 16 entries,              100,392  +288.0     yes   ``UNIT=vb_keycache HIERARCHY=1``
 hierarchy kept
-vb_dma_records, 160 entries        53,784  +525.2     yes   ``UNIT=vb_dma_records``
-vb_sched, 8 queues, one pipe,      24,831  +307.0     yes   ``UNIT=vb_sched HIERARCHY=1``
-hierarchy kept                                              ``PARAMS="NUM_QUEUES=8 NUM_PIPES=1"``
-vb_sched, 64 queues, two pipes,    91,958  +147.6     yes   ``UNIT=vb_sched HIERARCHY=1``
+vb_keystore, 1,024 slots,             70,459   +704.7     yes   ``UNIT=vb_keystore HIERARCHY=1``
 hierarchy kept
-vb_mode_dispatch, 65 streams,      75,266  +115.5     yes   ``UNIT=vb_mode_dispatch HIERARCHY=1``
-hierarchy kept                                              ``PARAMS="NUM_STREAMS=65"``
-vb_desc, hierarchy kept                    +146.0     yes   ``UNIT=vb_desc HIERARCHY=1``
-vb_desc_fetch, hierarchy kept              +158.7     yes   ``UNIT=vb_desc_fetch HIERARCHY=1``
-vb_desc_ctrl_rd, hierarchy kept            +543.7     yes   ``UNIT=vb_desc_ctrl_rd HIERARCHY=1``
-vb_desc_dst, hierarchy kept                +324.5     yes   ``UNIT=vb_desc_dst HIERARCHY=1``
-vb_desc_cut, hierarchy kept                +493.9     yes   ``UNIT=vb_desc_cut HIERARCHY=1``
-vb_mode_chunks, 65 streams,                +304.6     yes   ``UNIT=vb_mode_chunks HIERARCHY=1``
-hierarchy kept                                              ``PARAMS="NUM_STREAMS=65"``
-=================================  ======  =========  ====  ==============================================
+vb_ghash                              37,320   +709.2     yes   ``UNIT=vb_ghash``
+vb_csr, 64 queues, flat               67,225   +558.0     yes   ``UNIT=vb_csr PARAMS="NUM_QUEUES=64"``
+vb_csr, 64 queues, hierarchy kept     83,737   +363.8     yes   the same and ``HIERARCHY=1``
+vb_err, hierarchy kept                6,659    +1,043.4   yes   ``UNIT=vb_err HIERARCHY=1``
+vb_inline, hierarchy kept             23,720   +488.0     yes   ``UNIT=vb_inline HIERARCHY=1``
+vb_dma, two pipes, hierarchy kept     215,752  +188.7     yes   ``UNIT=vb_dma HIERARCHY=1``
+vb_dma_wr_take, two pipes,            66,775   +251.2     yes   ``UNIT=vb_dma_wr_take HIERARCHY=1``
+hierarchy kept
+vb_dma_records, 160 entries           49,385   +672.7     yes   ``UNIT=vb_dma_records``
+vb_sched, 8 queues, one pipe,         24,831   +307.0     yes   ``UNIT=vb_sched HIERARCHY=1``
+hierarchy kept                                                  ``PARAMS="NUM_QUEUES=8 NUM_PIPES=1"``
+vb_sched, 64 queues, two pipes,       91,958   +147.6     yes   ``UNIT=vb_sched HIERARCHY=1``
+hierarchy kept
+vb_mode_dispatch, 65 streams,         75,266   +115.5     yes   ``UNIT=vb_mode_dispatch HIERARCHY=1``
+hierarchy kept                                                  ``PARAMS="NUM_STREAMS=65"``
+vb_desc, hierarchy kept                        +146.0     yes   ``UNIT=vb_desc HIERARCHY=1``
+vb_desc_fetch, hierarchy kept                  +158.7     yes   ``UNIT=vb_desc_fetch HIERARCHY=1``
+vb_desc_ctrl_rd, hierarchy kept                +543.7     yes   ``UNIT=vb_desc_ctrl_rd HIERARCHY=1``
+vb_desc_dst, hierarchy kept                    +324.5     yes   ``UNIT=vb_desc_dst HIERARCHY=1``
+vb_desc_cut, hierarchy kept                    +493.9     yes   ``UNIT=vb_desc_cut HIERARCHY=1``
+vb_mode_chunks, 65 streams,                    +304.6     yes   ``UNIT=vb_mode_chunks HIERARCHY=1``
+hierarchy kept                                                  ``PARAMS="NUM_STREAMS=65"``
+====================================  =======  =========  ====  ==============================================
 
 The dispatcher was synthesized before its claim arbiter took the streams of
 discarded queues first, which adds a 2:1 select in front of an arbiter with
 +989 ps of slack, and vb_desc whole before the last change of the fetch
 winners, which touches only the drop of the fetched queue's winner. The
-hierarchical row of vb_csr and the three rows of vb_dma_wr_take were
-synthesized before the last change of those units' RTL (the shared gated
-register of vb_csr and the take in handover order) and have not been run
-again. Without its request stage, on the same tree
-otherwise, vb_sched missed the clock by 82.6 ps (22,788 cells) at 8 queues
+take of the write engine was synthesized at its default size with the
+hierarchy kept only, and not flat or with one pipe. Without its request
+stage, on the same tree otherwise, vb_sched missed the clock by 82.6 ps (22,788 cells) at 8 queues
 and by 397.7 ps (87,870 cells) at 64 queues, on paths from the landing slot
 input through both picks into the credit and the candidate. The key cache is
 above the 60,000 cells planned for it.
+
+In vb_dma the worst path runs from the held FIFO of the write control into
+the free list of the record table. The landing slot and word of a read beat
+drive the address pins of every landing buffer bank, and before placement
+nothing buffers them across the unit boundary, so vb_dma_rd looks both up as
+the beat is registered. With both lookups behind the beat register, vb_dma
+missed the clock by 185.3 ps, and with only the word moved it met the clock
+by 152.6 ps. The take of the write engine registers each tenant's write tag
+limit itself, because with the register in the write control the take alone
+met the clock by only 28.7 ps, on the path from that input through the pick.
+In vb_keycache the entry counts of the tenants are formed ahead of the retag,
+the end of a refused fill, the invalidation and the request, which only
+select among them. With those events subtracted ahead of the cap compare the
+key cache missed the clock by 212.4 ps. Its worst path now runs from the
+requested slot input into the count of the requesting tenant.
 
 ``make synth`` also writes, for every instance of a netlist, the worst setup
 slack among the endpoints inside it, the number of those endpoints and of the

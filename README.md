@@ -155,6 +155,7 @@ is the test run of `make coverage` in the last `.ci/run` on the current RTL.
 | CI times on 8 cores | lint 42 s, elab 1 min 9 s, coverage 18 min 48 s, formal 10 min 2 s, mutants 6 min 37 s, 37 min 18 s in all, 213 CPU minutes | lint, elab and test in 10 min, all six in 30 min, about 180 CPU minutes for 2 cores, missed | `.ci/run` |
 | SM4 pipe, slow corner | +447 ps, 46,916 cells | 1,875 ps | `make synth UNIT=vb_sm4_pipe` |
 | Scheduler, dispatcher and descriptor engine alone at the default size, hierarchy kept | vb_sched +147.6 ps (91,958 cells), vb_mode_dispatch +115.5 ps, vb_desc +146.0 ps (fetch +158.7, control reads +543.7, destination mapper +324.5, cutter +493.9) | 1,875 ps | `make synth UNIT=<unit> HIERARCHY=1` |
+| Data mover, key cache, register block, inline port, key store and error log alone at the default size, hierarchy kept | vb_dma +188.7 ps (215,752 cells, its take alone +251.2 ps), vb_keycache +288.0 ps, vb_csr +363.8 ps, vb_inline +488.0 ps, vb_keystore +704.7 ps, vb_err +1,043.4 ps | 1,875 ps | `make synth UNIT=<unit> HIERARCHY=1` (vb_csr with `PARAMS="NUM_QUEUES=64"`) |
 | Small whole build, hierarchy kept | 682,922 cells, -61.4 ps on 278 of 108,523 endpoints, missed | 1,875 ps | `make synth UNIT=vb_top HIERARCHY=1 SYNTH_NAME=vb_top_small PARAMS=...` |
 | Layout, 12 units and parts | no negative slack at either corner, no DRC violation, no unrouted net | no violation | `make pnr UNIT=...`, `make pnr-report` |
 | Small whole build as gates | `smoke_regs_small` passes in Verilator, all 26 control outputs known after reset from X and from random starts (seeds 1 to 8), 1,010 reset bits of the take proved | every control output known | `make gls` |
