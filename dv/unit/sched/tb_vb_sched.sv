@@ -283,6 +283,7 @@ module tb_vb_sched
   int          ack_percent;
   int          discard_percent;
   int          clear_percent;
+  int          clear_tenants;
   int          cap_change_percent;
   bit          check_service;
   bit          check_fairness;
@@ -317,6 +318,16 @@ module tb_vb_sched
   int          hold_queue         [  NUM_PIPES];
   int          hold_refusals;
   int          hold_passes;
+  int          hold_aborts;
+  bit          maybe_hold         [  NUM_PIPES] [ NUM_QUEUES];
+  bit          maybe_land         [  NUM_PIPES] [ NUM_QUEUES];
+  bit          select_hold        [  NUM_PIPES] [ NUM_QUEUES];
+  bit          select_land        [  NUM_PIPES] [ NUM_QUEUES];
+  bit          start_hold         [  NUM_PIPES] [ NUM_QUEUES];
+  bit          start_land         [  NUM_PIPES] [ NUM_QUEUES];
+  bit          discard_prev       [ NUM_QUEUES];
+  int          stall_count        [  NUM_PIPES];
+  int          stall_max;
 
   // measurement
   longint      granted_bytes      [ NUM_QUEUES];
@@ -466,6 +477,7 @@ module tb_vb_sched
     ack_percent = 100;
     discard_percent = 0;
     clear_percent = 0;
+    clear_tenants = NUM_TENANTS;
     cap_change_percent = 0;
     check_service = 1'b0;
     check_fairness = 1'b0;
@@ -500,7 +512,8 @@ module tb_vb_sched
     int tenants;
     defaults();
     if (NUM_QUEUES < 18 && scenario != "legal" && scenario != "pins" && scenario != "caps" &&
-        scenario != "bind" && scenario != "service" && scenario != "hold") begin
+        scenario != "bind" && scenario != "service" && scenario != "hold" &&
+        scenario != "hold_abort") begin
       $fatal(1, "scenario %s needs 18 queues", scenario);
     end
     used = NUM_QUEUES;
@@ -600,8 +613,9 @@ module tb_vb_sched
       // Landing slots of each pipe are scarce, and a candidate refused only by
       // its pipe's room must get the next slot of that pipe. Four tenants of
       // equal weight with two queues each, one key slot per queue so that the
-      // pin request names the candidate.
-      "hold": begin
+      // pin request names the candidate. The abort case also discards queues
+      // and clears tenants, often enough to end a few hundred holds.
+      "hold", "hold_abort": begin
         for (int q = 0; q < 8; q++) begin
           set_queue(q, q / 2, 1, QUEUE_SATURATE, 64, 256, 1, 4);
         end
@@ -614,6 +628,11 @@ module tb_vb_sched
         gap_max = 2;
         run_cycles = 40000;
         measure_from = 2000;
+        if (scenario == "hold_abort") begin
+          discard_percent = 40;
+          clear_percent   = 40;
+          clear_tenants   = 4;
+        end
       end
 
       // a tenant of zero-length chunks beside one of 256-byte chunks
@@ -744,7 +763,7 @@ module tb_vb_sched
 
     tenant_clear = '0;
     if (clear_percent != 0 && $urandom_range(9999, 0) < clear_percent) begin
-      tenant_clear[$urandom_range(NUM_TENANTS-1, 0)] = 1'b1;
+      tenant_clear[$urandom_range(clear_tenants-1, 0)] = 1'b1;
     end
     if (cap_change_percent != 0 && $urandom_range(999, 0) < cap_change_percent) begin
       random_tenant_caps($urandom_range(5, 0));
@@ -815,6 +834,9 @@ module tb_vb_sched
     bit zero;
     release_t item;
 
+    start_hold = maybe_hold;
+    start_land = maybe_land;
+
     for (int i = 0; i < tenant_count; i++) begin
       if (tenant_busy[i] != model.busy(i)) begin
         fail($sformatf("tenant %0d busy %0b, expected %0b", i, tenant_busy[i], model.busy(i)));
@@ -825,7 +847,11 @@ module tb_vb_sched
       q = int'(grant.queue);
       $display("grant %0d %0d %0d %0d %0d", now, q, queue_cfg[q].tenant, offer[q].len, grant.pipe);
     end
-    if (check_hold) track_hold();
+    track_maybe_hold();
+    if (check_hold) begin
+      track_stall();
+      track_hold();
+    end
     if (inline_grant) fail("inline grant without an inline offer");
     if (!grant.valid) begin
       if (alloc != '0 || alloc_has_tag != '0 || pin_commit) fail("allocation without a grant");
@@ -874,7 +900,7 @@ module tb_vb_sched
       end else if (NUM_PIPES > 1 && model.queue_chunks_prev[q] == 0) begin
         // the pipe choice is made when the chunk is selected, a cycle earlier
         preferred = model.preferred_pipe();
-        if (p != preferred && prev_free[preferred][zero]) begin
+        if (p != preferred && prev_free[preferred][zero] && !held_for(preferred, q, zero)) begin
           fail($sformatf(
                "queue %0d bound to pipe %0d over the less loaded pipe %0d", q, p, preferred));
         end
@@ -942,15 +968,29 @@ module tb_vb_sched
 
   // A candidate whose commit fails only for the room of its pipe (its offer,
   // caps and pin are fine) holds that pipe: the next grant on the pipe must
-  // be its own while its offer stands. The candidate is known by its key
-  // slot, one per queue in this scenario, and its pipe by the binding rule.
+  // be its own. The hold ends when its offer goes, its queue is discarded,
+  // its tenant is cleared or over a cap, it is granted on the other pipe
+  // once it may take either, or another queue of its tenant is granted,
+  // which may spend the credit the candidate was picked with. The candidate
+  // is known by its key slot, one per queue in this scenario, and its pipe by
+  // the binding rule.
   task automatic track_hold();
     int x;
+    int t;
     int p;
     bit room;
     for (int i = 0; i < pipe_count; i++) begin
       x = hold_queue[i];
-      if (x >= 0 && (!offer[x].valid || queue_discard[x])) hold_queue[i] = -1;
+      if (x < 0) continue;
+      t = int'(queue_cfg[x].tenant);
+      if (queue_discard[x] || tenant_clear[t]) hold_aborts++;
+      if (!offer[x].valid || queue_discard[x] || tenant_clear[t] || !model.cap_ok(
+              t, !offer[x].zero, tenant_cfg[t]
+          ) || (grant.valid && int'(grant.queue) == x && int'(grant.pipe) != i) ||
+              (grant.valid && int'(grant.queue) != x && int'(queue_cfg[grant.queue].tenant) == t &&
+               int'(grant.pipe) != i)) begin
+        hold_queue[i] = -1;
+      end
     end
     if (grant.valid) begin
       p = int'(grant.pipe);
@@ -965,7 +1005,10 @@ module tb_vb_sched
       hold_queue[p] = -1;
     end else if (pin_req_valid && pin_ack) begin
       x = int'(pin_req_slot);
-      if (x < queue_count && offer[x].valid && !queue_discard[x] && model.must_keep(
+      // The commit also refuses a queue discarded in the cycle before and a
+      // tenant being cleared, so those refusals are not for room alone.
+      if (x < queue_count && offer[x].valid && !queue_discard[x] && !discard_prev[x] &&
+          !tenant_clear[queue_cfg[x].tenant] && model.must_keep(
               x, offer[x].first
           ) && model.cap_ok(
               int'(queue_cfg[x].tenant), !offer[x].zero, tenant_cfg[queue_cfg[x].tenant]
@@ -980,7 +1023,84 @@ module tb_vb_sched
     end
   endtask
 
-  task automatic remember_room();
+  // whether a hold of another queue may close pipe p in the select cycle to
+  // a chunk of queue q
+  function automatic bit held_for(int p, int q, bit zero);
+    for (int x = 0; x < queue_count; x++) begin
+      if (x != q && select_hold[p][x] && (select_land[p][x] || !zero)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Every queue that may hold a pipe, kept until a grant shows that it holds
+  // the pipe no longer. The candidate of a refused commit is known only by
+  // its key slot and tenant, so every queue that offers that key may be it,
+  // and a queue free to take either pipe may hold either. The binding check
+  // lets a queue avoid a pipe that may be held.
+  task automatic track_maybe_hold();
+    int t;
+    bit zero;
+    bit held;
+    for (int i = 0; i < pipe_count; i++) begin
+      for (int x = 0; x < queue_count; x++) begin
+        if (!maybe_hold[i][x]) continue;
+        t = int'(queue_cfg[x].tenant);
+        if (!offer[x].valid || queue_discard[x] || tenant_clear[t] ||
+            (grant.valid && (int'(grant.queue) == x || (int'(grant.pipe) == i &&
+            (maybe_land[i][x] || grant.has_tag))))) begin
+          maybe_hold[i][x] = 1'b0;
+        end
+      end
+    end
+    if (grant.valid || !pin_req_valid || !pin_ack) return;
+    for (int x = 0; x < queue_count; x++) begin
+      t = int'(queue_cfg[x].tenant);
+      if (!offer[x].valid || offer[x].key_slot != pin_req_slot || t != int'(pin_req_tenant))
+        continue;
+      if (queue_discard[x] || discard_prev[x] || tenant_clear[t]) continue;
+      held = 1'b0;
+      for (int i = 0; i < pipe_count; i++) held |= maybe_hold[i][x];
+      if (held) continue;
+      zero = offer[x].zero;
+      for (int i = 0; i < pipe_count; i++) begin
+        if (model.must_keep(x, offer[x].first) && model.pipe_of[x] != i) continue;
+        if (land_avail[i] && (tag_avail[i] || zero)) continue;
+        maybe_hold[i][x] = 1'b1;
+        maybe_land[i][x] = !land_avail[i];
+      end
+    end
+  endtask
+
+  // A pipe whose room could go to a queue that offers a chunk, with its
+  // caps, outside its offer hazard and not behind another queue's hold, must
+  // be granted within the service bound. A hold left on a queue that was
+  // discarded or whose tenant was cleared would stall the pipe.
+  task automatic track_stall();
+    bit ready;
+    bit granted;
+    int t;
+    for (int p = 0; p < pipe_count; p++) begin
+      ready = 1'b0;
+      for (int q = 0; q < queue_count; q++) begin
+        t = int'(queue_cfg[q].tenant);
+        if (!offer[q].valid || queue_discard[q] || now <= stale_until[q]) continue;
+        if (now - model.last_grant[q] < 5) continue;
+        if (!model.cap_ok(t, !offer[q].zero, tenant_cfg[t])) continue;
+        if (model.must_keep(q, offer[q].first) && model.pipe_of[q] != p) continue;
+        if (hold_queue[p] >= 0 && hold_queue[p] != q) continue;
+        if (land_avail[p] && (tag_avail[p] || offer[q].zero)) ready = 1'b1;
+      end
+      granted = grant.valid && int'(grant.pipe) == p;
+      if (granted || !ready) stall_count[p] = 0;
+      else stall_count[p]++;
+      if (stall_count[p] > stall_max) stall_max = stall_count[p];
+    end
+  endtask
+
+  task automatic remember_cycle();
+    select_hold = start_hold;
+    select_land = start_land;
+    for (int q = 0; q < queue_count; q++) discard_prev[q] = queue_discard[q];
     for (int p = 0; p < pipe_count; p++) begin
       prev_free[p][0] = land_avail[p] && tag_avail[p];
       prev_free[p][1] = land_avail[p];
@@ -1275,9 +1395,22 @@ module tb_vb_sched
     now = 0;
     configure();
     if (check_service) service_bound = compute_service_bound();
-    for (int p = 0; p < pipe_count; p++) hold_queue[p] = -1;
+    for (int q = 0; q < queue_count; q++) discard_prev[q] = 1'b0;
+    for (int p = 0; p < pipe_count; p++) begin
+      for (int q = 0; q < queue_count; q++) begin
+        maybe_hold[p][q]  = 1'b0;
+        maybe_land[p][q]  = 1'b0;
+        select_hold[p][q] = 1'b0;
+        select_land[p][q] = 1'b0;
+      end
+      hold_queue[p]  = -1;
+      stall_count[p] = 0;
+    end
     hold_refusals = 0;
     hold_passes = 0;
+    hold_aborts = 0;
+    stall_max = 0;
+    if (check_hold) service_bound = compute_service_bound();
     service_active = 1'b0;
 
     pool_free = pool_slots;
@@ -1334,7 +1467,7 @@ module tb_vb_sched
       if (check_service) track_service();
       check_cycle();
       drive_next_room();
-      remember_room();
+      remember_cycle();
     end
 
     $display("grants %0d, bytes measured %0d", grant_count, total_bytes);
@@ -1347,7 +1480,12 @@ module tb_vb_sched
     if (check_hold) begin
       $display("hold: %0d candidates refused only by room, %0d grants passed a held pipe",
                hold_refusals, hold_passes);
+      $display(
+          "hold: %0d holds ended by a discard or a tenant clear, longest stall %0d cycles, bound %0d",
+          hold_aborts, stall_max, service_bound);
       if (hold_passes != 0) fail("the room of a pipe went past the queue that held it");
+      if (stall_max > service_bound) fail("a pipe with room and a ready queue went ungranted");
+      if (scenario == "hold_abort" && hold_aborts == 0) fail("no hold was ended by an abort");
     end
     if (grant_count < run_cycles / 50) fail($sformatf("only %0d grants", grant_count));
     errors += model.errors;
