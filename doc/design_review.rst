@@ -21,7 +21,8 @@ each made before its RTL. Rows G1 and G2 come from a review of the
 descriptor engine's registered fetch pick and destination mapper reads,
 made before their RTL. Rows Q1 to Q5 come from a
 review of the scheduler's request stage and of a waiter per pipe for the
-room, made before their RTL. Each finding below was worked as a concrete case
+room, made before their RTL, and rows S1 to S4 from a second review of the
+waiter, also made before its RTL. Each finding below was worked as a concrete case
 and the plan was changed. The last column names the test or run that covers
 the case, or says that none does yet.
 
@@ -631,3 +632,56 @@ Findings
        selects with its own allocation just before its registers.
      - ``make synth UNIT=vb_sched HIERARCHY=1``. The whole build was not
        synthesized.
+   * - S1
+     - The waiter is dropped when its tenant has spent its turn, and the
+       hold check of the unit testbench kept a hold until the queue's offer
+       went or its queue was discarded. Tenants A to D of weight 1 with two
+       queues each, both pipes full: b0 of B becomes the waiter of pipe 0,
+       then b1 of B takes two slots of pipe 1 and spends B's turn, and the
+       next slot of pipe 0 goes to c0 of C by the round order while b0 still
+       offers, which the check counted as a pass.
+     - medium
+     - The hold check forgets a refused queue when its tenant is cleared or
+       over a cap, when it is granted on the other pipe, or when another
+       queue of its tenant is granted, because only a grant of its own
+       tenant can spend the credit it was picked with. With one pipe no
+       sibling can be granted while the waiter holds, so the check stays
+       strict there.
+     - Scenarios hold and hold_abort of the scheduler unit testbench. They
+       fail on the present scheduler, which has no waiter (known issues).
+   * - S2
+     - A waiter refused for a read tag closes its pipe to the inline client
+       and to zero-length chunks, which need only a landing slot. After
+       pipe 0 has granted its 32 tags, host queue h is refused for a tag
+       and the inline port and queue z find 44 free landing slots but get
+       no grant for about 200 cycles, until the first tag returns.
+     - medium
+     - A waiter that needs a read tag closes its pipe only to the chunks
+       that need one. A waiter of a zero-length chunk or of the inline
+       client closes it to every client.
+     - None yet. The waiter is not in the present scheduler.
+   * - S3
+     - The plan restated a queue as not ready while another client waits
+       for its pipe, which takes cases out of the interface's bounds. Tenant
+       A (weight 255) has x on pipe 0 and y1 to y5 on pipe 1, tenant B has
+       b0 on pipe 0. b0 becomes the waiter while A is not ready for a cycle;
+       A then holds the level-one turn through the y queues, B is never
+       picked, and x is kept off a free pipe 0 while the y queues take
+       about 3,300 bytes each against a bound of 1,536.
+     - medium
+     - The readiness is not restated. A waiter whose room is back and whose
+       tenant may take a turn is taken ahead of both picks, so its pipe is
+       free to the others one grant later. A queue kept out only by a
+       waiter holds its tenant's round open while it may still start or
+       continue a turn.
+     - None yet. The waiter is not in the present scheduler.
+   * - S4
+     - With chunks under 256 bytes, a holder whose commit is in progress
+       sits out the select because its credit is not yet known, and the
+       client picked instead becomes the waiter and takes the next slot
+       ahead of the holder.
+     - low
+     - Kept as the intended order. The waiter was the select's pick of its
+       cycle, the holder keeps its credit and is served later in the same
+       round, so no client gets more than its share of a round.
+     - None yet. The waiter is not in the present scheduler.

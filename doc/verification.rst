@@ -1408,6 +1408,27 @@ grant until its next offer three cycles later. The worst tenant and queue
 errors are 3.56 % and 3.76 % in ``fair_gap`` and 2.54 % and 3.41 % in
 ``fair8_gap``.
 
+The hold runs of the scheduler's unit testbench (``sched_q64_hold``,
+``sched_q8p1_hold``) check that a bottleneck pool is handed out in the
+round order. Four tenants of weight 1 with two queues each share three
+landing slots per pipe, and every queue has its own key slot, so the pin
+request names the candidate. A candidate whose commit is refused only by the
+room of its pipe, with its offer, caps and pin good, holds that pipe, and
+the next grant on the pipe must be its own. The hold ends when its offer
+goes, its queue is discarded, its tenant is cleared or over a cap, it is
+granted on the other pipe, or another queue of its tenant is granted, which
+may spend the credit it was picked with. ``hold_abort`` adds queue discards
+(each queue starts one in 0.4 % of the cycles, 1 to 40 cycles long) and
+tenant clears (in 0.4 % of the cycles, among the four tenants), and fails
+unless a discard or a clear ends at least one hold. Every hold run also
+fails when a pipe has room and a queue that could take it (an offer, its
+caps, out of its offer hazard and not behind another queue's hold) goes
+ungranted for longer than the service bound the testbench computes. The
+binding check of every run lets a queue free to take either pipe avoid a
+pipe that a refused queue may hold. The refused queue is known there only by
+its key slot and tenant, so every queue offering that key counts. The hold
+runs fail on the present scheduler (known issues).
+
 The service properties of ``sched`` and ``sched_bound`` are the wait bound
 of the interface specification (Scheduling) for queue 0, with its terms
 computed in the harness from its parameters: the gap ``E`` between two grants
