@@ -279,14 +279,16 @@ $(MODEL_RESULT): FORCE
 	  echo "model: $(MODEL_DIR) does not exist, no model tests"; rm -f $(RESULTS)/model.rc; \
 	fi
 
-# The builds are named ahead of the results, in the order of their first
-# selected test, because make otherwise starts them in an order of its own and
-# may leave the longest build until late.
+# Each build is named just ahead of its first selected test, and the tests
+# follow in the order given. Make starts its prerequisites in list order and
+# passes over a test whose build still runs, so the runs of a finished build
+# start before the builds further down the list, and the longest chains of a
+# build and its runs start first.
 uniq = $(if $(1),$(firstword $(1)) $(call uniq,$(filter-out $(firstword $(1)),$(1))))
-selected_builds = $(call uniq,$(foreach t,$(SELECTED),$(TEST_BUILD_$(t))))
+selected_prerequisites = $(call uniq,$(foreach t,$(SELECTED),\
+  $(if $(TEST_BUILD_$(t)),$(SIM)/$(TEST_BUILD_$(t))/build.rc) $(RESULTS)/$(t).result))
 
-test-results: $(foreach b,$(selected_builds),$(SIM)/$(b)/build.rc) \
-  $(foreach t,$(SELECTED),$(RESULTS)/$(t).result) $(if $(WITH_MODEL),$(MODEL_RESULT))
+test-results: $(selected_prerequisites) $(if $(WITH_MODEL),$(MODEL_RESULT))
 
 # The times of the last run are kept, so that the longest build and run is
 # started first.
