@@ -27,9 +27,12 @@ GROUP_TESTS_$(TEST_GROUP) += $(addprefix dma_,$(DMA_RUNS))
 $(foreach r,$(DMA_RUNS),$(eval $(RESULTS)/dma_$(r).result: \
 	$(DMA_BUILD)/pipes$(word 1,$(DMA_ARGS_$(r)))/build.rc))
 
+# The build's times go beside those of the other builds, where the summary of
+# make test reads them.
 $(DMA_BUILD)/pipes%/build.rc: FORCE
-	@mkdir -p $(@D)
-	@if verilator $(DMA_SIM_FLAGS) $(if $(COVERAGE),$(COVERAGE_FLAGS)) -GNUM_PIPES=$* \
+	@mkdir -p $(@D) $(SIM)/dma_pipes$*; rm -f $(SIM)/dma_pipes$*/build.time
+	@if $(call TIMED,$(SIM)/dma_pipes$*/build.time,dma_pipes$*) \
+	    verilator $(DMA_SIM_FLAGS) $(if $(COVERAGE),$(COVERAGE_FLAGS)) -GNUM_PIPES=$* \
 	    -f rtl/common/common.f -f rtl/dma/dma.f \
 	    -f dv/unit/dma/tb.f --top-module vb_dma_tb -Mdir $(@D) -o vb_dma_tb \
 	    > $(@D)/build.log 2>&1; then \
@@ -46,8 +49,9 @@ $(RESULTS)/dma_p%.result: FORCE
 	if [ "$$(cat $(DMA_BUILD)/pipes$(word 1,$(DMA_ARGS_p$*))/build.rc)" != 0 ]; then \
 	  status="FAIL build"; \
 	else \
-	  rc=0; \
-	  timeout -k 10 $(DMA_TIMEOUT) $$binary +test=$(word 2,$(DMA_ARGS_p$*)) \
+	  rc=0; rm -f $(RESULTS)/dma_p$*.time; \
+	  timeout -k 10 $(DMA_TIMEOUT) $(call TIMED,$(RESULTS)/dma_p$*.time,dma_pipes$(word 1,$(DMA_ARGS_p$*))) \
+	    $$binary +test=$(word 2,$(DMA_ARGS_p$*)) \
 	    +seed=$(word 3,$(DMA_ARGS_p$*)) $(if $(COVERAGE),+verilator+coverage+file+$(RESULTS)/dma_p$*.dat) \
 	    > $$log 2>&1 || rc=$$?; \
 	  if [ $$rc = 124 ] || [ $$rc = 137 ]; then status="FAIL timeout"; \
