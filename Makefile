@@ -157,6 +157,19 @@ OUTPUT_GROUPS ?= 4
 # far longer on a few very large functions than on many small ones.
 SPLIT_CFUNCS ?= 1000
 
+# The fast path of a model is compiled at TEST_CXX_OPT instead of Verilator's
+# -Os, which halves the compile and makes the runs about three times slower.
+# That pays for a build whose runs take less than about a sixth of its
+# compile, as most unit builds do. The builds in LONG_RUN_BUILDS run for
+# longer and are compiled at TEST_CXX_OPT_LONG, which compiles and runs faster
+# than -Os. The slow path (constructors and initial blocks) keeps Verilator's
+# default of no optimisation.
+TEST_CXX_OPT ?= -O0
+TEST_CXX_OPT_LONG ?= -O1
+LONG_RUN_BUILDS := $(addprefix tb_,$(CONFIGS)) sched_q64 sched_q8p1 sched_q4p1 order_q4 order_q4_wide \
+  ownership_e16 dma_pipes1 dma_pipes2
+cxx_opt = OPT_FAST=$(if $(filter $(1),$(LONG_RUN_BUILDS)),$(TEST_CXX_OPT_LONG),$(TEST_CXX_OPT))
+
 # wall, user and system seconds of a command, and what it belongs to
 TIMED = /usr/bin/time -f "%e %U %S $(2)" -a -o $(1)
 
@@ -235,7 +248,7 @@ $(SIM)/%/build.rc: $(RUNTIME)/build.rc FORCE
 	    $(BUILD_FLAGS_$*) > $(@D)/build.log 2>&1 && \
 	  { [ "$$(cat $<)" != 0 ] || [ "$$($(call runtime_flags,$(@D)/obj))" != "$$($(call runtime_flags,$(RUNTIME)/obj))" ] || \
 	    cp $(RUNTIME)/obj/verilated*.o $(RUNTIME)/obj/verilated*.d $(@D)/obj/; } && \
-	  $(call TIMED,$(@D)/build.time,$*) $(MAKE) -C $(@D)/obj -f V$(BUILD_TOP_$*).mk \
+	  $(call TIMED,$(@D)/build.time,$*) $(MAKE) -C $(@D)/obj -f V$(BUILD_TOP_$*).mk $(call cxx_opt,$*) \
 	    >> $(@D)/build.log 2>&1; then \
 	  echo 0 > $@; echo "built   $*"; \
 	else \

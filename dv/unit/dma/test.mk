@@ -33,6 +33,7 @@ $(DMA_BUILD)/pipes%/build.rc: FORCE
 	@mkdir -p $(@D) $(SIM)/dma_pipes$*; rm -f $(SIM)/dma_pipes$*/build.time
 	@if $(call TIMED,$(SIM)/dma_pipes$*/build.time,dma_pipes$*) \
 	    verilator $(DMA_SIM_FLAGS) $(if $(COVERAGE),$(COVERAGE_FLAGS)) -GNUM_PIPES=$* \
+	    $(addprefix -MAKEFLAGS ,$(call cxx_opt,dma_pipes$*)) \
 	    -f rtl/common/common.f -f rtl/dma/dma.f \
 	    -f dv/unit/dma/tb.f --top-module vb_dma_tb -Mdir $(@D) -o vb_dma_tb \
 	    > $(@D)/build.log 2>&1; then \
