@@ -166,8 +166,7 @@ SPLIT_CFUNCS ?= 1000
 # default of no optimisation.
 TEST_CXX_OPT ?= -O0
 TEST_CXX_OPT_LONG ?= -O1
-LONG_RUN_BUILDS := $(addprefix tb_,$(CONFIGS)) sched_q64 sched_q8p1 sched_q4p1 order_q4 order_q4_wide \
-  ownership_e16 dma_pipes1 dma_pipes2
+LONG_RUN_BUILDS := $(addprefix tb_,$(CONFIGS)) sched_q64 order_q4 ownership_e16 dma_pipes1 dma_pipes2
 cxx_opt = OPT_FAST=$(if $(filter $(1),$(LONG_RUN_BUILDS)),$(TEST_CXX_OPT_LONG),$(TEST_CXX_OPT))
 
 # wall, user and system seconds of a command, and what it belongs to
