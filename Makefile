@@ -163,11 +163,11 @@ SPLIT_CFUNCS ?= 1000
 # compile, as most unit builds do. The builds in LONG_RUN_BUILDS run for
 # longer and are compiled at TEST_CXX_OPT_LONG, which compiles and runs faster
 # than -Os. The slow path (constructors and initial blocks) keeps Verilator's
-# default of no optimisation.
+# default of no optimisation. An empty level keeps Verilator's -Os.
 TEST_CXX_OPT ?= -O0
 TEST_CXX_OPT_LONG ?= -O1
 LONG_RUN_BUILDS := $(addprefix tb_,$(CONFIGS)) sched_q64 order_q4 ownership_e16 dma_pipes1 dma_pipes2
-cxx_opt = OPT_FAST=$(if $(filter $(1),$(LONG_RUN_BUILDS)),$(TEST_CXX_OPT_LONG),$(TEST_CXX_OPT))
+cxx_opt = $(addprefix OPT_FAST=,$(if $(filter $(1),$(LONG_RUN_BUILDS)),$(TEST_CXX_OPT_LONG),$(TEST_CXX_OPT)))
 
 # wall, user and system seconds of a command, and what it belongs to
 TIMED = /usr/bin/time -f "%e %U %S $(2)" -a -o $(1)
