@@ -573,8 +573,13 @@ gls-proof:
 
 # mutants: deliberate faults from dv/mutants.tsv, each run in its own copy. A
 # row that its test leaves alive is then run through its proofs in dv/mutants.
+# Each copy builds its test for one short run, so every model of the copies,
+# those of LONG_RUN_BUILDS included, is compiled at MUTANT_CXX_OPT.
+MUTANT_CXX_OPT ?= -O0
+
 mutants:
-	@$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --work $(BUILD)/mutants --jobs $(JOBS) \
+	@TEST_CXX_OPT=$(MUTANT_CXX_OPT) TEST_CXX_OPT_LONG=$(MUTANT_CXX_OPT) \
+	  $(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --work $(BUILD)/mutants --jobs $(JOBS) \
 	  $(if $(IDS),--ids $(IDS))
 
 mutants-prove:

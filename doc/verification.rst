@@ -1178,7 +1178,8 @@ jobserver of ``JOBS`` slots, so a top-level build spreads over the slots that
 the unit rows leave free. Rows start longest first, by their times in
 ``build/mutants/results.tsv`` from the last run, or with the top-level rows
 first when there are none. The Verilator runtime is built once for all
-copies (``SHARED_RUNTIME``). The fault is killed when the test
+copies (``SHARED_RUNTIME``), and the copies compile their models at ``-O0``
+(Test builds and schedule). The fault is killed when the test
 fails, by a check, a design assertion or the testbench's cycle watchdog. A
 build error, a wall-clock time-out (``--timeout``, 30 minutes), a missing
 result or a test name that ``make test`` does not have is not a kill, and a
@@ -1191,7 +1192,13 @@ the row is waived by a ``mutant:<row>`` line with its reason in
 The test of each row is the first test that killed it when the row's unit
 tests were run one at a time, cheapest build first, with ``scripts/mutants.py
 find``. A row with no killing test keeps the unit's main test and gets a
-proof, a new test or a waiver.
+proof, a new test or a waiver. Twelve rows run on a smaller build than the
+unit's main test: M001 to M005 on ``sm4_pipe1_s1``, M009 and M010 on
+``csr_q4_s1``, M011 on ``err_q4p1_s1``, M024 on ``sched_q4p1_legal_s1`` and
+M026 to M028 on ``desc_fetch_s1``. With ``make mutants JOBS=2 IDS=...`` on a
+machine loaded by other work, the twelve took 424 s of CPU, against 978 s
+with their former tests (``sm4_pipe2_s1``, ``csr_q64_s1``, ``err_q64_s1``,
+``sched_q64_legal_s1`` and ``desc_smoke_s1``) compiled at ``-Os``.
 
 Two kinds of proof are used. An eqy configuration (``.eqy``) compares the
 netlist of the copy with that of the tree, partition by partition, from any
@@ -1627,9 +1634,40 @@ Build                                   Build        Runs         Runs measured
 ======================================  ===========  ===========  ================
 
 The runs of ``tb_min`` were not made at the same time as each other, so part
-of their difference is the load of the machine. Compiling at ``-O1`` instead
-of Verilator's ``-Os`` saves about as much as splitting but slows every run,
-so the builds keep ``-Os``.
+of their difference is the load of the machine.
+
+The optimisation level of the model's fast path was compared with the
+binaries of one level run side by side with those of the others, which
+removes most of the load from the comparison. The builds were made with
+``COVERAGE=1`` on a machine loaded by other work. The compile column is the
+CPU time of the C++ compile alone, without verilating.
+
+==============================  ===========  ==========================================
+Build and fast path             Compile      Runs (CPU seconds)
+==============================  ===========  ==========================================
+``csr_q64``, ``-Os``            133 s        ``csr_q64_s1`` three times: 8.3 to 9.4 s
+``csr_q64``, ``-O1``            114 s        5.3 to 7.4 s
+``csr_q64``, ``-O0``            62 s         23.6 to 26.2 s
+``tb_min``, ``-Os``             263 s        its nine programs: 47.9 s
+``tb_min``, ``-O1``             167 s        40.3 s
+==============================  ===========  ==========================================
+
+The ``csr_q64`` build at ``-O1`` had its slow path at ``-O1`` as well, and the
+others keep Verilator's unoptimised slow path. ``-O1`` compiles faster than
+``-Os`` and its runs are about 15 to 35 % faster, and ``-O0`` halves the compile but
+makes the runs about three times slower. A build is therefore compiled at
+``-O0`` (``TEST_CXX_OPT``) unless its runs take more than about a sixth of its
+compile, and then at ``-O1`` (``TEST_CXX_OPT_LONG``). The builds at ``-O1``
+are named in ``LONG_RUN_BUILDS`` in the Makefile: the three top-level builds,
+``sched_q64`` (its 21 runs took 255 s of CPU at ``-Os`` against a compile of
+80 s), ``order_q4`` (9 s against 50 s) and ``ownership_e16`` (17 s against
+95 s). The two DMA builds are in the list as well, because only their smoke
+runs were timed and the others must stay inside the DMA testbench's own
+limit of 600 s. The runs of the SM4 builds were not timed, and they are
+compiled at ``-O0``. A new build starts at ``-O0``, and its run times in the
+report of ``make test`` show when it belongs in the list. The copies of
+``make mutants`` compile every model at ``-O0`` (``MUTANT_CXX_OPT``), because
+each of them builds its test for one short run.
 
 Every build and run writes its wall, user and system seconds to a ``.time``
 file beside its log. The report of ``make test`` ends with the CPU minutes of
@@ -1638,11 +1676,13 @@ bounds the wall time of the target on any number of cores, and the longest
 runs and builds. The next ``make test`` or ``make coverage`` in the same folder
 starts the tests in the order of that chain, longest first. Tests without a
 time, as in a fresh folder, start first, the top-level measurements ahead of
-the other top-level tests and those ahead of the units. The builds are named
-to make ahead of the runs, in the order of their first test, because make
-otherwise chose its own order and in a fresh folder started ``tb_default``
-after the builds of the GHASH, inline, key store, mode, scheduler and SM4
-units. The coverage points make the generated
+the other top-level tests and those ahead of the units. Each build is named
+to make just ahead of its first test, and make starts the list in that order,
+passing over a test whose build is still running. The runs of the first
+finished build therefore start before the builds further down the list, and
+no run waits for a build it does not need. The two DMA builds have rules of their own in ``dv/unit/dma/test.mk`` and
+write their times to ``sim/dma_pipes1`` and ``sim/dma_pipes2``, where the
+report counts them with the others. The coverage points make the generated
 C++ of a top-level build about 30 % larger (38 MB against 29 MB for the min
 build). ``make coverage-report`` merges and reports the data of
 the last run again. The build folder then holds the merged data

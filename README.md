@@ -99,7 +99,11 @@ make mutants
 `make test` ends with a line `test: N passed, N failed`, the CPU time of the
 builds and runs and the longest chain of one build and one run. The compilers
 of all builds and the simulations share the `JOBS` slots, and the tests start
-longest first by the times of the last run in the same build folder. A test
+longest first by the times of the last run in the same build folder. Unit
+models are compiled at `-O0`, and the top-level models and the unit models
+with long runs at `-O1` (`TEST_CXX_OPT`, `TEST_CXX_OPT_LONG` and
+`LONG_RUN_BUILDS` in the Makefile, measured in `doc/verification.rst`, Test
+builds and schedule). A test
 listed in `dv/known_issues.txt` is run and reported but does not fail the
 target. `make coverage` fails on a failing test as `make test` does, so CI runs
 the tests only in the coverage build. A proof that does not pass fails `make
