@@ -176,9 +176,12 @@ TIMED = /usr/bin/time -f "%e %U %S $(2)" -a -o $(1)
 # copied into every build whose model sets the same VM_ flags. The copies are
 # newer than the build's makefile, so its make takes them as up to date.
 # SHARED_RUNTIME names one that is already built, as the mutant copies do.
+# VM_PARALLEL_BUILDS is left out of the comparison, because it only says
+# whether the model's own files are compiled one by one, and the one-file
+# runtime model never sets it.
 SHARED_RUNTIME ?=
 RUNTIME := $(or $(SHARED_RUNTIME),$(SIM)/verilated_runtime)
-runtime_flags = grep -hE '^VM_[A-Z0-9_]+ = |^\s+-D' $(1)/*.mk | grep -v PREFIX
+runtime_flags = grep -hE '^VM_[A-Z0-9_]+ = |^\s+-D' $(1)/*.mk | grep -vE 'PREFIX|^VM_PARALLEL_BUILDS '
 
 define vb_test
 TEST_BUILDS += $(1)
