@@ -1615,7 +1615,7 @@ group the top-level model at all when asked for 16 files, and each of its
 about 170 files is then compiled alone. The Verilator runtime
 (``verilated*.o``) is compiled once per run in ``sim/verilated_runtime`` and
 copied into every build whose model sets the same ``VM_`` flags, which saves
-about 14 s of CPU per build (``ghash_mul`` took 17 s to build with the copy).
+about 14 s of CPU per build (the runtime model compiles in 14 s).
 ``VM_PARALLEL_BUILDS`` is left out of the comparison, because it only says
 whether the model's own files are compiled one by one, and a runtime compiled
 for a model that sets it is the same.
