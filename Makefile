@@ -295,13 +295,22 @@ $(MODEL_RESULT): FORCE
 	fi
 
 # Each build is named just ahead of its first selected test, and the tests
-# follow in the order given. Make starts its prerequisites in list order and
-# passes over a test whose build still runs, so the runs of a finished build
-# start before the builds further down the list, and the longest chains of a
-# build and its runs start first.
+# follow in the order given. Make waits for a free slot at the first target of
+# the list it can start and only then scans on, so with every build free to
+# start, no run would start before the last build had. Each build therefore
+# waits for the one BUILDS_AHEAD places before it, and a slot that no build
+# may take goes to the first waiting run in the list.
+BUILDS_AHEAD ?= 3
 uniq = $(if $(1),$(firstword $(1)) $(call uniq,$(filter-out $(firstword $(1)),$(1))))
+selected_builds = $(call uniq,$(foreach t,$(SELECTED),$(TEST_BUILD_$(t))))
 selected_prerequisites = $(call uniq,$(foreach t,$(SELECTED),\
   $(if $(TEST_BUILD_$(t)),$(SIM)/$(TEST_BUILD_$(t))/build.rc) $(RESULTS)/$(t).result))
+build_chain = $(if $(word $(2),$(1)),\
+  $(eval $(SIM)/$(word $(2),$(1))/build.rc: | $(SIM)/$(firstword $(1))/build.rc)\
+  $(call build_chain,$(wordlist 2,$(words $(1)),$(1)),$(2)))
+ifneq ($(SELECTED),)
+$(call build_chain,$(selected_builds),$(shell echo $$(($(BUILDS_AHEAD) + 1))))
+endif
 
 test-results: $(selected_prerequisites) $(if $(WITH_MODEL),$(MODEL_RESULT))
 

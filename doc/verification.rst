@@ -1680,10 +1680,14 @@ runs and builds. The next ``make test`` or ``make coverage`` in the same folder
 starts the tests in the order of that chain, longest first. Tests without a
 time, as in a fresh folder, start first, the top-level measurements ahead of
 the other top-level tests and those ahead of the units. Each build is named
-to make just ahead of its first test, and make starts the list in that order,
-passing over a test whose build is still running. The runs of the first
-finished build therefore start before the builds further down the list, and
-no run waits for a build it does not need. The two DMA builds have rules of their own in ``dv/unit/dma/test.mk`` and
+to make just ahead of its first test. Make waits for a free slot at the first
+target of the list that it can start and only then scans on, so with every
+build free to start, no run started before the last build had. Each build
+therefore waits for the build three places before it in the list
+(``BUILDS_AHEAD``), so at most three builds run at once, and a slot that no
+build may take goes to the first waiting run. With ``BUILDS_AHEAD=1`` and two
+slots, each of seven ``common`` builds had its runs pass before the next build
+ended. The two DMA builds have rules of their own in ``dv/unit/dma/test.mk`` and
 write their times to ``sim/dma_pipes1`` and ``sim/dma_pipes2``, where the
 report counts them with the others. The coverage points make the generated
 C++ of a top-level build about 30 % larger (38 MB against 29 MB for the min
