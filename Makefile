@@ -166,7 +166,8 @@ SPLIT_CFUNCS ?= 1000
 # default of no optimisation. An empty level keeps Verilator's -Os.
 TEST_CXX_OPT ?= -O0
 TEST_CXX_OPT_LONG ?= -O1
-LONG_RUN_BUILDS := $(addprefix tb_,$(CONFIGS)) sched_q64 order_q4 ownership_e16 dma_pipes1 dma_pipes2
+LONG_RUN_BUILDS := $(addprefix tb_,$(CONFIGS)) sched_q64 order_q4 order_q4_wide ownership_e16 dma_pipes1 \
+  dma_pipes2 sm4_pipe1 sm4_pipe2 sm4_pipe2_e4
 cxx_opt = $(addprefix OPT_FAST=,$(if $(filter $(1),$(LONG_RUN_BUILDS)),$(TEST_CXX_OPT_LONG),$(TEST_CXX_OPT)))
 
 # wall, user and system seconds of a command, and what it belongs to

@@ -1664,10 +1664,13 @@ compile, and then at ``-O1`` (``TEST_CXX_OPT_LONG``). The builds at ``-O1``
 are named in ``LONG_RUN_BUILDS`` in the Makefile: the three top-level builds,
 ``sched_q64`` (its 21 runs took 255 s of CPU at ``-Os`` against a compile of
 80 s), ``order_q4`` (9 s against 50 s) and ``ownership_e16`` (17 s against
-95 s). The two DMA builds are in the list as well, because only their smoke
+95 s). ``order_q4_wide`` and the three SM4 pipe builds are in the list because
+their runs slowed far more than three times at ``-O0``: in a ``COVERAGE=1``
+run at ``-O0`` the three runs of ``sm4_pipe2`` took 218 s of CPU against a
+compile of 72 s, and the two of ``order_q4_wide`` 83 s against 8 s at
+``-Os``. The two DMA builds are in the list as well, because only their smoke
 runs were timed and the others must stay inside the DMA testbench's own
-limit of 600 s. The runs of the SM4 builds were not timed, and they are
-compiled at ``-O0``. A new build starts at ``-O0``, and its run times in the
+limit of 600 s. A new build starts at ``-O0``, and its run times in the
 report of ``make test`` show when it belongs in the list. The copies of
 ``make mutants`` compile every model at ``-O0`` (``MUTANT_CXX_OPT``), because
 each of them builds its test for one short run.
