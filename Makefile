@@ -158,7 +158,7 @@ OUTPUT_GROUPS ?= 4
 SPLIT_CFUNCS ?= 1000
 
 # The fast path of a model is compiled at TEST_CXX_OPT instead of Verilator's
-# -Os, which halves the compile and makes the runs about three times slower.
+# -Os, which halves the compile and makes the runs three or more times slower.
 # That pays for a build whose runs take less than about a sixth of its
 # compile, as most unit builds do. The builds in LONG_RUN_BUILDS run for
 # longer and are compiled at TEST_CXX_OPT_LONG, which compiles and runs faster
@@ -166,8 +166,8 @@ SPLIT_CFUNCS ?= 1000
 # default of no optimisation. An empty level keeps Verilator's -Os.
 TEST_CXX_OPT ?= -O0
 TEST_CXX_OPT_LONG ?= -O1
-LONG_RUN_BUILDS := $(addprefix tb_,$(CONFIGS)) sched_q64 order_q4 order_q4_wide ownership_e16 dma_pipes1 \
-  dma_pipes2 sm4_pipe1 sm4_pipe2 sm4_pipe2_e4
+LONG_RUN_BUILDS := $(addprefix tb_,$(CONFIGS)) sched_q64 sched_q8p1 sched_q4p1 order_q4 order_q4_wide \
+  ownership_e2 ownership_e4 ownership_e16 dma_pipes1 dma_pipes2 sm4_pipe1 sm4_pipe2 sm4_pipe2_e4
 cxx_opt = $(addprefix OPT_FAST=,$(if $(filter $(1),$(LONG_RUN_BUILDS)),$(TEST_CXX_OPT_LONG),$(TEST_CXX_OPT)))
 
 # wall, user and system seconds of a command, and what it belongs to

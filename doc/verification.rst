@@ -1658,17 +1658,21 @@ Build and fast path             Compile      Runs (CPU seconds)
 The ``csr_q64`` build at ``-O1`` had its slow path at ``-O1`` as well, and the
 others keep Verilator's unoptimised slow path. ``-O1`` compiles faster than
 ``-Os`` and its runs are about 15 to 35 % faster, and ``-O0`` halves the compile but
-makes the runs about three times slower. A build is therefore compiled at
+makes the runs three or more times slower. A build is therefore compiled at
 ``-O0`` (``TEST_CXX_OPT``) unless its runs take more than about a sixth of its
 compile, and then at ``-O1`` (``TEST_CXX_OPT_LONG``). The builds at ``-O1``
 are named in ``LONG_RUN_BUILDS`` in the Makefile: the three top-level builds,
 ``sched_q64`` (its 21 runs took 255 s of CPU at ``-Os`` against a compile of
 80 s), ``order_q4`` (9 s against 50 s) and ``ownership_e16`` (17 s against
-95 s). ``order_q4_wide`` and the three SM4 pipe builds are in the list because
-their runs slowed far more than three times at ``-O0``: in a ``COVERAGE=1``
-run at ``-O0`` the three runs of ``sm4_pipe2`` took 218 s of CPU against a
-compile of 72 s, and the two of ``order_q4_wide`` 83 s against 8 s at
-``-Os``. The two DMA builds are in the list as well, because only their smoke
+95 s). The other scheduler and harness builds and the three SM4 pipe builds
+are in the list because their runs slowed far more than three times at
+``-O0``: in a ``COVERAGE=1`` run at ``-O0`` the three runs of ``sm4_pipe2``
+took 218 s of CPU against a compile of 72 s, the two of ``order_q4_wide`` 83 s
+against 8 s at ``-Os``, the five of ``sched_q8p1`` 46 s against 4 s and the
+three of ``ownership_e4`` 49 s against 7 s. The same run kept ``csr_q64``,
+``desc_smoke``, ``desc_smoke_256`` and ``mode`` ahead at ``-O0``, with build
+and runs together at 104 s, 91 s, 90 s and 108 s of CPU against 160 s, 149 s,
+219 s and 119 s at ``-Os``. The two DMA builds are in the list as well, because only their smoke
 runs were timed and the others must stay inside the DMA testbench's own
 limit of 600 s. A new build starts at ``-O0``, and its run times in the
 report of ``make test`` show when it belongs in the list. The copies of
