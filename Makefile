@@ -159,10 +159,10 @@ SPLIT_CFUNCS ?= 1000
 
 # The fast path of a model is compiled at TEST_CXX_OPT instead of Verilator's
 # -Os, which halves the compile and makes the runs three or more times slower.
-# That pays for a build whose runs take less than about a sixth of its
-# compile, as most unit builds do. The builds in LONG_RUN_BUILDS run for
-# longer and are compiled at TEST_CXX_OPT_LONG, which compiles and runs faster
-# than -Os. The slow path (constructors and initial blocks) keeps Verilator's
+# That pays for a build whose runs are short against its compile, as most unit
+# builds are. The builds in LONG_RUN_BUILDS were measured to cost less when
+# optimised and are compiled at TEST_CXX_OPT_LONG, which compiles faster than
+# -Os. The slow path (constructors and initial blocks) keeps Verilator's
 # default of no optimisation. An empty level keeps Verilator's -Os.
 TEST_CXX_OPT ?= -O0
 TEST_CXX_OPT_LONG ?= -O1

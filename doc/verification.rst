@@ -1659,8 +1659,9 @@ The ``csr_q64`` build at ``-O1`` had its slow path at ``-O1`` as well, and the
 others keep Verilator's unoptimised slow path. ``-O1`` compiles faster than
 ``-Os`` and its runs are about 15 to 35 % faster, and ``-O0`` halves the compile but
 makes the runs three or more times slower. A build is therefore compiled at
-``-O0`` (``TEST_CXX_OPT``) unless its runs take more than about a sixth of its
-compile, and then at ``-O1`` (``TEST_CXX_OPT_LONG``). The builds at ``-O1``
+``-O0`` (``TEST_CXX_OPT``) unless its compile and runs together were measured
+to take less CPU at an optimised level, and then at ``-O1``
+(``TEST_CXX_OPT_LONG``). The builds at ``-O1``
 are named in ``LONG_RUN_BUILDS`` in the Makefile: the three top-level builds,
 ``sched_q64`` (its 21 runs took 255 s of CPU at ``-Os`` against a compile of
 80 s), ``order_q4`` (9 s against 50 s) and ``ownership_e16`` (17 s against
