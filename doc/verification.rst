@@ -1657,7 +1657,9 @@ Build and fast path             Compile      Runs (CPU seconds)
 
 The ``csr_q64`` build at ``-O1`` had its slow path at ``-O1`` as well, and the
 others keep Verilator's unoptimised slow path. ``-O1`` compiles faster than
-``-Os`` and its runs are about 15 to 35 % faster, and ``-O0`` halves the compile but
+``-Os`` and its runs were about 15 to 35 % faster in these side-by-side runs
+(the 21 runs of ``sched_q64``, not run side by side, took 293 s at ``-O1`` and
+255 s at ``-Os`` on the loaded machine), and ``-O0`` halves the compile but
 makes the runs three or more times slower. A build is therefore compiled at
 ``-O0`` (``TEST_CXX_OPT``) unless its compile and runs together were measured
 to take less CPU at an optimised level, and then at ``-O1``
