@@ -157,6 +157,19 @@ OUTPUT_GROUPS ?= 4
 # far longer on a few very large functions than on many small ones.
 SPLIT_CFUNCS ?= 1000
 
+# The fast path of a model is compiled at TEST_CXX_OPT instead of Verilator's
+# -Os, which halves the compile and makes the runs three or more times slower.
+# That pays for a build whose runs are short against its compile, as most unit
+# builds are. The builds in LONG_RUN_BUILDS were measured to cost less when
+# optimised and are compiled at TEST_CXX_OPT_LONG, which compiles faster than
+# -Os. The slow path (constructors and initial blocks) keeps Verilator's
+# default of no optimisation. An empty level keeps Verilator's -Os.
+TEST_CXX_OPT ?= -O0
+TEST_CXX_OPT_LONG ?= -O1
+LONG_RUN_BUILDS := $(addprefix tb_,$(CONFIGS)) sched_q64 sched_q8p1 sched_q4p1 order_q4 order_q4_wide \
+  ownership_e2 ownership_e4 ownership_e16 dma_pipes1 dma_pipes2 sm4_pipe1 sm4_pipe2 sm4_pipe2_e4
+cxx_opt = $(addprefix OPT_FAST=,$(if $(filter $(1),$(LONG_RUN_BUILDS)),$(TEST_CXX_OPT_LONG),$(TEST_CXX_OPT)))
+
 # wall, user and system seconds of a command, and what it belongs to
 TIMED = /usr/bin/time -f "%e %U %S $(2)" -a -o $(1)
 
@@ -164,9 +177,12 @@ TIMED = /usr/bin/time -f "%e %U %S $(2)" -a -o $(1)
 # copied into every build whose model sets the same VM_ flags. The copies are
 # newer than the build's makefile, so its make takes them as up to date.
 # SHARED_RUNTIME names one that is already built, as the mutant copies do.
+# VM_PARALLEL_BUILDS is left out of the comparison, because it only says
+# whether the model's own files are compiled one by one, and the one-file
+# runtime model never sets it.
 SHARED_RUNTIME ?=
 RUNTIME := $(or $(SHARED_RUNTIME),$(SIM)/verilated_runtime)
-runtime_flags = grep -hE '^VM_[A-Z0-9_]+ = |^\s+-D' $(1)/*.mk | grep -v PREFIX
+runtime_flags = grep -hE '^VM_[A-Z0-9_]+ = |^\s+-D' $(1)/*.mk | grep -vE 'PREFIX|^VM_PARALLEL_BUILDS '
 
 define vb_test
 TEST_BUILDS += $(1)
@@ -235,7 +251,7 @@ $(SIM)/%/build.rc: $(RUNTIME)/build.rc FORCE
 	    $(BUILD_FLAGS_$*) > $(@D)/build.log 2>&1 && \
 	  { [ "$$(cat $<)" != 0 ] || [ "$$($(call runtime_flags,$(@D)/obj))" != "$$($(call runtime_flags,$(RUNTIME)/obj))" ] || \
 	    cp $(RUNTIME)/obj/verilated*.o $(RUNTIME)/obj/verilated*.d $(@D)/obj/; } && \
-	  $(call TIMED,$(@D)/build.time,$*) $(MAKE) -C $(@D)/obj -f V$(BUILD_TOP_$*).mk \
+	  $(call TIMED,$(@D)/build.time,$*) $(MAKE) -C $(@D)/obj -f V$(BUILD_TOP_$*).mk $(call cxx_opt,$*) \
 	    >> $(@D)/build.log 2>&1; then \
 	  echo 0 > $@; echo "built   $*"; \
 	else \
@@ -279,14 +295,25 @@ $(MODEL_RESULT): FORCE
 	  echo "model: $(MODEL_DIR) does not exist, no model tests"; rm -f $(RESULTS)/model.rc; \
 	fi
 
-# The builds are named ahead of the results, in the order of their first
-# selected test, because make otherwise starts them in an order of its own and
-# may leave the longest build until late.
+# Each build is named just ahead of its first selected test, and the tests
+# follow in the order given. Make waits for a free slot at the first target of
+# the list it can start and only then scans on, so with every build free to
+# start, no run would start before the last build had. Each build therefore
+# waits for the one BUILDS_AHEAD places before it, and a slot that no build
+# may take goes to the first waiting run in the list.
+BUILDS_AHEAD ?= 3
 uniq = $(if $(1),$(firstword $(1)) $(call uniq,$(filter-out $(firstword $(1)),$(1))))
 selected_builds = $(call uniq,$(foreach t,$(SELECTED),$(TEST_BUILD_$(t))))
+selected_prerequisites = $(call uniq,$(foreach t,$(SELECTED),\
+  $(if $(TEST_BUILD_$(t)),$(SIM)/$(TEST_BUILD_$(t))/build.rc) $(RESULTS)/$(t).result))
+build_chain = $(if $(word $(2),$(1)),\
+  $(eval $(SIM)/$(word $(2),$(1))/build.rc: | $(SIM)/$(firstword $(1))/build.rc)\
+  $(call build_chain,$(wordlist 2,$(words $(1)),$(1)),$(2)))
+ifneq ($(SELECTED),)
+$(call build_chain,$(selected_builds),$(shell echo $$(($(BUILDS_AHEAD) + 1))))
+endif
 
-test-results: $(foreach b,$(selected_builds),$(SIM)/$(b)/build.rc) \
-  $(foreach t,$(SELECTED),$(RESULTS)/$(t).result) $(if $(WITH_MODEL),$(MODEL_RESULT))
+test-results: $(selected_prerequisites) $(if $(WITH_MODEL),$(MODEL_RESULT))
 
 # The times of the last run are kept, so that the longest build and run is
 # started first.
@@ -559,8 +586,13 @@ gls-proof:
 
 # mutants: deliberate faults from dv/mutants.tsv, each run in its own copy. A
 # row that its test leaves alive is then run through its proofs in dv/mutants.
+# Each copy builds its test for one short run, so every model of the copies,
+# those of LONG_RUN_BUILDS included, is compiled at MUTANT_CXX_OPT.
+MUTANT_CXX_OPT ?= -O0
+
 mutants:
-	@$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --work $(BUILD)/mutants --jobs $(JOBS) \
+	@TEST_CXX_OPT=$(MUTANT_CXX_OPT) TEST_CXX_OPT_LONG=$(MUTANT_CXX_OPT) \
+	  $(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --work $(BUILD)/mutants --jobs $(JOBS) \
 	  $(if $(IDS),--ids $(IDS))
 
 mutants-prove:
