@@ -374,8 +374,12 @@ SBY_FILES := $(sort $(shell find dv/formal -name '*.sby' 2>/dev/null))
 
 # A proof listed as formal:<folder>/<name> in the known issues is reported,
 # never passed. Each proof is stopped after FORMAL_TIMEOUT seconds and then
-# fails, which bounds the target's share of the CI time budget.
+# fails, which bounds the target's share of the CI time budget. A listed proof
+# has already failed or stayed undecided in longer runs (dv/known_issues.txt
+# gives them), so it is stopped after FORMAL_KNOWN_TIMEOUT seconds to spare
+# the CPU of a small machine.
 FORMAL_TIMEOUT ?= 900
+FORMAL_KNOWN_TIMEOUT ?= 180
 
 # The proofs run at once in the JOBS slots, longest first by the times of the
 # last run, so that the target takes about as long as its longest proof.
@@ -392,7 +396,9 @@ formal:
 formal.%: FORCE
 	@sby_file=dv/formal/$(subst __,/,$*).sby; dir=$(BUILD)/formal/$*; \
 	rm -rf $$dir; mkdir -p $(BUILD)/formal; start=$$(date +%s); \
-	timeout -k 10 $(FORMAL_TIMEOUT) $(SBY) -f -d $$dir $$sby_file > $(BUILD)/formal/$*.log 2>&1 || true; \
+	limit=$(FORMAL_TIMEOUT); \
+	grep -q "^formal:$(subst __,/,$*) " $(KNOWN_ISSUES) && limit=$(FORMAL_KNOWN_TIMEOUT); \
+	timeout -k 10 $$limit $(SBY) -f -d $$dir $$sby_file > $(BUILD)/formal/$*.log 2>&1 || true; \
 	seconds=$$(($$(date +%s) - start)); echo $$seconds > $(BUILD)/formal/$*.seconds; \
 	status=$$(awk '{print $$1}' $$dir/status 2>/dev/null || true); \
 	echo "$${status:-no status} $$sby_file $$seconds s"; \

@@ -392,7 +392,7 @@ def order_proofs(args):
 
 def report_formal(args):
     known = read_known_issues(Path(args.known))
-    blocking = passed = 0
+    blocking = passed = listed = 0
     for sby in args.proofs:
         proof, name = proof_name(sby)
         status_file = Path(args.results) / name / "status"
@@ -405,11 +405,12 @@ def report_formal(args):
             note = "  (listed as a known issue but passes)" if reason else ""
             print(f"PASS    {sby}: {method}{note}")
         elif reason:
+            listed += 1
             print(f"KNOWN   {sby}: {status}, {method}, known issue: {reason}")
         else:
             blocking += 1
             print(f"FAIL    {sby}: {status}, {method}, log {args.results}/{name}.log")
-    print(f"formal: {passed} passed, {len(args.proofs) - passed} failed")
+    print(f"formal: {passed} passed, {listed} failed and listed, {blocking} failed")
     return 1 if blocking else 0
 
 
