@@ -894,7 +894,18 @@ TENANT_WRITE_TAGS (48) tags is left out of the take until a response brings it
 below, so a tenant always leaves 16 tags to the others. The small tenant of
 the fairness case at weight 1 needs 35 tags at its share, so the limit never
 holds a tenant that flows. A tenant whose writes are answered slowly is
-stalled and held to STALLED_WRITE_TAGS (16). Every tag has a bit that is set
+stalled and held to STALLED_WRITE_TAGS (16).
+
+Both limits are checked when a record is taken, and a record over small
+destination elements can make many bursts (up to 18 for a 256-byte chunk over
+elements of 16 to 48 bytes). A segment with bytes therefore waits at the
+segment skid while its tenant holds WRITE_TAG_CARRY (8) tags past its limit,
+56 tags for a flowing tenant and 24 for a stalled one. The flag is registered
+per tenant from the next count, so no segment passes it. The wait also holds
+the segments of other tenants behind it until one of the tenant's own
+responses arrives, which only a tenant with fragmented destinations reaches.
+
+Every tag has a bit that is set
 when the last W beat of its burst enters the W skid (``o_data_done_valid`` of
 vb_dma_axi_wr with the tag) and a 3-bit age that steps every 64 cycles while
 the bit is set. Both are cleared when the tag is taken, so a tag released late

@@ -1101,13 +1101,12 @@ Each check was shown to fail on a copy of the program of a passing run on
 the present tree. One byte of one ``cmpl_data`` changed, the read beat limit
 lowered to 296 and the read cap of tenant 2 lowered to 2 each fail
 tb_cmpl_after_writes_s1 at the first event that breaks them, and the job limit
-of tenant 1 lowered to 6 fails tb_job_caps_s1. The write ID check fails
-tb_write_ids_s1 as it stands.
+of tenant 1 lowered to 6 fails tb_job_caps_s1. The write ID carry lowered to
+7 fails tb_write_ids_s1 at cycle 35,531, where tenant 0 holds 56 IDs.
 
 The figures below are the ``PORT`` lines of ``make test JOBS=2
 TESTS="tb_cmpl_after_writes_s1 tb_write_ids_s1 tb_job_caps_s1"`` on the
-present tree. The figures of tb_write_ids after its failure come from a copy of
-its program with a carry of 64, which runs to its end.
+present tree.
 
 =======================  ===========================================================  ======
 Test                     Figure                                                       Met
@@ -1115,8 +1114,7 @@ Test                     Figure                                                 
 tb_cmpl_after_writes_s1  1,620 completion entries found their output, read beats      yes
                          peak 302 of 304, tenant 2 peak 3 reads at its cap of 3, the
                          others 23 and 24 of 48
-tb_write_ids_s1          tenant 0 holds 57 payload write IDs at cycle 35,539, above   no
-                         56. In the copy tenant 0 peaks at 64, all of them, tenant 1
+tb_write_ids_s1          tenant 0 peaks at 56 payload write IDs against 56, tenant 1  yes
                          (stalled) at 19 against its bound of 24, tenant 2 at 15,
                          read beats at 304 of 304, 8,808 completion entries checked
 tb_job_caps_s1           tenant 1 peaks at 7 job entries (cap 3 and four queues),     yes
@@ -1125,11 +1123,9 @@ tb_job_caps_s1           tenant 1 peaks at 7 job entries (cap 3 and four queues)
                          completion entries checked
 =======================  ===========================================================  ======
 
-tb_write_ids_s1 is listed in ``dv/known_issues.txt``. Its tenant 0 writes each
-256-byte chunk as up to 18 bursts into SGL elements of 16 to 48 bytes, and the
-limit of 48 is checked when a chunk is taken, so the carry past it is not
-bounded by 8 bursts as the interface specification states. This is the likely
-cause, and it was not traced inside the design.
+Tenant 0 of tb_write_ids_s1 writes each 256-byte chunk as up to 18 bursts into
+SGL elements of 16 to 48 bytes, so it reaches the segment wait of the write
+control (doc/architecture.rst, Destination and write tags) and is held at 56.
 
 Random stress
 ~~~~~~~~~~~~~

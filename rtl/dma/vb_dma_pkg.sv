@@ -32,6 +32,8 @@ package vb_dma_pkg;
   // WRITE_STALL_TICKS periods of WRITE_AGE_PERIOD cycles after its data.
   localparam int unsigned TENANT_WRITE_TAGS = 3 * DATA_WRITE_TAGS / 4;
   localparam int unsigned STALLED_WRITE_TAGS = DATA_WRITE_TAGS / 4;
+  // bursts of records already taken that may go past either limit
+  localparam int unsigned WRITE_TAG_CARRY = 8;
   localparam int unsigned WRITE_AGE_PERIOD = 64;
   localparam int unsigned WRITE_STALL_TICKS = 7;
   localparam int unsigned WRITE_AGE_W = $clog2(WRITE_STALL_TICKS + 1);

@@ -115,7 +115,10 @@ module vb_dma_wr_ctrl
   logic         [          DATA_WRITE_TAGS-1:0] tag_sent_r;
   logic         [              WRITE_AGE_W-1:0] tag_age_r          [DATA_WRITE_TAGS];
   logic         [ $clog2(WRITE_AGE_PERIOD)-1:0] age_tick_r;
+  logic         [              NUM_TENANTS-1:0] tenant_stalled_nxt;
   logic         [              NUM_TENANTS-1:0] tenant_stalled_r;
+  logic         [              NUM_TENANTS-1:0] tenant_capped_nxt;
+  logic         [              NUM_TENANTS-1:0] tenant_capped_r;
 
   // record table
   logic                                         record_space;
@@ -299,7 +302,7 @@ module vb_dma_wr_ctrl
   assign seg_end = seg.last || seg.error;
   assign seg_needs_desc = seg_burst || seg_end;
   assign seg_go = seg_valid && (!seg_needs_desc || desc_ready) &&
-      (!seg_burst || (tag_avail && burst_ready));
+      (!seg_burst || (tag_avail && burst_ready && !tenant_capped_r[seg_wait.tenant]));
 
   assign seg_last_byte = (LANE_W + OUT_LEN_W)'(seg.addr[LANE_W-1:0]) +
       (LANE_W + OUT_LEN_W)'(seg.len) - 1'b1;
@@ -404,27 +407,27 @@ module vb_dma_wr_ctrl
   end
 
   // a tenant with a late response is stalled
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tenant_stalled_r <= '0;
-    end else begin
-      for (int t = 0; t < NUM_TENANTS; t++) begin
-        logic stalled;
-        stalled = 1'b0;
-        for (int k = 0; k < DATA_WRITE_TAGS; k++) begin
-          stalled = stalled || (tag_sent_r[k] && (32'(tag_age_r[k]) == WRITE_STALL_TICKS) &&
-              (tag_tenant_r[k] == tenant_t'(t)));
-        end
-        tenant_stalled_r[t] <= stalled;
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      tenant_stalled_nxt[t] = 1'b0;
+      for (int k = 0; k < DATA_WRITE_TAGS; k++) begin
+        tenant_stalled_nxt[t] = tenant_stalled_nxt[t] || (tag_sent_r[k] &&
+            (32'(tag_age_r[k]) == WRITE_STALL_TICKS) && (tag_tenant_r[k] == tenant_t'(t)));
       end
     end
   end
 
   // Write tags held per tenant. A tenant at its limit gets no new record
   // taken, and a stalled tenant has a lower limit, so a tenant whose writes
-  // answer slowly leaves tags for the others. Records already taken may still
-  // add a few bursts past the limit. The flag is registered in the take,
-  // because the take's pick would leave too little of the cycle to an input.
+  // answer slowly leaves tags for the others. The flag is registered in the
+  // take, because the take's pick would leave too little of the cycle to an
+  // input.
+  //
+  // Records already taken keep writing, and a record over small destination
+  // elements can make more bursts than the carry allows. A segment with bytes
+  // therefore waits while its tenant holds WRITE_TAG_CARRY tags past its
+  // limit. The wait holds the segments of other tenants behind it until one
+  // of the tenant's own responses arrives.
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
       tenant_tags_nxt[t] = tenant_tags_r[t] +
@@ -432,6 +435,9 @@ module vb_dma_wr_ctrl
           TAG_COUNT_W'(resp_data_hit && (tag_tenant_r[resp_tag] == tenant_t'(t)));
       tenant_full_nxt[t] = (32'(tenant_tags_nxt[t]) >= TENANT_WRITE_TAGS) ||
           (tenant_stalled_r[t] && (32'(tenant_tags_nxt[t]) >= STALLED_WRITE_TAGS));
+      tenant_capped_nxt[t] = (32'(tenant_tags_nxt[t]) >= TENANT_WRITE_TAGS + WRITE_TAG_CARRY) ||
+          (tenant_stalled_nxt[t] &&
+          (32'(tenant_tags_nxt[t]) >= STALLED_WRITE_TAGS + WRITE_TAG_CARRY));
     end
   end
 
@@ -440,8 +446,12 @@ module vb_dma_wr_ctrl
       for (int t = 0; t < NUM_TENANTS; t++) begin
         tenant_tags_r[t] <= '0;
       end
+      tenant_stalled_r <= '0;
+      tenant_capped_r  <= '0;
     end else begin
-      tenant_tags_r <= tenant_tags_nxt;
+      tenant_tags_r    <= tenant_tags_nxt;
+      tenant_stalled_r <= tenant_stalled_nxt;
+      tenant_capped_r  <= tenant_capped_nxt;
     end
   end
 
@@ -712,6 +722,13 @@ module vb_dma_wr_ctrl
     a_records_no_overflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         tenant_records_r[t] <= RECORDS_W'(NUM_PIPES * OUT_SLOTS + RECORD_COUNT));
+    a_tags_capped :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        32'(tenant_tags_r[t]) <= TENANT_WRITE_TAGS + WRITE_TAG_CARRY);
+    a_stalled_tags_capped :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        tenant_stalled_r[t] && (32'(tenant_tags_r[t]) >= STALLED_WRITE_TAGS + WRITE_TAG_CARRY) |->
+        tenant_tags_nxt[t] <= tenant_tags_r[t]);
   end
 `endif
 

@@ -178,7 +178,6 @@ Each line is explained in `dv/known_issues.txt`, `doc/verification.rst` or
 | Payload writes are not shared by weight when they are the bottleneck. | tb_measure_fair_writes |
 | The inline port gets 41.6% less than its share beside four weighted tenants, because each pipe serves its landed chunks round robin by stream. | tb_measure_inline_fair |
 | A queue refused only by its pipe's room does not keep the pipe's next slot. | sched_q64_hold, sched_q8p1_hold |
-| A tenant whose destinations are SGLs of small elements holds more than 48 payload write IDs plus 8 bursts, up to all 64; the cause inside the design is not traced. | tb_write_ids |
 | The order proof's induction step is undecided, and the proof covers ECB, CBC and CTR only, with no bounded proof of whole jobs. | formal:order/order |
 | The scheduler's unbounded wait proof is undecided within its time limit. | formal:sched/sched_bound |
 | The default build has not been synthesized whole on the current RTL, and the small build missed the clock by 61.4 ps on an earlier tree. | `doc/implementation.rst` |
