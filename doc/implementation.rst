@@ -160,11 +160,42 @@ of vb_csr and runs through the ring compare and the priority fetch pick of
 vb_desc_fetch into the prediction registers of vb_desc_ctrl_rd. Both need a
 register on a unit boundary, which moves when a pop or a doorbell is seen.
 
-The default build (64 queues, 1,024 key slots, two pipes) has not been
-synthesized whole on the current RTL. Its units whose picks span 64 queues or
-streams, the mode dispatchers, vb_desc and vb_sched, now meet the clock alone
-(above), and the two boundary paths of the small build were not synthesized
-again.
+Synthesis of the default whole build
+------------------------------------
+
+The default build (64 queues, 1,024 key slots, two pipes) is synthesized with
+its hierarchy kept by ``make synth UNIT=vb_top HIERARCHY=1``, which took 1 h
+50 min with a peak of 5.0 GB. The netlist has 1,644,367 cells and a worst
+setup slack of -264.2 ps, so the default build misses the clock. The table is
+from the run before the last timing changes of vb_dma, vb_keycache, vb_csr and
+vb_err (the unit figures above). A second run after those changes gave the
+same worst slack on the same path, and its per-unit figures were not kept.
+
+=========================================  ====================  ==================
+Unit in the default build                  Worst setup slack,    Failing endpoints
+                                           ps
+=========================================  ====================  ==================
+vb_mode of pipe 0 (with the inline port)   -264.2                1,956
+vb_keycache                                -193.9                56
+vb_dma                                     -166.6                136
+vb_sched                                   -66.0                 621
+vb_mode of pipe 1                          +87.3                 0
+vb_desc                                    +177.6                0
+vb_inline                                  +343.0                0
+vb_csr                                     +455.7                0
+vb_err                                     +607.8                0
+vb_sm4_pipe, both                          +736.8                0
+vb_keystore                                +775.3                0
+=========================================  ====================  ==================
+
+The worst path starts at a register of vb_inline and runs through the head
+chunk lookup of vb_mode_chunks into the plan register of the dispatcher of
+pipe 0. The dispatcher of pipe 1, which has no inline port, meets the clock,
+as the dispatcher and the chunk list do alone. In vb_keycache the path runs
+through the pin cap compare of a tenant into the cache's pick, in vb_dma from
+the tag word register of the read engine through a net of 161 fF that nothing
+buffers before placement, and in vb_sched from the express byte count of the
+request stage into the queue credit.
 
 Layout flow
 -----------
