@@ -322,6 +322,13 @@ vb_dma_wr_data       8,307   +478.0     +31.9    +984.9     +48.3    0    0     
 vb_mode_post         2,391   +929.7     +12.9    +1,076.3   +41.8    0    0         15 min     pass
 vb_dma_out_buf       4,192   +425.3     +85.6    +927.7     +41.1    0    0         25 min     pass
 vb_dma_rd            10,380  +404.0     +49.2    +967.7     +11.8    0    0         11 min     pass
+vb_desc_fetch        12,641  +351.7     +48.2    +765.7     +42.8    0    0         14 min     pass
+vb_desc_ctrl_rd      28,903  +65.2      +63.8    +809.3     +37.8    0    0         27 min     pass
+vb_desc_offer        14,359  +609.7     +55.6    +866.5     +48.9    0    0         11 min     pass
+vb_mode_dispatch     13,845  +322.3     +47.5    +810.4     +43.5    0    0         16 min     pass
+vb_mode_chunks       20,078  +45.5      +71.2    +634.0     +51.5    0    0         20 min     pass
+vb_sched, 8 queues,  23,380  +3.5       +69.4    +627.8     +40.0    0    0         28 min     pass
+one pipe
 vb_keycache          28,765                                                         3 h 13     stopped
                                                                                     min
 vb_keystore, 1,024   67,569                                                         30 min     stopped
@@ -332,8 +339,9 @@ vb_inline, 140 by    23,265                                                     
 140 µm
 ===================  ======  =========  =======  =========  =======  ===  ========  =========  ======
 
-Only vb_dma_rd and vb_keystore at 64 slots were run with the hold margin of
-20 ps. The other passing runs were made without it and have not been
+vb_dma_rd, vb_keystore at 64 slots and the six descriptor, mode and
+scheduler rows from vb_desc_fetch to vb_sched were run with the hold margin of
+20 ps, the last six with ``NUM_CORES`` of 6. The other passing runs were made without it and have not been
 repeated. vb_err has gained one input
 since its run (the inline port's busy vector of the tenant reset), and the
 other passing units have not changed since theirs.
@@ -351,8 +359,10 @@ drive the data pins of its RAM macros, as in vb_dma_out_buf, so nearly every
 input bit takes hold buffers. ``syn/pnr/unit/config.mk`` now gives it a 200 by
 200 µm die, on which it has not been run yet.
 
-Not laid out on the current RTL are vb_csr (on its 180 µm die), vb_sched,
-vb_inline (on its 200 µm die), vb_ghash, the other parts of vb_desc, vb_dma and vb_mode, the rest
+Not laid out on the current RTL are vb_csr (on its 180 µm die),
+vb_inline (on its 200 µm die), vb_ghash, vb_desc_cmpl, vb_desc_dst,
+vb_desc_cut, vb_desc_jobs, vb_dma_wr_take, vb_dma_records, vb_mode_tweak,
+vb_mode_pre, vb_mode_gcm, the rest
 of vb_dma_wr_ctrl and the small whole build. The small build, at about
 690,000 cells, needs more memory than the machine had free beside the other
 runs.
