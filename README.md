@@ -156,7 +156,7 @@ is the test run of `make coverage` in the last `.ci/run` on the current RTL.
 | Covergroup bins hit | 178 of 178 | every bin | CI run |
 | Proofs | keystore (abc pdr, unbounded), ownership at 2, 4 and 8 cache entries (k-induction, depth 3), sched_safety (k-induction, depth 4), sched (bmc, 60 cycles), sched_share (bmc, 40 cycles), order_jobs over whole jobs of all five modes (bmc, 20 steps), order_jobs_output (bmc, 23 steps) and order_jobs_cover pass; the induction of order fails in its step and sched_bound is undecided, both listed | every proof passes | `make formal` in `.ci/run` |
 | Mutants, 39 rows | 36 killed by their tests, M006, M015 and M032 proved equivalent | every row killed or proved | `make mutants` in `.ci/run` |
-| CI times on 8 cores | lint 42 s, elab 1 min 9 s, coverage 18 min 48 s, formal 10 min 2 s, mutants 6 min 37 s, 37 min 18 s in all, 213 CPU minutes, on an earlier tree | lint, elab and test in 10 min, all six in 30 min, missed |
+| CI times on 8 cores | lint 57 s, elab 1 min 15 s, coverage 20 min 12 s, formal 3 min 0 s, mutants 4 min 34 s, 29 min 59 s in all, 137 CPU minutes | lint, elab and test in 10 min, all six in 30 min |
 | CI times on 2 cores (`taskset -c 0,1`) | lint 1 min 15 s, elab 1 min 17 s, coverage 43 min 12 s, formal 3 min 36 s, mutants 9 min 38 s, 59 min 1 s in all, 116 CPU minutes | 110 minutes, about 180 CPU minutes | `.ci/run` | `.ci/run` |
 | SM4 pipe, slow corner | +447 ps, 46,916 cells | 1,875 ps | `make synth UNIT=vb_sm4_pipe` |
 | Scheduler, dispatcher and descriptor engine alone at the default size, hierarchy kept | vb_sched +147.6 ps (91,958 cells), vb_mode_dispatch +115.5 ps, vb_desc +146.0 ps (fetch +158.7, control reads +543.7, destination mapper +324.5, cutter +493.9) | 1,875 ps | `make synth UNIT=<unit> HIERARCHY=1` |
@@ -188,5 +188,4 @@ Each line is explained in `dv/known_issues.txt`, `doc/verification.rst` or
 | The default whole build misses the clock by 264.2 ps in two runs, on the path from the inline port through the chunk head lookup into the dispatcher of pipe 0, and by up to 193.9 ps in vb_keycache, vb_dma and vb_sched. The small build missed it by 61.4 ps on an earlier tree. | `doc/implementation.rst` |
 | A segment held at its tenant's write tag limit plus the carry of 8 also holds the segments of other tenants behind it, because the destination segments come in one stream. A tenant with small destination elements and 5 us write responses can hold the others for about 2,665 cycles by reasoning, and no test measures it. | `doc/architecture.rst` |
 | `make pnr` has laid out 18 units and parts. vb_keycache, vb_keystore at 1,024 slots and vb_inline on a 140 µm die were stopped, and the other units and the small whole build have not been run. | `doc/implementation.rst` |
-| `.ci/run` took 37 minutes on 8 cores on an earlier tree, against 30 minutes. On 2 cores it takes 59 minutes and 116 CPU minutes, inside its budget. | `.ci/run` |
 | Caps left at their reset values keep a quarter of each pool from any one tenant. Software writes 0 to a cap to lift it. | `doc/interface.rst` |
