@@ -341,9 +341,9 @@ vb_inline, 140 by    23,265                                                     
 
 vb_dma_rd, vb_keystore at 64 slots and the six descriptor, mode and
 scheduler rows from vb_desc_fetch to vb_sched were run with the hold margin of
-20 ps, the last six with ``NUM_CORES`` of 6. The other passing runs were made without it and have not been
-repeated. vb_err has gained one input
-since its run (the inline port's busy vector of the tenant reset), and the
+20 ps, the last six with ``NUM_CORES`` of 6. The other passing runs were made
+without it and have not been repeated. vb_err has gained one input since its
+run (the inline port's busy vector of the tenant reset), and the
 other passing units have not changed since theirs.
 
 vb_keycache (4 cache entries) spent 62 minutes in global routing and was

@@ -156,8 +156,8 @@ is the test run of `make coverage` in the last `.ci/run` on the current RTL.
 | Covergroup bins hit | 178 of 178 | every bin | CI run |
 | Proofs | keystore (abc pdr, unbounded), ownership at 2, 4 and 8 cache entries (k-induction, depth 3), sched_safety (k-induction, depth 4), sched (bmc, 60 cycles), sched_share (bmc, 40 cycles), order_jobs over whole jobs of all five modes (bmc, 20 steps), order_jobs_output (bmc, 23 steps) and order_jobs_cover pass; the induction of order fails in its step and sched_bound is undecided, both listed | every proof passes | `make formal` in `.ci/run` |
 | Mutants, 39 rows | 36 killed by their tests, M006, M015 and M032 proved equivalent | every row killed or proved | `make mutants` in `.ci/run` |
-| CI times on 8 cores | lint 57 s, elab 1 min 15 s, coverage 20 min 12 s, formal 3 min 0 s, mutants 4 min 34 s, 29 min 59 s in all, 137 CPU minutes | lint, elab and test in 10 min, all six in 30 min |
-| CI times on 2 cores (`taskset -c 0,1`) | lint 1 min 15 s, elab 1 min 17 s, coverage 43 min 12 s, formal 3 min 36 s, mutants 9 min 38 s, 59 min 1 s in all, 116 CPU minutes | 110 minutes, about 180 CPU minutes | `.ci/run` | `.ci/run` |
+| CI times on 8 cores | lint 57 s, elab 1 min 15 s, coverage 20 min 12 s, formal 3 min 0 s, mutants 4 min 34 s, 29 min 59 s in all, 137 CPU minutes, `make test` alone not timed | lint, elab and test in 10 min, all six in 30 min | `.ci/run` |
+| CI times on 2 cores (`taskset -c 0,1`) | lint 1 min 15 s, elab 1 min 17 s, coverage 43 min 12 s, formal 3 min 36 s, mutants 9 min 38 s, 59 min 1 s in all, 116 CPU minutes | 110 minutes, about 180 CPU minutes | `.ci/run` |
 | SM4 pipe, slow corner | +447 ps, 46,916 cells | 1,875 ps | `make synth UNIT=vb_sm4_pipe` |
 | Scheduler, dispatcher and descriptor engine alone at the default size, hierarchy kept | vb_sched +147.6 ps (91,958 cells), vb_mode_dispatch +115.5 ps, vb_desc +146.0 ps (fetch +158.7, control reads +543.7, destination mapper +324.5, cutter +493.9) | 1,875 ps | `make synth UNIT=<unit> HIERARCHY=1` |
 | Data mover, key cache, register block, inline port, key store and error log alone at the default size, hierarchy kept | vb_dma +188.7 ps (215,752 cells, its take alone +251.2 ps), vb_keycache +288.0 ps, vb_csr +363.8 ps, vb_inline +488.0 ps, vb_keystore +704.7 ps, vb_err +1,043.4 ps | 1,875 ps | `make synth UNIT=<unit> HIERARCHY=1` (vb_csr with `PARAMS="NUM_QUEUES=64"`) |
@@ -166,11 +166,11 @@ is the test run of `make coverage` in the last `.ci/run` on the current RTL.
 | Layout, 18 units and parts | no negative slack at either corner, no DRC violation, no unrouted net | no violation | `make pnr UNIT=...`, `make pnr-report` |
 | Small whole build as gates | `smoke_regs_small` passes in Verilator, all 26 control outputs known after reset from X and from random starts (seeds 1 to 8), 1,010 reset bits of the take proved | every control output known | `make gls` |
 
-Not measured on the current RTL: the synthesis of the small whole build, the gate-level checks, the layout of vb_csr,
-vb_inline, vb_ghash, the remaining parts of vb_desc, vb_dma and vb_mode and of
-the small whole build, and the seeds of `make sweep` other than those of the
-isolation cases. The small-build synthesis and gate-level rows are of an
-earlier tree.
+Not measured on the current RTL: the synthesis of the small whole build, the
+gate-level checks, the layout of vb_csr, vb_inline, vb_ghash, the remaining
+parts of vb_desc, vb_dma and vb_mode and of the small whole build, and the
+seeds of `make sweep` other than those of the isolation cases. The
+small-build synthesis and gate-level rows are of an earlier tree.
 
 ## Known issues
 
