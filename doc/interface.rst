@@ -39,9 +39,11 @@ o_err_irq              out        global level interrupt
 =====================  =========  ====================================================
 
 The AXI4 master uses INCR bursts of 32-byte beats (AxSIZE 5), AxCACHE
-``0011`` and AxPROT ``000``, and never crosses a 4 KiB boundary. Write data is
-never interleaved. Read data of different IDs may arrive interleaved and in
-any order. ``o_m_rready`` and ``o_m_bready`` are high outside reset.
+``0011`` and AxPROT ``000``, and never crosses a 4 KiB boundary. Payload
+bursts cover the 32-byte beats that hold the buffer. Bytes outside it are
+read, and written with WSTRB low. Write data is never interleaved. Read data
+of different IDs may arrive interleaved and in any order. ``o_m_rready`` and
+``o_m_bready`` are high outside reset.
 
 ================  =====================================================
 AXI ID            Use
@@ -68,8 +70,12 @@ at least 48 IDs to the others once it is stalled, and 16 before.
 The engine starts no new payload read while more than 280 payload read beats
 are outstanding (counted from the engine's request to each beat), so that a
 new read waits behind about the 267 beats that the R channel carries in
-500 ns. Reads granted in the cycles before the count is seen can carry it
-past 280 by up to three bursts. Descriptor and SGL reads are not counted and
+500 ns. A payload read is one burst of at most 8 beats. At most one read is
+granted per cycle, and a read enters the count that the grant checks four
+cycles after its grant, through registered stages. A read and the three
+granted before it can therefore carry the count past 280 by up to four
+bursts, and at most 312 payload read beats are outstanding, counted from each
+AR handshake to each R beat. Descriptor and SGL reads are not counted and
 never wait for this limit.
 
 Reset
@@ -79,13 +85,16 @@ While ``i_rst_n`` is low every valid and ready output is low, no port accepts
 a transfer, and every register returns to its reset value in the cycle after
 ``i_rst_n`` is sampled low. Key slots become empty. The first cycle with
 ``i_rst_n`` high may carry a transfer on any port. There is one reset domain.
+``i_rst_n`` is the reset (ARESETn) of every AXI interface of the block. The
+interconnect and the masters of the two slave ports are reset with it.
 
 Host registers
 --------------
 
 Every register is 32 bits wide at a 4-byte aligned address. Writes honour
 WSTRB byte by byte. An address outside the map answers SLVERR, with read data
-zero, and the write is dropped. A write to a read-only register is ignored and
+zero, and the write is dropped. An offset of a queue or tenant block that holds
+no register is outside the map. A write to a read-only register is ignored and
 answers OKAY. Reserved bits read as zero.
 
 Global registers
@@ -137,9 +146,9 @@ NUM_QUEUES are outside the map.
 ======  ==========  ======  =======================================================
 Offset  Name        Access  Fields
 ======  ==========  ======  =======================================================
-0x00    SQ_BASE_LO  RW*     SQ base [31:0], bits [7:0] ignored (256-byte aligned)
+0x00    SQ_BASE_LO  RW*     SQ base [31:0], bits [7:0] ignored and read as zero
 0x04    SQ_BASE_HI  RW*     SQ base [63:32]
-0x08    CQ_BASE_LO  RW*     CQ base [31:0], bits [7:0] ignored
+0x08    CQ_BASE_LO  RW*     CQ base [31:0], bits [7:0] ignored and read as zero
 0x0C    CQ_BASE_HI  RW*     CQ base [63:32]
 0x10    RING_SIZE   RW*     [3:0] log2 of the SQ entries, [11:8] log2 of the CQ
                             entries, each 1 to 15, reset 1
@@ -149,10 +158,15 @@ Offset  Name        Access  Fields
                             to start, reads 1 until the abort is done)
 0x20    STATUS      RO      [0] ENABLED, [1] IDLE, [2] ERROR, [3] ABORTING,
                             [4] RESETTING (its tenant is in reset)
-0x24    SQ_TAIL     RW      [15:0] SQ tail doorbell, taken modulo the SQ size
+0x24    SQ_TAIL     RW      [15:0] SQ tail doorbell, taken and read back
+                            modulo the SQ size
 0x28    SQ_HEAD     RO      [15:0] index of the next descriptor to fetch,
-                            advanced once a descriptor has been read
-0x2C    CQ_HEAD     RW      [15:0] CQ head doorbell, taken modulo the CQ size
+                            advanced by the descriptors of a read (up to four)
+                            when all its beats have arrived, in the order of
+                            the reads. A completion can carry an SQ_HEAD ahead
+                            of it.
+0x2C    CQ_HEAD     RW      [15:0] CQ head doorbell, taken and read back
+                            modulo the CQ size
 0x30    CQ_TAIL     RO      [15:0] index of the next completion to write,
                             advanced when the write is issued
 0x34    IRQ_COAL    RW      [7:0] completions per interrupt (0 counts as 1),
@@ -167,8 +181,10 @@ weight takes effect at the next scheduling round.
 Writing CTRL.ENABLE from 0 to 1 while the queue is idle enables the queue and
 sets SQ_HEAD, SQ_TAIL, CQ_HEAD and CQ_TAIL to zero, the phase to 1 and clears
 the error state. The same write while the queue is not idle is dropped and
-logged. Writing ENABLE to 0 stops descriptor fetch. Jobs already fetched run
-to their end and write their completions.
+logged. Writing ENABLE to 0 stops descriptor fetch. Descriptor reads requested
+before the stop may still be issued, and their jobs run. The same holds for
+the global CTRL.ENABLE. Jobs already fetched run to their end and write their
+completions.
 
 Interrupts. Every completion entry written to memory for an enabled queue
 counts once. PENDING sets when the count since PENDING was last set reaches
@@ -312,11 +328,15 @@ Offset  Name          Access  Fields
 0x20    KEY_SLOT      RW      [9:0] slot
 0x24    KEY_OWNER     RW      [3:0] owner tenant
 0x28    KEY_CMD       WO      [1:0] 1 LOAD, 2 FREE
-0x2C    KEY_STATUS    RO      [0] BUSY, [11:8] result of the last command
+0x2C    KEY_STATUS    RO      [0] BUSY, [11:8] result of the last command. A
+                              command refused with BUSY is the last command.
 0x30    SLOT_STATE    RO      state of slot KEY_SLOT: [1:0] 0 empty, 1 valid,
                               2 freeing, [7:4] owner
 0x34    KEY_PARAMS    RO      [10:0] NUM_KEY_SLOTS
 ======  ============  ======  =====================================================
+
+Writes honour WSTRB byte by byte. An address outside this map answers SLVERR
+with read data zero, and the write is dropped.
 
 KEY_DATA0 to KEY_DATA3 hold the data key and KEY_DATA4 to KEY_DATA7 the XTS
 tweak key. Each word is big-endian: key byte 0 is KEY_DATA0[31:24] and key
@@ -466,10 +486,11 @@ Status               Cause
 8 ABORTED            the queue was aborted
 ===================  ===========================================================
 
-The first non-OK status of a job is reported. After a read error the job
-writes no more payload. After a write error the job issues no more payload
-writes. The destination contents of a failed job are not defined, except that
-nothing outside its destination stream is written.
+When a job meets several errors, which of them is reported is free. After a
+read error the job writes nothing of the stream from the failed read on.
+Writes of earlier bytes may still be issued. After a write error the job
+issues no more payload writes. The destination contents of a failed job are
+not defined, except that nothing outside its destination stream is written.
 
 Completions
 -----------
@@ -503,18 +524,23 @@ write response leave entries to the other tenants.
 Errors, abort and tenant reset
 ------------------------------
 
+Descriptor reads requested before an error, an abort or a tenant reset stops
+fetch may still be issued, and their descriptors are fetched jobs.
+
 An error response on a descriptor read or a completion write stops the queue.
 Its error state sets, fetch stops, no more completions are written for it, its
 fetched jobs run to their end without completions, and the event is logged.
+Descriptors of the same read whose own beats were OKAY are fetched jobs.
 Software recovers the queue by disabling it and enabling it again once it is
 idle.
 
 Abort. Writing CTRL.ABORT stops fetch for the queue. Every fetched job then
 gets one completion, in order, with ABORTED or, if it had already finished,
 its own status. Its payload writes may be partly done. When every fetched job
-has its completion, CTRL.ABORT and CTRL.ENABLE read 0. A doorbell written
-during the abort is stored and has no effect until the queue is enabled again,
-which zeroes the pointers.
+has its completion, CTRL.ABORT reads 0. ENABLE reads as written during an
+abort and reads 0 once the abort is done. A doorbell written during the abort
+is stored and has no effect until the queue is enabled again, which zeroes the
+pointers.
 
 Tenant reset. Writing 1 to the tenant's RESET register stops fetch for all
 queues of the tenant and drops their work without completions. Reads and
@@ -550,6 +576,10 @@ LOAD to a slot being freed                refused with BUSY (a FREE is running) 
 Configuration write to an active queue    dropped and logged as CFG_IGNORED
 Doorbell during abort or tenant reset     stored during an abort, lost by a tenant reset
 Completion write and an abort             the write completes, the job keeps its status
+Abort, then a tenant reset of the queue   completions of the abort may be written until the
+                                          reset is done
+Abort of a queue in its error state       no completion is written, and the abort is done when
+                                          its jobs have ended
 Jobs of one queue on two pipes            cannot happen: a queue keeps its pipe for a whole
                                           job, and completions stay in submission order
 Two queues writing one address            the order of the writes is free
