@@ -128,7 +128,7 @@ is the test run of `make coverage` in the last `.ci/run` on the current RTL.
 |---|---|---|---|
 | SM4-XTS, 16 queues, 4 KiB sectors, 500 ns reads, 4 MiB | 133.3 Gb/s | 100 Gb/s | CI run, tb_measure_xts16 |
 | ECB, 16 queues of 4 KiB jobs, 500 ns reads, 1 MiB | 130.0 Gb/s | none | CI run, tb_measure_ecb16 |
-| CBC encryption, 32 queues of 4 KiB jobs, 500 ns reads, 1 MiB | 60.5 Gb/s | none | CI run, tb_measure_cbc32 |
+| CBC encryption, 16 tenants of two queues of 4 KiB jobs, 500 ns reads, 1 MiB | 60.5 Gb/s | none | CI run, tb_measure_cbc32 |
 | Inline port alone, 4 KiB sectors, no output backpressure | 11.29 bytes per cycle (70.6% of pipe 0), 48.1 Gb/s | none | CI run, tb_measure_inline |
 | Payload read bandwidth, 500 ns reads, 16 reads per pipe | 27.8 bytes per cycle | 23.5 bytes per cycle for 100 Gb/s | `make test`, dma_p2_bw_read_s1 |
 | Payload write bandwidth, 500 ns writes, 64 write tags | 0.966 beats per cycle (30.9 bytes per cycle) | 23.5 bytes per cycle for 100 Gb/s | `make test`, dma_p2_bw_write_s1 |
