@@ -602,7 +602,7 @@ tb_measure_xts16_s1            132.7 Gb/s                                       
 
 tb_measure_isolation_ecb and tb_measure_isolation_gcm also run at seed 4.
 The waits of a job's descriptor and payload reads set most of the spread
-between seeds. The engine keeps at most about 280 payload read beats in
+between seeds. The engine keeps at most 312 payload read beats in
 flight (Interface, AXI IDs), close to the 267 that the R channel returns in
 one latency, and the memory of the target measurements returns ready reads
 oldest first, so a new read waits behind few others. At seed 4 of
@@ -1047,8 +1047,8 @@ acknowledged (Completions)                 holds the job's output from the model
                                            is taken, so a completion written before a B of
                                            its job finds old bytes
 no new payload read while more than 280    payload read beats from each AR to each R beat,
-beats are outstanding, at most three       IDs 0 to 63, never above 304
-bursts past it (AXI IDs)
+beats are outstanding, at most 312 in all  IDs 0 to 63, never above 312
+(AXI IDs)
 CAP_READ_TAGS (Tenant registers)           payload reads of a tenant, by its source bytes,
                                            from AR to the last R beat, never above its cap
                                            (48 where the case writes none)
@@ -1112,11 +1112,11 @@ present tree.
 Test                     Figure                                                       Met
 =======================  ===========================================================  ======
 tb_cmpl_after_writes_s1  1,620 completion entries found their output, read beats      yes
-                         peak 302 of 304, tenant 2 peak 3 reads at its cap of 3, the
+                         peak 302 of 312, tenant 2 peak 3 reads at its cap of 3, the
                          others 23 and 24 of 48
 tb_write_ids_s1          tenant 0 peaks at 56 payload write IDs against 56, tenant 1  yes
                          (stalled) at 19 against its bound of 24, tenant 2 at 15,
-                         read beats at 304 of 304, 8,808 completion entries checked
+                         read beats at 304 of 312, 8,808 completion entries checked
 tb_job_caps_s1           tenant 1 peaks at 7 job entries (cap 3 and four queues),     yes
                          tenant 2 at 24 (cap 20 and four queues), tenant 0 at 148
                          (its reset cap of 144 and four queues) against 164, 1,200
