@@ -200,9 +200,10 @@ module vb_desc_cmpl
   assign prep_free = (i_queue_cq_head[q_r] - cq_tail_r[q_r] - 1'b1) & cq_mask[q_r];
   assign prep_to_end = {1'b0, cq_mask[q_r]} - {1'b0, cq_tail_r[q_r]} + 1'b1;
 
+  // q_no_write_r loads in this cycle and still holds the last run's flag
   always_comb begin
     prep_limit = RUN_W'(RUN);
-    if (!q_no_write_r) begin
+    if (!no_write[q_r]) begin
       if (RUN_W'(RUN) - RUN_W'(cq_tail_r[q_r][3:0]) < prep_limit) begin
         prep_limit = RUN_W'(RUN) - RUN_W'(cq_tail_r[q_r][3:0]);
       end
@@ -387,6 +388,10 @@ module vb_desc_cmpl
       for (int q = 0; q < NUM_QUEUES; q++) begin
         if ((state_r == CMPL_IDLE) && pick_grant[q]) begin
           check_r[q] <= 1'b0;
+        end
+        // a run limited to zero leaves without CMPL_FINISH and keeps the queue's check
+        if ((state_r == CMPL_WALK) && (limit_r == '0) && (q_r == QIDX_W'(q))) begin
+          check_r[q] <= 1'b1;
         end
         if (touch_set[q] || (i_discard_settled[q] && !settled_r[q])) begin
           check_r[q] <= 1'b1;

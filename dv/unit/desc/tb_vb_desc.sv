@@ -5,7 +5,7 @@ module tb_vb_desc #(
 );
   import vb_pkg::*;
 
-  localparam int TB_QUEUES = 14;
+  localparam int TB_QUEUES = 15;
   localparam longint SQ_AREA = 64'h1000_0000;
   localparam longint CQ_AREA = 64'h2000_0000;
   localparam longint BUF_AREA = 64'h4000_0000;
@@ -387,6 +387,31 @@ module tb_vb_desc #(
   // control writes, applied when the response is sent
   write_t writes[$];
   longint quiet_after[NUM_QUEUES];
+  int cq_tail_seen[NUM_QUEUES];
+  bit cw_stall;
+
+  // every completion entry at the expected tail of its own ring, never on the entry before CQ_HEAD
+  task automatic check_entry(input longint addr);
+    int q;
+    int size;
+    longint entry;
+    if (addr < CQ_AREA || addr >= CQ_AREA + 64'h10000 * NUM_QUEUES) begin
+      fail($sformatf("completion entry written at %h", addr));
+      return;
+    end
+    q = int'((addr - CQ_AREA) / 64'h10000);
+    size = 1 << queue_cfg[q].cq_log2;
+    entry = (addr - CQ_AREA - 64'h10000 * q) / 16;
+    if (entry >= size) begin
+      fail($sformatf("q%0d: completion entry %0d outside a ring of %0d", q, entry, size));
+    end else if (entry != cq_tail_seen[q]) begin
+      fail($sformatf("q%0d: completion entry %0d, tail %0d", q, entry, cq_tail_seen[q]));
+    end else if ((entry + 1) % size == int'(queue_cfg[q].cq_head)) begin
+      fail($sformatf("q%0d: completion entry %0d with CQ_HEAD %0d", q, entry, queue_cfg[q].cq_head
+           ));
+    end
+    cq_tail_seen[q] = (cq_tail_seen[q] + 1) % size;
+  endtask
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -394,6 +419,7 @@ module tb_vb_desc #(
       cw_data_ready <= 1'b0;
       cw_rsp_valid  <= 1'b0;
       writes.delete();
+      foreach (cq_tail_seen[q]) cq_tail_seen[q] = 0;
     end else begin
       cw_rsp_valid <= 1'b0;
       if (cw_req_valid && cw_req_ready) begin
@@ -426,6 +452,11 @@ module tb_vb_desc #(
         end else begin
           longint base;
           base = writes[i].addr + 32 * writes[i].got;
+          for (int l = 0; l < 2; l++) begin
+            if (cw_strb[16*l+:16] != '0 && cw_strb[16*l+:16] != '1)
+              fail("completion strobes cover part of an entry");
+            if (cw_strb[16*l]) check_entry(base + 16 * l);
+          end
           for (int b = 0; b < 32; b++) begin
             if (cw_strb[b]) begin
               writes[i].byte_addr.push_back(base + b);
@@ -440,7 +471,7 @@ module tb_vb_desc #(
           if (writes[i].got == writes[i].beats) writes[i].due = cycle + 3 + $urandom_range(0, 40);
         end
       end
-      cw_req_ready  <= ($urandom_range(0, 99) < 70);
+      cw_req_ready  <= !cw_stall && ($urandom_range(0, 99) < 70);
       cw_data_ready <= ($urandom_range(0, 99) < 70);
       foreach (writes[i]) begin
         if (writes[i].due >= 0 && writes[i].due <= cycle) begin
@@ -1087,12 +1118,37 @@ module tb_vb_desc #(
     consume_paused[q] = 0;
     sq_tail_sw[q] = 0;
     cq_head_sw[q] = 0;
+    cq_tail_seen[q] = 0;
     completed[q] = 0;
     for (int i = 0; i < (1 << cq_log2) * 16; i += 8) mem_wr(CQ_AREA + 64'h10000 * q + i, 0, 8);
     @(posedge clk);
     queue_cfg[q].enable <= 1'b1;
     @(posedge clk);
     @(posedge clk);
+  endtask
+
+  // tenant reset of the tenant of one queue, done within 3,000 cycles, then the queue cleared
+  task automatic treset_queue(input int q);
+    int start;
+    queue_discard[q] <= 1'b1;
+    quiet_after[q] = cycle + 30;
+    start = int'(cycle);
+    while ((tenant_busy[int'(queue_cfg[q].tenant)] || !queue_idle[q] || int'(cycle) - start < 2)
+        && int'(cycle) - start < 3000)
+      @(posedge clk);
+    if (tenant_busy[int'(queue_cfg[q].tenant)] || !queue_idle[q])
+      fail($sformatf("tenant reset of queue %0d not done in 3,000 cycles", q));
+    repeat (5) @(posedge clk);
+    queue_clear[q] <= 1'b1;
+    queue_cfg[q].enable <= 1'b0;
+    @(posedge clk);
+    queue_clear[q]   <= 1'b0;
+    queue_discard[q] <= 1'b0;
+    repeat (3) @(posedge clk);
+    if (cq_tail[q] != 0 || sq_head[q] != 0) fail("queue pointers not cleared");
+    to_complete[q].delete();
+    producers[q].delete();
+    quiet_after[q] = -1;
   endtask
 
   task automatic wait_queues(input int first, input int last, input int limit);
@@ -1138,6 +1194,7 @@ module tb_vb_desc #(
     queue_clear = '0;
     free_query_valid = 1'b0;
     free_query_slot = '0;
+    cw_stall = 1'b0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       queue_cfg[q] = '0;
       queue_cfg[q].sq_log2 = 4'd1;
@@ -1393,6 +1450,61 @@ module tb_vb_desc #(
     if (queue_error[10]) fail("enable did not clear the error");
     for (int k = 0; k < 6; k++) to_submit[10].push_back(random_job(10));
     wait_queues(10, 10, 60000);
+
+    // completions dropped beside a full ring: queue 13 keeps four entries unconsumed while
+    // tenant 14 is reset, then its run after the dropping runs must stop at CQ_HEAD
+    enable_queue(13, 4, 2, 13);
+    consume_paused[13] = 1;
+    for (int k = 0; k < 8; k++) to_submit[13].push_back(new_job(13, MODE_ECB, 0, 16, 0, 0, -1, -1));
+    enable_queue(14, 4, 4, 14);
+    for (int k = 0; k < 4; k++)
+    to_submit[14].push_back(new_job(14, MODE_CTR, 0, 20000, 0, 0, -1, -1));
+    begin
+      int start;
+      start = int'(cycle);
+      while ((to_submit[13].size() != 0 || to_submit[14].size() != 0 || cq_tail_seen[13] != 3)
+          && int'(cycle) - start < 20000)
+      @(posedge clk);
+    end
+    if (cq_tail_seen[13] != 3) fail($sformatf("queue 13 wrote %0d completions", cq_tail_seen[13]));
+    repeat ($urandom_range(20, 200)) @(posedge clk);
+    treset_queue(14);
+    consume_paused[13] = 0;
+    wait_queues(13, 13, 20000);
+    $display("dropped beside a full ring: %0d completions", completed[13]);
+
+    // a dropping run whose ring has no room, after a writing run of another queue
+    enable_queue(14, 4, 2, 14);
+    consume_paused[14] = 1;
+    for (int k = 0; k < 8; k++) to_submit[14].push_back(new_job(14, MODE_ECB, 0, 16, 0, 0, -1, -1));
+    begin
+      int start;
+      start = int'(cycle);
+      while ((to_submit[14].size() != 0 || cq_tail_seen[14] != 3) && int'(cycle) - start < 20000)
+      @(posedge clk);
+    end
+    repeat (300) @(posedge clk);
+    for (int k = 0; k < 40; k++)
+    to_submit[13].push_back(new_job(13, MODE_ECB, 0, 32, 0, 0, -1, -1));
+    // hold a completion write of queue 13, so the reset lands inside its run
+    cw_stall = 1'b1;
+    begin
+      int start;
+      start = int'(cycle);
+      while (!(cw_req_valid && cw_req_addr >= CQ_AREA + 64'h10000 * 13
+          && cw_req_addr < CQ_AREA + 64'h10000 * 14) && int'(cycle) - start < 20000)
+      @(posedge clk);
+    end
+    if (!cw_req_valid) fail("no completion write of queue 13 to hold");
+    fork
+      begin
+        repeat (12) @(posedge clk);
+        cw_stall = 1'b0;
+      end
+    join_none
+    treset_queue(14);
+    wait_queues(13, 13, 20000);
+    $display("dropped with no room: %0d completions", completed[13]);
 
     // reset in the middle of traffic, then the same queue runs again
     enable_queue(12, 4, 4, 12);
