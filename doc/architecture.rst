@@ -1130,6 +1130,142 @@ and clears the busy bit. Because a queue has one request in the mapper at most,
 the cursor RAM needs no bypass. The only wait in stage 2 is for the
 descriptor store port, which is shared with admission.
 
+Completion writer
+~~~~~~~~~~~~~~~~~
+
+vb_desc_cmpl writes the completions of one queue per run. A run takes the done
+jobs from the head of the queue's list, reads each job's cookie from the
+descriptor store and sends the entries as one burst of up to nine beats on a
+control write tag. A queue whose completions are dropped, because of its error
+state or a discard without abort, releases its entries two per cycle instead
+and writes nothing.
+
+A writing run takes at most 16 entries, stays inside one 256-byte line of the
+ring and before the ring end, and takes no more entries than the ring has room
+for, ``(CQ_HEAD - CQ_TAIL - 1) mod size``. A dropping run is limited only by
+the 16 entries and the queue's job count. The limits are computed in the cycle
+after the claim from the claimed queue's own state, its drop flag included, so
+they never depend on the run before. A run limited to zero returns to idle
+without writing and keeps the queue's check, so the queue is claimed again
+once it may run.
+
+Per queue the writer keeps:
+
+================  =====  ======================================================
+Register          Bits   Contents
+================  =====  ======================================================
+``check_r``       1      the head may be done: set when the head job is done,
+                         when the discard settles and after every run of the
+                         queue, cleared at the claim
+``idle_age_r``    2      steps at every wrap of a free-running 10-bit cycle
+                         count while the queue holds no job, up to 2, and is
+                         zero while it holds one
+``express_r``     1      set when the queue takes a job with ``idle_age_r`` at
+                         2, cleared when its next run finishes and at enable
+                         and clear
+================  =====  ======================================================
+
+A queue may be claimed when ``check_r`` is set, it holds a job, and it drops
+its completions or its ring has room and a tag is free for it. It is then an
+express request when ``express_r`` is set and a normal request otherwise. A
+queue is express only after it has held no job for at least 1,024 cycles (it
+qualifies for certain after 2,048), and only for one run. A small ring that
+software keeps full can lose every job it holds in one run when the writer is
+behind, and software refills it a few hundred cycles later. That queue's next
+job is then fetched on its reserved entry like the job of an idle queue, so a
+marker of the reserved entry alone would make every such queue express, and the
+class would become a second round robin over all of them. The fetch serves a
+queue with no job in the table on the priority tags, and the scheduler's
+express rule grants the job of a queue that has run out of work ahead of the
+round, so the job of an idle queue reaches the writer early and the express
+class keeps it ahead there.
+
+Completion pick
+~~~~~~~~~~~~~~~
+
+The pick takes three cycles, so that no path runs from the ring pointers and
+job counts through a 64-way arbiter into the run registers. It runs in every
+cycle, also during a run, so a run that ends finds registered winners.
+
+=====  =======  ===============================================================
+Cycle  Name     Work
+=====  =======  ===============================================================
+1      flags    the free write tags are registered as two flags, at least one
+                and at least two, and the express and normal requests of
+                every queue are computed with the tag flags of the cycle
+                before and registered
+2      pick     each class has a vb_desc_pick whose winner (valid, index,
+                one-hot grant and the queues above it) is registered
+3      claim    in ``CMPL_IDLE`` the class is chosen, the winner is checked
+                again, and the queue is loaded into the run registers and its
+                ``check_r`` cleared
+=====  =======  ===============================================================
+
+The claim takes the express winner when the last claim was normal or no normal
+winner is valid, and the normal winner otherwise, so while normal requests
+wait, express and normal claims alternate. An express run takes any free tag,
+and a normal run only one of two or more free tags, so normal writes hold at
+most seven of the eight tags and an express run waits for a tag only behind
+other express writes. A writing queue without a tag for its class makes no
+request, so a dropping queue, which needs no tag, is not held behind it. In the
+check the winner's ``check_r``, and for an express claim its ``express_r``,
+must still be set, and a writing winner needs a free tag for its class. When
+the chosen winner fails the check, the other class's winner is claimed if it
+passes. A class's pointer moves past its winner only when the winner is
+claimed, and the claim drops a winner of the claimed queue picked in its cycle
+in both classes.
+
+The flags are one cycle and the winners two cycles behind the state. Only the
+writer takes tags, in ``CMPL_ADDR``, at least three cycles before the next
+claim, so the tag flags never count a taken tag as free. A queue's ring room
+only grows while it is not running. At the end of its own run its tail moves,
+and flags computed before can show room that the ring no longer has. Such a
+winner, like one whose drop flag has changed since its flags were computed,
+is claimed with the limits of its present state, and a run limited to zero
+keeps its check as above.
+
+Wait bounds
+~~~~~~~~~~~
+
+A run lasts at most ``R`` = 102 cycles when the descriptor store grants every
+cookie read and the memory takes a W beat in every cycle. Of these, 21 cycles
+are the writer's own (claim, preparation, a walk of 16 jobs and its last
+cycle, address and finish) and 81 are the W channel: the burst follows at most
+nine payload bursts of eight beats, the eight in the order queue of
+vb_dma_axi_wr and one that wins the address round robin before it, and then
+sends its own nine beats.
+
+The head job of a queue is done in cycle ``d``. Its ``check_r`` is set in
+``d+2``, its flags in ``d+3``, its winner in ``d+4``, and its run, once
+claimed, requests the address four cycles after the claim. With ``X`` other
+express requests ahead of it in the express round robin, and ``N`` normal
+requests ahead of it in the normal one:
+
+======================  ======================  ======================
+Request                 Claim, cycles after d   Bound
+======================  ======================  ======================
+express                 ``4 + (2X + 2) R``      208 cycles at ``X = 0``
+normal                  ``4 + (N + 1) R``       6,532 cycles at
+                                                ``N = 63``
+normal beside express   ``4 + 2 (N + 1) R``     13,060 cycles at
+                                                ``N = 63``
+======================  ======================  ======================
+
+The second row is a plain round robin over the normal requests, and the last
+one needs an express request at every other claim, which each queue can make
+once per 1,024 idle cycles. The express completion of an idle queue beside 63
+busy queues that are not express requests its address within 212 cycles of
+its job being done. A normal request also waits for two free tags, so with
+write responses after ``L`` cycles the normal writes issue at most seven per
+``L`` plus a run.
+
+Runs do not overlap. Most of a run in the busy case is the wait of its burst
+behind payload bursts in the W order queue. A second set of run registers
+(about 1,300 flip-flops for 16 jobs, statuses and cookies) would let the next
+walk proceed during that wait but not the next burst's data, so it would
+save only the walk of a busy run. Hiding the wait would need a set of run
+registers for every burst the order queue holds.
+
 Scheduler
 ---------
 
