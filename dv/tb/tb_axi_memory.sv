@@ -70,6 +70,7 @@ module tb_axi_memory
   bit          stalled            [int unsigned];
   int unsigned tenant_jobs        [int unsigned];
   int unsigned tenant_job_peak    [int unsigned];
+  bit          trace_control;
 
   function automatic address_t beat_base(input address_t address);
     return address & ~64'h1F;
@@ -275,6 +276,7 @@ module tb_axi_memory
     for (int entry = 0; entry < 2; entry++) begin
       address_t entry_address = address + 64'(16 * entry);
       if (txn.strobes[beat][16*entry+:16] != 16'hFFFF) continue;
+      guard_completion(entry_address);
       release_job(entry_address);
       if (!completion_data.exists(entry_address)) continue;
       foreach (completion_data[entry_address][i]) begin
@@ -441,6 +443,10 @@ module tb_axi_memory
                            beat_base(txn.address) + 64'(MEMORY_BEAT_BYTES * txn.beats)));
       txn.response = access_response(beat_base(txn.address),
                                      beat_base(txn.address) + 64'(MEMORY_BEAT_BYTES * txn.beats));
+      if (trace_control && int'(txn.id) >= CONTROL_ID_LOW) begin
+        $display("TRACE cycle %0d control write id %0d address %h beats %0d response %0d", cycle,
+                 txn.id, txn.address, txn.beats, txn.response);
+      end
       write_queue[int'(txn.id)].push_back(txn);
       collector.burst(1'b1, txn.beats, txn.address, txn.response);
     end
@@ -633,6 +639,7 @@ module tb_axi_memory
   initial begin
     clear();
     in_reset = 1'b1;
+    trace_control = $test$plusargs("trace_control");
     forever begin
       @(negedge i_clk);
       if (!in_reset) begin

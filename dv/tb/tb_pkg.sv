@@ -126,6 +126,59 @@ package tb_pkg;
   job_rings_t job_rings[$];
   int unsigned job_caps[int unsigned];
 
+  // Completion rings whose entries are checked as each entry's beat is taken. The head follows
+  // the program's CQ_HEAD writes from the moment the write is started, and the guard holds only
+  // while its queue is neither enabled again nor reset.
+  typedef struct {
+    int unsigned queue;
+    address_t    base;
+    int unsigned entries;
+    int unsigned head;
+    int unsigned tail;
+  } cq_guard_t;
+  cq_guard_t cq_guards[$];
+  localparam int unsigned CQ_ENTRY_BYTES = 16;
+  localparam int unsigned CQ_GUARD_SPILL = 256;
+
+  function automatic void guard_head(input int unsigned queue, input int unsigned head);
+    foreach (cq_guards[i]) begin
+      if (cq_guards[i].queue == queue) cq_guards[i].head = head % cq_guards[i].entries;
+    end
+  endfunction
+
+  // an entry must be the ring's next one, written while the entry after it is not CQ_HEAD
+  function automatic void guard_completion(input address_t address);
+    foreach (cq_guards[i]) begin
+      cq_guard_t guard = cq_guards[i];
+      address_t high = guard.base + 64'(CQ_ENTRY_BYTES * guard.entries);
+      int unsigned index;
+      if (address < guard.base || address >= high + 64'(CQ_GUARD_SPILL)) continue;
+      if (address >= high) begin
+        fail($sformatf(
+             "queue %0d: completion written at %h, past the end %h of its ring of %0d entries",
+             guard.queue,
+             address,
+             high,
+             guard.entries
+             ));
+        return;
+      end
+      index = int'((address - guard.base) / CQ_ENTRY_BYTES);
+      if (index != guard.tail || (guard.tail + 1) % guard.entries == guard.head) begin
+        fail($sformatf(
+             "queue %0d: completion written at entry %0d while CQ_TAIL is %0d and CQ_HEAD %0d in a ring of %0d",
+             guard.queue,
+             index,
+             guard.tail,
+             guard.head,
+             guard.entries
+             ));
+        return;
+      end
+      cq_guards[i].tail = (guard.tail + 1) % guard.entries;
+    end
+  endfunction
+
   function automatic void read_track(input address_t low, input address_t high,
                                      input int unsigned tenant);
     for (address_t beat = low >> 5; beat < (high + 31) >> 5; beat++) begin

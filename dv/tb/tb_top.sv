@@ -12,6 +12,9 @@ module tb_top
   localparam int unsigned ERR_IRQ_INDEX = 64;
   localparam logic [1:0] LITE_OKAY = 2'b00;
   localparam longint unsigned LATENCY_GRACE = 100_000;
+  localparam logic [15:0] QUEUE_REGS = 16'h1000;
+  localparam int unsigned QUEUE_STRIDE = 64;
+  localparam logic [5:0] CQ_HEAD_OFFSET = 6'h2C;
 
   typedef struct {
     address_t address;
@@ -601,6 +604,7 @@ module tb_top
           "read_beats_max":
       return arguments == 1;
       "read_cap", "job_cap": return arguments == 2;
+      "cq_guard": return arguments == 3;
       "job_track": return arguments == 5;
       "cmpl_data", "rtrack": return arguments == 3;
       "write_id_limit": return arguments == 4;
@@ -721,6 +725,10 @@ module tb_top
       end
       "csr_w", "key_w": begin
         if (!operands(words, "hh", values)) return;
+        if (name == "csr_w" && values[0][15:0] >= QUEUE_REGS && values[0][15:0] < QUEUE_REGS +
+            16'(QUEUE_STRIDE * NUM_QUEUES) && values[0][5:0] == CQ_HEAD_OFFSET) begin
+          guard_head(int'((values[0][15:0] - QUEUE_REGS) / QUEUE_STRIDE), int'(values[1][15:0]));
+        end
         port_write(name == "key_w", values[0][15:0], values[1][31:0], 4'hF, LITE_OKAY);
       end
       "csr_w_resp", "key_w_resp": begin
@@ -863,6 +871,20 @@ module tb_top
         rings.cq_high = values[3];
         rings.tenant  = int'(values[4]);
         job_rings.push_back(rings);
+      end
+      "cq_guard": begin
+        cq_guard_t guard;
+        if (!operands(words, "dhd", values)) return;
+        if (values[2] == 0) begin
+          fail($sformatf("line %0d: cq_guard of a ring without entries", command_line));
+          return;
+        end
+        guard.queue   = int'(values[0]);
+        guard.base    = values[1];
+        guard.entries = int'(values[2]);
+        guard.head    = 0;
+        guard.tail    = 0;
+        cq_guards.push_back(guard);
       end
       "job_cap": begin
         if (!operands(words, "dd", values)) return;

@@ -55,6 +55,13 @@ $(foreach s,$(3),$(eval $(call tb_written_rules,$(1),$(s),$(TB_CASES)/$(1).toml 
   PYTHONPATH=dv/model $(PYTHON) $(TB_CASES)/$(1).py $(TB_CASES)/$(1).toml --seed $(s) -o $$@.tmp)))
 endef
 
+# case of a script shared by several case files: case, script, configuration, seeds, plusargs
+define tb_case_script_of
+$(call tb_program,tb_$(1),$(3),$(TB_PROGRAMS)/$(1)_s@SEED@.prog,$(4),$(5))
+$(foreach s,$(4),$(eval $(call tb_written_rules,$(1),$(s),$(TB_CASES)/$(1).toml $(TB_CASES)/$(2).py $(TB_MODEL_SOURCES),\
+  PYTHONPATH=dv/model $(PYTHON) $(TB_CASES)/$(2).py $(TB_CASES)/$(1).toml --seed $(s) -o $$@.tmp)))
+endef
+
 # hand-written programs, expected values from the interface specification
 $(eval $(call tb_program,tb_smoke_regs,default,$(TB_CASES)/smoke_regs.prog,1 2))
 $(eval $(call tb_program,tb_smoke_regs_min,min,$(TB_CASES)/smoke_regs_min.prog,1))
@@ -135,6 +142,25 @@ $(eval $(call tb_case_script,key_stale_tweak,small,1 2 3))
 # queue disabled while its fetched jobs run, alone and to recover from an error
 $(eval $(call tb_case_script,queue_disable,small,1 2))
 $(eval $(call tb_case_script,queue_error_disable,small,1 2))
+
+# a completion ring held full while another tenant's queue is reset or stopped by an error, each
+# entry checked against CQ_TAIL and CQ_HEAD as it is written
+$(foreach v,treset desc_error cmpl_error,\
+  $(eval $(call tb_case_script_of,cq_hold_$(v),cq_hold,default,1 2))\
+  $(eval $(call tb_case_script_of,cq_hold_$(v)_min,cq_hold,min,1 2)))
+
+# tenant reset of a queue whose full ring holds done jobs, beside another tenant's traffic
+$(eval $(call tb_case_script_of,treset_cq_full,treset_cq_full,default,1 2 3))
+$(eval $(call tb_case_script_of,treset_cq_full_min,treset_cq_full,min,1 2 3))
+
+# CAP_BUF_BYTES below two landing slots, written with nothing held
+$(foreach c,511 256 1,\
+  $(eval $(call tb_case_script_of,cap_small_$(c),cap_small,default,1 2))\
+  $(eval $(call tb_case_script_of,cap_small_$(c)_min,cap_small,min,1 2)))
+
+# reset of one clock edge under jobs, inline sectors and a key LOAD, then the same work again
+$(eval $(call tb_case_script_of,reset_one_cycle,reset_one_cycle,default,1 2))
+$(eval $(call tb_case_script_of,reset_one_cycle_min,reset_one_cycle,min,1 2))
 
 # port rules counted at the AXI port in every cycle: completion after the payload writes, payload
 # read beats in flight, read tags, write IDs and job entries per tenant

@@ -25,6 +25,10 @@ from .sm4 import Sm4
 MAX_DESCRIPTORS_PER_READ = 4
 PAGE_BYTES = 4096
 MAX_COMPLETIONS_PER_WRITE = 16
+# builds of the testbench keep these parameters at their defaults
+NUM_JOBS = 256
+CACHE_ENTRIES = 16
+LANDING_BYTES_PER_PIPE = 21504
 
 READ_STATUS = {RESP_SLVERR: Status.READ_SLVERR, RESP_DECERR: Status.READ_DECERR}
 WRITE_STATUS = {RESP_SLVERR: Status.WRITE_SLVERR, RESP_DECERR: Status.WRITE_DECERR}
@@ -130,7 +134,7 @@ class Engine:
         self.num_pipes = num_pipes
         self.memory = memory if memory is not None else Memory()
         self.queues = [QueueState() for _ in range(num_queues)]
-        self.tenants = [{regs.T_WEIGHT: 1} for _ in range(NUM_TENANTS)]
+        self.tenants = [self._tenant_reset_values() for _ in range(NUM_TENANTS)]
         self.slots = [KeySlot() for _ in range(num_key_slots)]
         self.engine_enable = False
         self.irq_status = 0
@@ -180,7 +184,7 @@ class Engine:
                 job.completion.defined = False
                 self.memory.mark_undefined(job.completion.address, COMPLETION_BYTES)
         self.queues = [QueueState() for _ in range(self.num_queues)]
-        self.tenants = [{regs.T_WEIGHT: 1} for _ in range(NUM_TENANTS)]
+        self.tenants = [self._tenant_reset_values() for _ in range(NUM_TENANTS)]
         self.slots = [KeySlot() for _ in range(self.num_key_slots)]
         self.engine_enable = False
         self.irq_status = 0
@@ -198,6 +202,17 @@ class Engine:
         self._frees = {}
         self._refused_during_free = False
         self._unadmitted = []
+
+    def _tenant_reset_values(self):
+        # every cap but the pipeline's resets to three quarters of its pool, at least 1
+        return {
+            regs.T_WEIGHT: 1,
+            regs.T_CAP_PIPE_SLOTS: 0,
+            regs.T_CAP_READ_TAGS: 48,
+            regs.T_CAP_BUF_BYTES: self.num_pipes * LANDING_BYTES_PER_PIPE,
+            regs.T_CAP_JOBS: max(3 * (NUM_JOBS - self.num_queues) // 4, 1),
+            regs.T_CAP_CACHE: 3 * CACHE_ENTRIES // 4,
+        }
 
     def expected_memory(self):
         """Memory as the engine leaves it, with the destinations of unfinished jobs undefined."""

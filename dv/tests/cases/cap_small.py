@@ -1,0 +1,66 @@
+import argparse
+import sys
+import tomllib
+
+from vbmodel import interface as regs
+from vbmodel.generate import CaseError, Generator
+from vbmodel.interface import queue_register, tenant_register
+
+FIRST_JOBS = 3
+JOB_CYCLES = 10000
+# XTS of 544 bytes and CTR of 624 bytes, each more than two 256-byte chunks
+SMALL_CAP_JOBS = (("xts", 544), ("ctr", 624), ("xts", 544))
+
+
+class CapSmall(Generator):
+    """One queue runs three jobs under CAP_BUF_BYTES of 512, then software lowers the cap below two
+    slots and posts three more. With no slot held the cap blocks nothing, so they must complete."""
+
+    def finish(self):
+        p = self.program
+        table = self.case["cap_small"]
+        queue, cap = table["queue"], table["cap"]
+        tenant = self.queue_config[queue]["tenant"]
+
+        p.comment(f"queue {queue}: three jobs under the first cap")
+        self.run_jobs(queue, [self.make_job({"modes": ["ecb", "ctr", "xts"], "length": [16, 1024]}, queue)
+                              for _ in range(FIRST_JOBS)])
+
+        p.comment(f"CAP_BUF_BYTES of tenant {tenant} lowered to {cap} with nothing held")
+        p.csr_w(tenant_register(tenant, regs.T_CAP_BUF_BYTES), cap)
+        p.csr_r(tenant_register(tenant, regs.T_CAP_BUF_BYTES))
+        self.run_jobs(queue, [self.make_job({"modes": [mode], "lengths": [length]}, queue)
+                              for mode, length in SMALL_CAP_JOBS])
+        super().finish()
+
+    def run_jobs(self, queue, jobs):
+        p = self.program
+        self.ring_doorbells({queue: jobs})
+        tail = p.csr_poll(queue_register(queue, regs.Q_CQ_TAIL), 0xFFFF, JOB_CYCLES)
+        p.csr_w(queue_register(queue, regs.Q_CQ_HEAD), tail)
+        self.engine.quiesce()
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Write the program of a small buffer cap case.")
+    parser.add_argument("case")
+    parser.add_argument("-o", "--output", default="-")
+    parser.add_argument("--seed", type=int)
+    args = parser.parse_args(argv)
+    with open(args.case, "rb") as handle:
+        case = tomllib.load(handle)
+    try:
+        text = CapSmall(case, args.seed).run()
+    except CaseError as error:
+        print(f"{args.case}: {error}", file=sys.stderr)
+        return 1
+    if args.output == "-":
+        sys.stdout.write(text)
+    else:
+        with open(args.output, "w") as handle:
+            handle.write(text)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

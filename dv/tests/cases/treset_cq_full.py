@@ -1,0 +1,67 @@
+import argparse
+import sys
+import tomllib
+
+from vbmodel import interface as regs
+from vbmodel.generate import CaseError, Generator
+from vbmodel.interface import queue_register
+
+HELD_JOBS = 8
+SETTLE_CYCLES = 100
+JOB_CYCLES = 20000
+
+
+class TresetCqFull(Generator):
+    """A tenant whose queue has a full completion ring, with done jobs waiting for room that software
+    never gives, is reset while a queue of another tenant keeps completing jobs."""
+
+    def finish(self):
+        p = self.program
+        table = self.case["cq_full"]
+        held, other = table["queue_reset"], table["queue_other"]
+        config = self.queue_config[held]
+        tenant = config["tenant"]
+        if self.queue_config[other]["tenant"] == tenant:
+            raise CaseError("the other queue needs a tenant of its own")
+
+        group = {"modes": ["ecb", "cbc", "ctr", "xts"], "length": table.get("length", [16, 256])}
+        room = min(self.queue_config[other]["sq_size"], self.queue_config[other]["cq_size"]) - 1
+        p.comment(f"queue {held} fills its ring of {config['cq_size']}, which software never reads")
+        self.ring_doorbells({held: [self.make_job({"modes": ["ecb"], "lengths": [16]}, held) for _ in range(HELD_JOBS)]})
+        if not self.engine.queues[held].pending:
+            raise CaseError(f"queue {held} has no completion waiting for room")
+        p.csr_poll(queue_register(held, regs.Q_CQ_TAIL), 0xFFFF, JOB_CYCLES)
+        p.emit("wait", SETTLE_CYCLES)
+
+        p.comment(f"queue {other} keeps completing jobs")
+        self.ring_doorbells({other: [self.make_job(group, other) for _ in range(min(table.get("jobs", room), room))]})
+        self.tenant_reset_during({held: []}, {"treset": tenant, "treset_wait": table.get("wait", [50, 400])})
+        tail = p.csr_poll(queue_register(other, regs.Q_CQ_TAIL), 0xFFFF, JOB_CYCLES)
+        p.csr_w(queue_register(other, regs.Q_CQ_HEAD), tail)
+        self.engine.quiesce()
+        super().finish()
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Write the program of the full ring tenant reset case.")
+    parser.add_argument("case")
+    parser.add_argument("-o", "--output", default="-")
+    parser.add_argument("--seed", type=int)
+    args = parser.parse_args(argv)
+    with open(args.case, "rb") as handle:
+        case = tomllib.load(handle)
+    try:
+        text = TresetCqFull(case, args.seed).run()
+    except CaseError as error:
+        print(f"{args.case}: {error}", file=sys.stderr)
+        return 1
+    if args.output == "-":
+        sys.stdout.write(text)
+    else:
+        with open(args.output, "w") as handle:
+            handle.write(text)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
