@@ -199,7 +199,10 @@ Offset  Name            Access  Fields
 0x08    CAP_READ_TAGS   RW      [6:0] payload reads outstanding, reset 48
 0x0C    CAP_BUF_BYTES   RW      [19:0] landing plus output buffer bytes, each
                                 landing or output slot held counts 256, reset
-                                ``NUM_PIPES * 21504`` (43,008)
+                                ``NUM_PIPES * 21504`` (43,008). A grant takes
+                                two slots and is made while the tenant holds
+                                none or its slots after the grant come to at
+                                most the cap.
 0x10    CAP_JOBS        RW      [8:0] job entries beyond each queue's reserved one,
                                 reset ``3 * (NUM_JOBS - NUM_QUEUES) / 4`` (144),
                                 or 1 when that is 0

@@ -1594,6 +1594,14 @@ pipe that a refused queue may hold. The refused queue is known there only by
 its key slot and tenant, so every queue offering that key counts. The hold
 runs fail on the present scheduler (known issues).
 
+The small cap runs (``sched_q64_small_cap``, ``sched_q8p1_small_cap`` and
+``sched_q4p1_small_cap``) use the layout of the service runs and give tenant
+0 a CAP_BUF_BYTES of 1 and, where there are four tenants, tenant 1 one of 2 to
+511 bytes, less than the two slots of a grant. The reference model lets a
+tenant that holds no slot take one grant under any cap, so the service bound
+applies to a capped tenant whenever it holds nothing, and each capped tenant
+must get at least one grant per 600 cycles.
+
 The service properties of ``sched`` and ``sched_bound`` are the wait bound
 of the interface specification (Scheduling) for queue 0, with its terms
 computed in the harness from its parameters: the gap ``E`` between two grants

@@ -165,9 +165,11 @@ module vb_sched_count
     return cap == '0 || (zero ? tags <= cap : tags < cap);
   endfunction
 
+  // A tenant that holds no slot has room for one grant under any cap, so a
+  // cap below two slots admits one chunk at a time instead of none.
   function automatic logic buf_room_of(slot_count_t slots, logic [BUF_BYTES_W-1:0] cap);
-    return cap == '0 || (SLOT_COUNT_W + 1)'(slots) + (SLOT_COUNT_W + 1)'(SLOTS_PER_GRANT) <=
-        (SLOT_COUNT_W + 1)'(cap[BUF_BYTES_W-1:SLOT_SHIFT]);
+    return cap == '0 || slots == '0 || (SLOT_COUNT_W + 1)'(slots) +
+        (SLOT_COUNT_W + 1)'(SLOTS_PER_GRANT) <= (SLOT_COUNT_W + 1)'(cap[BUF_BYTES_W-1:SLOT_SHIFT]);
   endfunction
 
   always_comb begin
@@ -259,7 +261,7 @@ module vb_sched_count
         tags_r[t] <= i_cap_read_tags[t])));
     a_buf_room_exact :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_buf_room[t] == (cap_same[t] && (i_cap_buf_bytes[t] == '0 ||
+        o_buf_room[t] == (cap_same[t] && (i_cap_buf_bytes[t] == '0 || slots_r[t] == '0 ||
         (32'(slots_r[t]) + SLOTS_PER_GRANT) * SLOT_CHARGE_BYTES <=
         32'(i_cap_buf_bytes[t]) / SLOT_CHARGE_BYTES * SLOT_CHARGE_BYTES)));
   end
@@ -272,7 +274,7 @@ module vb_sched_count
     a_buf_cap :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         chunk_inc[t] && i_cap_buf_bytes[t] != '0 |->
-        (32'(slots_r[t]) + SLOTS_PER_GRANT) * SLOT_CHARGE_BYTES <=
+        slots_r[t] == '0 || (32'(slots_r[t]) + SLOTS_PER_GRANT) * SLOT_CHARGE_BYTES <=
         32'(i_cap_buf_bytes[t]));
   end
 `endif

@@ -75,12 +75,13 @@ module tb_vb_sched
       $error("%0t: %s", $time, message);
     endfunction
 
-    // a tenant stays within every nonzero cap after the grant
+    // a tenant stays within every nonzero cap after the grant, and one that
+    // holds no buffer slot may always take one grant
     function bit cap_ok(int tenant, bit has_tag, tenant_cfg_t cfg);
       if (cfg.cap_read_tags != 0 && tags[tenant] + int'(has_tag) > int'(cfg.cap_read_tags)) begin
         return 1'b0;
       end
-      if (cfg.cap_buf_bytes != 0 &&
+      if (cfg.cap_buf_bytes != 0 && slots[tenant] != 0 &&
           (slots[tenant] + 2) * SLOT_CHARGE_BYTES > int'(cfg.cap_buf_bytes)) begin
         return 1'b0;
       end
@@ -289,6 +290,7 @@ module tb_vb_sched
   bit          check_fairness;
   bit          check_hold;
   bit          key_by_queue;
+  int          small_cap_tenants;
 
   // descriptor engine model
   bit          chunk_ready        [ NUM_QUEUES];
@@ -333,6 +335,7 @@ module tb_vb_sched
   longint      granted_bytes      [ NUM_QUEUES];
   longint      tenant_bytes       [NUM_TENANTS];
   longint      tenant_charged     [NUM_TENANTS];
+  longint      tenant_grants      [NUM_TENANTS];
   longint      total_bytes;
   longint      grant_count;
   longint      window_total       [          $];
@@ -464,6 +467,7 @@ module tb_vb_sched
       tenant_cfg[t] = '0;
       tenant_bytes[t] = 0;
       tenant_charged[t] = 0;
+      tenant_grants[t] = 0;
     end
     gap_max = 0;
     tag_delay_min = 20;
@@ -483,6 +487,7 @@ module tb_vb_sched
     check_fairness = 1'b0;
     check_hold = 1'b0;
     key_by_queue = 1'b0;
+    small_cap_tenants = 0;
     slow_key = -1;
     ring_queue = 17;
     run_cycles = 100000;
@@ -512,7 +517,8 @@ module tb_vb_sched
     int tenants;
     defaults();
     if (NUM_QUEUES < 18 && scenario != "legal" && scenario != "pins" && scenario != "caps" &&
-        scenario != "bind" && scenario != "service" && scenario != "hold" &&
+        scenario != "bind" && scenario != "service" && scenario != "small_cap" &&
+        scenario != "hold" &&
         scenario != "hold_abort") begin
       $fatal(1, "scenario %s needs 18 queues", scenario);
     end
@@ -559,13 +565,24 @@ module tb_vb_sched
       end
 
       // every queue served within the stated bound
-      "service": begin
+      // The small cap case gives tenant 0 a CAP_BUF_BYTES of 1 and, with four
+      // tenants, tenant 1 one of 2 to 511 bytes, less than one grant's two
+      // slots, so each of them takes a grant only while it holds no slot.
+      "service", "small_cap": begin
         tenants = (NUM_QUEUES < 8) ? 2 : 4;
         for (int q = 0; q < used; q++) begin
           set_queue(q, q % tenants, 1 + q % 3, QUEUE_RANDOM, 64, 256, 1, 16);
           fetch_max[q] = 40;
         end
         for (int t = 0; t < tenants; t++) tenant_cfg[t].weight = WEIGHT_W'(1 + t % 2);
+        if (scenario == "small_cap") begin
+          tenant_cfg[0].cap_buf_bytes = BUF_BYTES_W'(1);
+          small_cap_tenants = 1;
+          if (tenants > 2) begin
+            tenant_cfg[1].cap_buf_bytes = BUF_BYTES_W'($urandom_range(2 * SLOT_CHARGE_BYTES - 1, 2));
+            small_cap_tenants = 2;
+          end
+        end
         gap_max = 4;
         land_slots = 32;
         tags_per_pipe = 16;
@@ -1110,6 +1127,7 @@ module tb_vb_sched
   // bytes per grant, kept for the window check
   function automatic void record_grant(int q, int t, int charge, int len);
     grant_count++;
+    tenant_grants[t]++;
     if (now < measure_from) return;
     granted_bytes[q] += longint'(len);
     tenant_bytes[t] += longint'(len);
@@ -1156,6 +1174,20 @@ module tb_vb_sched
              100.0 * got, tenant_charged[0] / longint'(ZERO_CHARGE));
     if (got > 0.5 * (1.0 + SHARE_TOLERANCE) || got < 0.5 * (1.0 - SHARE_TOLERANCE)) begin
       fail("zero-length chunks not charged 16 bytes");
+    end
+  endtask
+
+  // A tenant under a cap of less than two slots holds at most one grant, and
+  // its chunks retire within about 300 cycles of their grant, so it gets one
+  // grant per 600 cycles at the least.
+  task automatic check_small_cap();
+    for (int t = 0; t < small_cap_tenants; t++) begin
+      $display("small cap: tenant %0d CAP_BUF_BYTES %0d, %0d grants", t,
+               tenant_cfg[t].cap_buf_bytes, tenant_grants[t]);
+      if (tenant_grants[t] < run_cycles / 600) begin
+        fail($sformatf("tenant %0d under a cap below two slots got only %0d grants", t,
+                       tenant_grants[t]));
+      end
     end
   endtask
 
@@ -1477,6 +1509,7 @@ module tb_vb_sched
     if (scenario == "late") check_late();
     if (scenario == "isolate") check_watch();
     if (scenario == "zero") check_zero();
+    if (small_cap_tenants != 0) check_small_cap();
     if (check_hold) begin
       $display("hold: %0d candidates refused only by room, %0d grants passed a held pipe",
                hold_refusals, hold_passes);
