@@ -161,6 +161,9 @@ cap        a queue holding 2 entries of a tenant with a cap of 3 is rung,
            pass must read nothing
 random     20 rounds of 400 cycles on all queues with doorbells, discards and
            released entries at random
+reset      10 rounds of the random case with a reset of exactly one cycle
+           after 50 to 300 cycles, followed by 300 more cycles. The rings
+           are fetched again from their bases
 =========  ================================================================
 
 Programs
@@ -1824,6 +1827,34 @@ use the same ports on pipe 0 and are checked the same way. A zero-length
 chunk is never reported, so the checker does not require a report before a
 release, and a chunk whose landing never comes is found by the completion
 polls instead. It runs in every top-level test.
+
+Assertions across a reset
+-------------------------
+
+A reset of one cycle is legal, so no assertion compares a value sampled
+before a reset with one sampled after it. Every concurrent assertion of
+behaviour out of reset is disabled while ``i_rst_n`` is low, and the disable
+also ends an attempt of a
+``|=>`` or ``##n`` property that spans a reset cycle, so a check that starts
+before the reset and ends after it is dropped. A check that reads an earlier
+cycle's value in its first cycle (``$past``, ``$stable``, ``$changed``, or a
+register of the assertion section that copies a signal without a reset) runs
+only once the reset has been high for as many cycles as it looks back. Each
+module with such a check counts the cycles since the reset in
+``up_cycles_r``, saturating at the deepest look-back of the module, and the
+check requires the count to reach its own depth. Outside those first cycles
+after a reset the checks are unchanged. The checks that look back from an
+output valid of a pipeline to its input (``a_no_spurious_output`` of
+``vb_sm4_pipe``, ``a_tag_expected`` and ``a_lane_not_in_flight`` of
+``vb_ghash`` and ``a_product_expected`` of ``vb_ghash_mul``) need no count,
+because the reset clears every valid of the pipeline, so the output valid
+stays low for the whole look-back after a reset. The ``reset`` case of the descriptor
+fetch testbench and the reset runs of the scheduler's unit testbench
+(``sched_q64_reset``, ``sched_q8p1_reset`` and ``sched_q4p1_reset``) reset the
+design for one cycle in mid-traffic. The scheduler runs take the random
+traffic of the legal runs with three landing slots and four read tags per
+pipe and reset every 1,000 to 4,000 cycles, after which the testbench's model,
+free lists and release events start over and every queue starts a new job.
 
 Gate-level checks
 -----------------

@@ -80,12 +80,25 @@ module vb_desc_pick #(
   assign o_grant = grant_r;
 
 `ifndef SYNTHESIS
+  // cycles since the reset, for the checks that look back
+  localparam int unsigned LOOK_BACK = 1;
+  logic [$clog2(LOOK_BACK + 1)-1:0] up_cycles_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      up_cycles_r <= '0;
+    end else if (32'(up_cycles_r) < LOOK_BACK) begin
+      up_cycles_r <= up_cycles_r + 1'b1;
+    end
+  end
+
   a_inputs_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_req, i_take, i_kill}));
   a_take_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> valid_r);
   a_winner_requested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r |-> (($past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(up_cycles_r) >= 1 && valid_r |-> (($past(
       i_req
   ) & grant_r) != '0) && $onehot(
       grant_r
@@ -95,13 +108,18 @@ module vb_desc_pick #(
       grant_r
   ) << 1));
   a_winner_not_killed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r |-> ($past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(up_cycles_r) >= 1 && valid_r |-> ($past(
       i_kill
   ) & grant_r) == '0);
   a_mask_thermometer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mask_r == fill_up(mask_r));
   a_mask_moves_on_take :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(i_take) |-> $stable(mask_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(up_cycles_r) >= 1 && !$past(
+      i_take
+  ) |-> $stable(
+      mask_r
+  ));
 `endif
 
 endmodule

@@ -311,6 +311,18 @@ module vb_dma
     );
 
 `ifndef SYNTHESIS
+    // cycles since the reset, for the checks that look back
+    localparam int unsigned LOOK_BACK = 1;
+    logic [$clog2(LOOK_BACK + 1)-1:0] up_cycles_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        up_cycles_r <= '0;
+      end else if (32'(up_cycles_r) < LOOK_BACK) begin
+        up_cycles_r <= up_cycles_r + 1'b1;
+      end
+    end
+
     a_tag_avail_count :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         tag_list_avail[p] == (tag_free_count != '0));
@@ -321,11 +333,13 @@ module vb_dma
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_out_avail[p] == (out_free_count != '0));
     a_tag_avail_next :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tag_avail[p] == $past(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        32'(up_cycles_r) >= 1 |-> o_tag_avail[p] == $past(
         i_alloc_has_tag[p] ? o_tag_avail_pop[p] : o_tag_avail_keep[p]
     ));
     a_land_avail_next :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_land_avail[p] == $past(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        32'(up_cycles_r) >= 1 |-> o_land_avail[p] == $past(
         i_alloc[p] ? o_land_avail_pop[p] : o_land_avail_keep[p]
     ));
 `endif

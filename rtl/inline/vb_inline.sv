@@ -623,6 +623,18 @@ module vb_inline
   end
 
 `ifndef SYNTHESIS
+  // cycles since the reset, for the checks that look back
+  localparam int unsigned LOOK_BACK = 1;
+  logic [$clog2(LOOK_BACK + 1)-1:0] up_cycles_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      up_cycles_r <= '0;
+    end else if (32'(up_cycles_r) < LOOK_BACK) begin
+      up_cycles_r <= up_cycles_r + 1'b1;
+    end
+  end
+
   ring_t ring_head_r;
 
   always_ff @(posedge i_clk) begin
@@ -682,7 +694,8 @@ module vb_inline
       o_offer_slot == rec_slot_r[entry_head.record] && rec_key_good_r[entry_head.record] &&
       rec_key_live[entry_head.record]);
   a_pin_as_offered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant_valid |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(up_cycles_r) >= 1 && i_grant_valid |-> $past(
       o_offer_valid
   ) && $past(
       o_offer_slot

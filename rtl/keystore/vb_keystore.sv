@@ -460,6 +460,18 @@ module vb_keystore
   endfunction
 
 `ifndef SYNTHESIS
+  // cycles since the reset, for the checks that look back
+  localparam int unsigned LOOK_BACK = (KEY_READ_LATENCY > 2) ? KEY_READ_LATENCY : 2;
+  logic [$clog2(LOOK_BACK + 1)-1:0] up_cycles_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      up_cycles_r <= '0;
+    end else if (32'(up_cycles_r) < LOOK_BACK) begin
+      up_cycles_r <= up_cycles_r + 1'b1;
+    end
+  end
+
   logic load_write;
   logic zero_write;
 
@@ -477,7 +489,8 @@ module vb_keystore
       inline_stage_valid_r && free_active && inline_stage_slot_r == free_slot |=>
       !o_inline_adm_rsp_ok);
   a_adm_response_requested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_adm_rsp_valid |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(up_cycles_r) >= 2 && o_adm_rsp_valid |-> $past(
       i_adm_valid, 2
   ));
   a_adm_ok_with_valid :
@@ -490,7 +503,8 @@ module vb_keystore
       sram_wr_slot
   ) && check_in_range);
   a_settle_after_quiet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_state_r == FREE_SETTLE && $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(up_cycles_r) >= 2 && free_state_r == FREE_SETTLE && $past(
       free_state_r != FREE_SETTLE
   ) |-> $past(
       free_state_r == FREE_QUERY && !free_busy
@@ -498,7 +512,8 @@ module vb_keystore
       free_state_r == FREE_QUERY && !free_busy, 2
   ));
   a_zero_after_settle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) zero_write |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(up_cycles_r) >= 1 && zero_write |-> $past(
       free_state_r == FREE_SETTLE && settled
   ) && sram_wr_slot == free_slot);
   a_zero_no_admission :
@@ -522,7 +537,7 @@ module vb_keystore
   for (genvar k = 0; k < READERS; k++) begin : g_read_checks
     a_read_owned :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        sram_rd_data_valid[k] && !sram_rd_error |-> $past(
+        32'(up_cycles_r) >= KEY_READ_LATENCY && sram_rd_data_valid[k] && !sram_rd_error |-> $past(
         sram_rd_valid[k] && sram_rd_ready[k] && read_owned(READER_W'(k)), KEY_READ_LATENCY
     ));
   end

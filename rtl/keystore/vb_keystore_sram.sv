@@ -127,6 +127,18 @@ module vb_keystore_sram
   assign o_refused_tenant = stage_tenant_r;
 
 `ifndef SYNTHESIS
+  // cycles since the reset, for the checks that look back
+  localparam int unsigned LOOK_BACK = KEY_READ_LATENCY;
+  logic [$clog2(LOOK_BACK + 1)-1:0] up_cycles_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      up_cycles_r <= '0;
+    end else if (32'(up_cycles_r) < LOOK_BACK) begin
+      up_cycles_r <= up_cycles_r + 1'b1;
+    end
+  end
+
   a_write_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wr_valid |-> 32'(i_wr_slot) < NUM_KEY_SLOTS);
@@ -139,7 +151,8 @@ module vb_keystore_sram
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_rd_valid[k] && o_rd_ready[k] |-> ##KEY_READ_LATENCY o_rd_data_valid[k]);
     a_data_only_after_read :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_data_valid[k] |-> $past(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        32'(up_cycles_r) >= KEY_READ_LATENCY && o_rd_data_valid[k] |-> $past(
         i_rd_valid[k] && o_rd_ready[k], KEY_READ_LATENCY
     ));
   end

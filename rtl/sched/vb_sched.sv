@@ -532,6 +532,18 @@ module vb_sched
 `ifndef SYNTHESIS
   localparam int unsigned QUEUE_INDEX_W = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1;
 
+  // cycles since the reset, for the checks that look back
+  localparam int unsigned LOOK_BACK = 4;
+  logic [$clog2(LOOK_BACK + 1)-1:0] up_cycles_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      up_cycles_r <= '0;
+    end else if (32'(up_cycles_r) < LOOK_BACK) begin
+      up_cycles_r <= up_cycles_r + 1'b1;
+    end
+  end
+
   queue_vec_t                     grant_queue_oh;
   logic       [QUEUE_INDEX_W-1:0] grant_queue_index;
   logic       [QUEUE_INDEX_W-1:0] cand_queue_index;
@@ -594,7 +606,7 @@ module vb_sched
 
   a_room_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      land_room_r == i_land_avail && tag_room_r == i_tag_avail);
+      32'(up_cycles_r) >= 1 |-> land_room_r == i_land_avail && tag_room_r == i_tag_avail);
   a_request_eligible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) request_eligible == eligible_ref);
   a_request_credit :
@@ -640,7 +652,8 @@ module vb_sched
       o_inline_grant |-> o_alloc[0] && !o_alloc_has_tag[0] && i_inline_offer_valid &&
       !o_grant.valid);
   a_inline_hazard :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_inline_grant |-> !$past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(up_cycles_r) >= 4 && o_inline_grant |-> !$past(
       o_inline_grant, 1
   ) && !$past(
       o_inline_grant, 2
@@ -685,12 +698,14 @@ module vb_sched
 
     a_cap_change_quiet :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        grant && cand_tenant_oh_r[t] |-> caps == caps_r && caps_changed_r == '0);
+        32'(up_cycles_r) >= 3 && grant && cand_tenant_oh_r[t] |-> caps == caps_r &&
+        caps_changed_r == '0);
   end
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_check
     a_offer_hazard :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_queue_oh[q] |-> !$past(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        32'(up_cycles_r) >= 4 && grant_queue_oh[q] |-> !$past(
         grant_queue_oh[q], 1
     ) && !$past(
         grant_queue_oh[q], 2
@@ -700,7 +715,8 @@ module vb_sched
         grant_queue_oh[q], 4
     ));
     a_grant_requested :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_queue_oh[q] |-> $past(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        32'(up_cycles_r) >= 1 && grant_queue_oh[q] |-> $past(
         eligible[q]
     ));
     a_offer_backlog :

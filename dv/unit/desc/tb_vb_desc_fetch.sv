@@ -419,6 +419,37 @@ module tb_vb_desc_fetch #(
     repeat (4) @(posedge clk);
   endtask
 
+  // Reset for exactly one clock edge with the configuration kept. Every
+  // register of the design returns to its reset value, so the rings are
+  // fetched again from their bases.
+  task automatic reset_one_cycle();
+    rst_n <= 1'b0;
+    @(posedge clk);
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      fetched[q] = 0;
+      claim_tail[q] = 0;
+      claim_cycle[q] = 0;
+      pass_allocs[q] = 0;
+    end
+    claims.delete();
+    rst_n <= 1'b1;
+  endtask
+
+  // random doorbells, discards and released entries for a number of cycles
+  task automatic random_traffic(input int steps);
+    for (int step = 0; step < steps; step++) begin
+      int q;
+      q = $urandom_range(0, NUM_QUEUES - 1);
+      if ($urandom_range(0, 9) == 0) begin
+        queue_sq_tail[q] <= ring_idx_t'((int'(queue_sq_tail[q]) + $urandom_range(1, 5)) % SQ_SIZE);
+      end
+      if ($urandom_range(0, 49) == 0) queue_discard[q] <= !queue_discard[q];
+      drop_valid <= ($urandom_range(0, 29) == 0);
+      drop_queue <= $urandom_range(0, NUM_QUEUES - 1);
+      @(posedge clk);
+    end
+  endtask
+
   // queue q holds n entries, n - 1 of them shared
   task automatic hold(input int q, input int n);
     hold_valid <= 1'b1;
@@ -521,21 +552,22 @@ module tb_vb_desc_fetch #(
     // per descriptor.
     for (int round = 0; round < 20; round++) begin
       start(NUM_QUEUES);
-      for (int step = 0; step < 400; step++) begin
-        int q;
-        q = $urandom_range(0, NUM_QUEUES - 1);
-        if ($urandom_range(0, 9) == 0) begin
-          queue_sq_tail[q] <=
-              ring_idx_t'((int'(queue_sq_tail[q]) + $urandom_range(1, 5)) % SQ_SIZE);
-        end
-        if ($urandom_range(0, 49) == 0) queue_discard[q] <= !queue_discard[q];
-        drop_valid <= ($urandom_range(0, 29) == 0);
-        drop_queue <= $urandom_range(0, NUM_QUEUES - 1);
-        @(posedge clk);
-      end
+      random_traffic(400);
       queue_discard <= '0;
       drop_valid <= 1'b0;
       wait_idle($sformatf("random round %0d", round));
+    end
+
+    // The same traffic with a reset of one cycle in the middle, with reads,
+    // claims and takes of the picks in flight.
+    for (int round = 0; round < 10; round++) begin
+      start(NUM_QUEUES);
+      random_traffic($urandom_range(50, 300));
+      reset_one_cycle();
+      random_traffic(300);
+      queue_discard <= '0;
+      drop_valid <= 1'b0;
+      wait_idle($sformatf("one-cycle reset, round %0d", round));
     end
 
     if (errors == 0) $display("TEST PASSED");

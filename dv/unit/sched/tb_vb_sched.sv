@@ -258,6 +258,7 @@ module tb_vb_sched
   string       scenario;
   longint      now;
   longint      run_cycles;
+  longint      next_reset;
   longint      measure_from;
   int          errors;
   bit          trace;
@@ -291,6 +292,9 @@ module tb_vb_sched
   bit          check_hold;
   bit          key_by_queue;
   int          small_cap_tenants;
+  int          reset_gap_min;
+  int          reset_gap_max;
+  int          resets;
 
   // descriptor engine model
   bit          chunk_ready        [ NUM_QUEUES];
@@ -488,6 +492,8 @@ module tb_vb_sched
     check_hold = 1'b0;
     key_by_queue = 1'b0;
     small_cap_tenants = 0;
+    reset_gap_min = 0;
+    reset_gap_max = 0;
     slow_key = -1;
     ring_queue = 17;
     run_cycles = 100000;
@@ -518,14 +524,16 @@ module tb_vb_sched
     defaults();
     if (NUM_QUEUES < 18 && scenario != "legal" && scenario != "pins" && scenario != "caps" &&
         scenario != "bind" && scenario != "service" && scenario != "small_cap" &&
-        scenario != "hold" &&
+        scenario != "reset" && scenario != "hold" &&
         scenario != "hold_abort") begin
       $fatal(1, "scenario %s needs 18 queues", scenario);
     end
     used = NUM_QUEUES;
     case (scenario)
       // random traffic with caps, pins, discards and tenant clears
-      "legal", "pins", "caps": begin
+      // The reset case also has scarce landing slots and read tags and resets
+      // the scheduler for exactly one cycle every 1,000 to 4,000 cycles.
+      "legal", "pins", "caps", "reset": begin
         tenants = (NUM_QUEUES < 8) ? 2 : 6;
         for (int q = 0; q < used; q++) begin
           set_queue(q, $urandom_range(tenants - 1, 0), $urandom_range(4, 0), QUEUE_RANDOM, 1, 256,
@@ -546,6 +554,12 @@ module tb_vb_sched
         clear_percent = (scenario == "legal") ? 1 : 0;
         cap_change_percent = (scenario == "caps") ? 2 : 0;
         run_cycles = 60000;
+        if (scenario == "reset") begin
+          land_slots = 3;
+          tags_per_pipe = 4;
+          reset_gap_min = 1000;
+          reset_gap_max = 4000;
+        end
       end
 
       // chunks retire before the next one of the same job is granted
@@ -579,7 +593,8 @@ module tb_vb_sched
           tenant_cfg[0].cap_buf_bytes = BUF_BYTES_W'(1);
           small_cap_tenants = 1;
           if (tenants > 2) begin
-            tenant_cfg[1].cap_buf_bytes = BUF_BYTES_W'($urandom_range(2 * SLOT_CHARGE_BYTES - 1, 2));
+            tenant_cfg[1].cap_buf_bytes =
+                BUF_BYTES_W'($urandom_range(2 * SLOT_CHARGE_BYTES - 1, 2));
             small_cap_tenants = 2;
           end
         end
@@ -733,6 +748,43 @@ module tb_vb_sched
     land_delay_max = 450;
     retire_delay_max = 50;
   endfunction
+
+  // Testbench state after a reset: the model, the free lists and the
+  // release events start over, as the data mover's do, and every queue
+  // starts a new job.
+  task automatic restart_state();
+    errors += model.errors;
+    model = new();
+    tag_events.delete();
+    retire_events.delete();
+    pool_free = pool_slots;
+    for (int p = 0; p < pipe_count; p++) begin
+      for (int q = 0; q < queue_count; q++) begin
+        maybe_hold[p][q]  = 1'b0;
+        maybe_land[p][q]  = 1'b0;
+        select_hold[p][q] = 1'b0;
+        select_land[p][q] = 1'b0;
+      end
+      hold_queue[p]   = -1;
+      stall_count[p]  = 0;
+      prev_free[p][0] = 1'b0;
+      prev_free[p][1] = 1'b0;
+      land_events[p].delete();
+      land_free_list[p] = {};
+      tag_free_list[p]  = {};
+      for (int i = 0; i < land_slots; i++) land_free_list[p].push_back(i);
+      for (int i = 0; i < tags_per_pipe; i++) tag_free_list[p].push_back(p * TAGS_PER_PIPE + i);
+    end
+    for (int q = 0; q < queue_count; q++) begin
+      discard_prev[q] = 1'b0;
+      stale_until[q]  = -1;
+      wait_count[q]   = 0;
+      chunk_ready[q]  = 1'b0;
+      if (queue_mode[q] == QUEUE_SATURATE || queue_mode[q] == QUEUE_RANDOM) start_job(q);
+      if (queue_mode[q] == QUEUE_PERIODIC)
+        next_ring[q] = now + longint'($urandom_range(period[q], 1));
+    end
+  endtask
 
   // free list heads
   task automatic drive_heads();
@@ -1185,8 +1237,8 @@ module tb_vb_sched
       $display("small cap: tenant %0d CAP_BUF_BYTES %0d, %0d grants", t,
                tenant_cfg[t].cap_buf_bytes, tenant_grants[t]);
       if (tenant_grants[t] < run_cycles / 600) begin
-        fail($sformatf("tenant %0d under a cap below two slots got only %0d grants", t,
-                       tenant_grants[t]));
+        fail($sformatf(
+             "tenant %0d under a cap below two slots got only %0d grants", t, tenant_grants[t]));
       end
     end
   endtask
@@ -1427,35 +1479,14 @@ module tb_vb_sched
     now = 0;
     configure();
     if (check_service) service_bound = compute_service_bound();
-    for (int q = 0; q < queue_count; q++) discard_prev[q] = 1'b0;
-    for (int p = 0; p < pipe_count; p++) begin
-      for (int q = 0; q < queue_count; q++) begin
-        maybe_hold[p][q]  = 1'b0;
-        maybe_land[p][q]  = 1'b0;
-        select_hold[p][q] = 1'b0;
-        select_land[p][q] = 1'b0;
-      end
-      hold_queue[p]  = -1;
-      stall_count[p] = 0;
-    end
     hold_refusals = 0;
     hold_passes = 0;
     hold_aborts = 0;
     stall_max = 0;
     if (check_hold) service_bound = compute_service_bound();
     service_active = 1'b0;
-
-    pool_free = pool_slots;
-    for (int p = 0; p < pipe_count; p++) begin
-      land_free_list[p] = {};
-      tag_free_list[p]  = {};
-      for (int i = 0; i < land_slots; i++) land_free_list[p].push_back(i);
-      for (int i = 0; i < tags_per_pipe; i++) tag_free_list[p].push_back(p * TAGS_PER_PIPE + i);
-    end
-    for (int q = 0; q < queue_count; q++) begin
-      if (queue_mode[q] == QUEUE_SATURATE || queue_mode[q] == QUEUE_RANDOM) start_job(q);
-      if (queue_mode[q] == QUEUE_PERIODIC) next_ring[q] = longint'($urandom_range(period[q], 1));
-    end
+    resets = 0;
+    restart_state();
 
     // reset
     rst_n = 1'b0;
@@ -1491,9 +1522,21 @@ module tb_vb_sched
              run_cycles);
     if (check_service) $display("service: bound %0d cycles", service_bound);
 
+    next_reset = (reset_gap_max != 0) ? longint'($urandom_range(reset_gap_max, reset_gap_min)) : -1;
     for (now = 0; now < run_cycles; now++) begin
-      @(posedge clk);
-      #0.1;
+      // i_rst_n low for exactly one clock edge, with grants and releases in flight
+      if (now == next_reset) begin
+        rst_n = 1'b0;
+        @(posedge clk);
+        #0.1;
+        rst_n = 1'b1;
+        restart_state();
+        resets++;
+        next_reset = now + longint'($urandom_range(reset_gap_max, reset_gap_min));
+      end else begin
+        @(posedge clk);
+        #0.1;
+      end
       drive_cycle();
       @(negedge clk);
       if (check_service) track_service();
@@ -1503,6 +1546,10 @@ module tb_vb_sched
     end
 
     $display("grants %0d, bytes measured %0d", grant_count, total_bytes);
+    if (reset_gap_max != 0) begin
+      $display("reset: %0d resets of one cycle", resets);
+      if (resets < 10) fail($sformatf("only %0d resets", resets));
+    end
     if (check_service)
       $display("service: longest wait %0d cycles, bound %0d", wait_max, service_bound);
     if (check_fairness) check_windows();
