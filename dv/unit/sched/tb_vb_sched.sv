@@ -75,12 +75,13 @@ module tb_vb_sched
       $error("%0t: %s", $time, message);
     endfunction
 
-    // a tenant stays within every nonzero cap after the grant
+    // a tenant stays within every nonzero cap after the grant, and one that
+    // holds no buffer slot may always take one grant
     function bit cap_ok(int tenant, bit has_tag, tenant_cfg_t cfg);
       if (cfg.cap_read_tags != 0 && tags[tenant] + int'(has_tag) > int'(cfg.cap_read_tags)) begin
         return 1'b0;
       end
-      if (cfg.cap_buf_bytes != 0 &&
+      if (cfg.cap_buf_bytes != 0 && slots[tenant] != 0 &&
           (slots[tenant] + 2) * SLOT_CHARGE_BYTES > int'(cfg.cap_buf_bytes)) begin
         return 1'b0;
       end
@@ -257,6 +258,7 @@ module tb_vb_sched
   string       scenario;
   longint      now;
   longint      run_cycles;
+  longint      next_reset;
   longint      measure_from;
   int          errors;
   bit          trace;
@@ -289,6 +291,10 @@ module tb_vb_sched
   bit          check_fairness;
   bit          check_hold;
   bit          key_by_queue;
+  int          small_cap_tenants;
+  int          reset_gap_min;
+  int          reset_gap_max;
+  int          resets;
 
   // descriptor engine model
   bit          chunk_ready        [ NUM_QUEUES];
@@ -333,6 +339,7 @@ module tb_vb_sched
   longint      granted_bytes      [ NUM_QUEUES];
   longint      tenant_bytes       [NUM_TENANTS];
   longint      tenant_charged     [NUM_TENANTS];
+  longint      tenant_grants      [NUM_TENANTS];
   longint      total_bytes;
   longint      grant_count;
   longint      window_total       [          $];
@@ -464,6 +471,7 @@ module tb_vb_sched
       tenant_cfg[t] = '0;
       tenant_bytes[t] = 0;
       tenant_charged[t] = 0;
+      tenant_grants[t] = 0;
     end
     gap_max = 0;
     tag_delay_min = 20;
@@ -483,6 +491,9 @@ module tb_vb_sched
     check_fairness = 1'b0;
     check_hold = 1'b0;
     key_by_queue = 1'b0;
+    small_cap_tenants = 0;
+    reset_gap_min = 0;
+    reset_gap_max = 0;
     slow_key = -1;
     ring_queue = 17;
     run_cycles = 100000;
@@ -512,14 +523,17 @@ module tb_vb_sched
     int tenants;
     defaults();
     if (NUM_QUEUES < 18 && scenario != "legal" && scenario != "pins" && scenario != "caps" &&
-        scenario != "bind" && scenario != "service" && scenario != "hold" &&
+        scenario != "bind" && scenario != "service" && scenario != "small_cap" &&
+        scenario != "reset" && scenario != "hold" &&
         scenario != "hold_abort") begin
       $fatal(1, "scenario %s needs 18 queues", scenario);
     end
     used = NUM_QUEUES;
     case (scenario)
       // random traffic with caps, pins, discards and tenant clears
-      "legal", "pins", "caps": begin
+      // The reset case also has scarce landing slots and read tags and resets
+      // the scheduler for exactly one cycle every 1,000 to 4,000 cycles.
+      "legal", "pins", "caps", "reset": begin
         tenants = (NUM_QUEUES < 8) ? 2 : 6;
         for (int q = 0; q < used; q++) begin
           set_queue(q, $urandom_range(tenants - 1, 0), $urandom_range(4, 0), QUEUE_RANDOM, 1, 256,
@@ -540,6 +554,12 @@ module tb_vb_sched
         clear_percent = (scenario == "legal") ? 1 : 0;
         cap_change_percent = (scenario == "caps") ? 2 : 0;
         run_cycles = 60000;
+        if (scenario == "reset") begin
+          land_slots = 3;
+          tags_per_pipe = 4;
+          reset_gap_min = 1000;
+          reset_gap_max = 4000;
+        end
       end
 
       // chunks retire before the next one of the same job is granted
@@ -559,13 +579,25 @@ module tb_vb_sched
       end
 
       // every queue served within the stated bound
-      "service": begin
+      // The small cap case gives tenant 0 a CAP_BUF_BYTES of 1 and, with four
+      // tenants, tenant 1 one of 2 to 511 bytes, less than one grant's two
+      // slots, so each of them takes a grant only while it holds no slot.
+      "service", "small_cap": begin
         tenants = (NUM_QUEUES < 8) ? 2 : 4;
         for (int q = 0; q < used; q++) begin
           set_queue(q, q % tenants, 1 + q % 3, QUEUE_RANDOM, 64, 256, 1, 16);
           fetch_max[q] = 40;
         end
         for (int t = 0; t < tenants; t++) tenant_cfg[t].weight = WEIGHT_W'(1 + t % 2);
+        if (scenario == "small_cap") begin
+          tenant_cfg[0].cap_buf_bytes = BUF_BYTES_W'(1);
+          small_cap_tenants = 1;
+          if (tenants > 2) begin
+            tenant_cfg[1].cap_buf_bytes =
+                BUF_BYTES_W'($urandom_range(2 * SLOT_CHARGE_BYTES - 1, 2));
+            small_cap_tenants = 2;
+          end
+        end
         gap_max = 4;
         land_slots = 32;
         tags_per_pipe = 16;
@@ -716,6 +748,43 @@ module tb_vb_sched
     land_delay_max = 450;
     retire_delay_max = 50;
   endfunction
+
+  // Testbench state after a reset: the model, the free lists and the
+  // release events start over, as the data mover's do, and every queue
+  // starts a new job.
+  task automatic restart_state();
+    errors += model.errors;
+    model = new();
+    tag_events.delete();
+    retire_events.delete();
+    pool_free = pool_slots;
+    for (int p = 0; p < pipe_count; p++) begin
+      for (int q = 0; q < queue_count; q++) begin
+        maybe_hold[p][q]  = 1'b0;
+        maybe_land[p][q]  = 1'b0;
+        select_hold[p][q] = 1'b0;
+        select_land[p][q] = 1'b0;
+      end
+      hold_queue[p]   = -1;
+      stall_count[p]  = 0;
+      prev_free[p][0] = 1'b0;
+      prev_free[p][1] = 1'b0;
+      land_events[p].delete();
+      land_free_list[p] = {};
+      tag_free_list[p]  = {};
+      for (int i = 0; i < land_slots; i++) land_free_list[p].push_back(i);
+      for (int i = 0; i < tags_per_pipe; i++) tag_free_list[p].push_back(p * TAGS_PER_PIPE + i);
+    end
+    for (int q = 0; q < queue_count; q++) begin
+      discard_prev[q] = 1'b0;
+      stale_until[q]  = -1;
+      wait_count[q]   = 0;
+      chunk_ready[q]  = 1'b0;
+      if (queue_mode[q] == QUEUE_SATURATE || queue_mode[q] == QUEUE_RANDOM) start_job(q);
+      if (queue_mode[q] == QUEUE_PERIODIC)
+        next_ring[q] = now + longint'($urandom_range(period[q], 1));
+    end
+  endtask
 
   // free list heads
   task automatic drive_heads();
@@ -1110,6 +1179,7 @@ module tb_vb_sched
   // bytes per grant, kept for the window check
   function automatic void record_grant(int q, int t, int charge, int len);
     grant_count++;
+    tenant_grants[t]++;
     if (now < measure_from) return;
     granted_bytes[q] += longint'(len);
     tenant_bytes[t] += longint'(len);
@@ -1156,6 +1226,20 @@ module tb_vb_sched
              100.0 * got, tenant_charged[0] / longint'(ZERO_CHARGE));
     if (got > 0.5 * (1.0 + SHARE_TOLERANCE) || got < 0.5 * (1.0 - SHARE_TOLERANCE)) begin
       fail("zero-length chunks not charged 16 bytes");
+    end
+  endtask
+
+  // A tenant under a cap of less than two slots holds at most one grant, and
+  // its chunks retire within about 300 cycles of their grant, so it gets one
+  // grant per 600 cycles at the least.
+  task automatic check_small_cap();
+    for (int t = 0; t < small_cap_tenants; t++) begin
+      $display("small cap: tenant %0d CAP_BUF_BYTES %0d, %0d grants", t,
+               tenant_cfg[t].cap_buf_bytes, tenant_grants[t]);
+      if (tenant_grants[t] < run_cycles / 600) begin
+        fail($sformatf(
+             "tenant %0d under a cap below two slots got only %0d grants", t, tenant_grants[t]));
+      end
     end
   endtask
 
@@ -1395,35 +1479,14 @@ module tb_vb_sched
     now = 0;
     configure();
     if (check_service) service_bound = compute_service_bound();
-    for (int q = 0; q < queue_count; q++) discard_prev[q] = 1'b0;
-    for (int p = 0; p < pipe_count; p++) begin
-      for (int q = 0; q < queue_count; q++) begin
-        maybe_hold[p][q]  = 1'b0;
-        maybe_land[p][q]  = 1'b0;
-        select_hold[p][q] = 1'b0;
-        select_land[p][q] = 1'b0;
-      end
-      hold_queue[p]  = -1;
-      stall_count[p] = 0;
-    end
     hold_refusals = 0;
     hold_passes = 0;
     hold_aborts = 0;
     stall_max = 0;
     if (check_hold) service_bound = compute_service_bound();
     service_active = 1'b0;
-
-    pool_free = pool_slots;
-    for (int p = 0; p < pipe_count; p++) begin
-      land_free_list[p] = {};
-      tag_free_list[p]  = {};
-      for (int i = 0; i < land_slots; i++) land_free_list[p].push_back(i);
-      for (int i = 0; i < tags_per_pipe; i++) tag_free_list[p].push_back(p * TAGS_PER_PIPE + i);
-    end
-    for (int q = 0; q < queue_count; q++) begin
-      if (queue_mode[q] == QUEUE_SATURATE || queue_mode[q] == QUEUE_RANDOM) start_job(q);
-      if (queue_mode[q] == QUEUE_PERIODIC) next_ring[q] = longint'($urandom_range(period[q], 1));
-    end
+    resets = 0;
+    restart_state();
 
     // reset
     rst_n = 1'b0;
@@ -1459,9 +1522,21 @@ module tb_vb_sched
              run_cycles);
     if (check_service) $display("service: bound %0d cycles", service_bound);
 
+    next_reset = (reset_gap_max != 0) ? longint'($urandom_range(reset_gap_max, reset_gap_min)) : -1;
     for (now = 0; now < run_cycles; now++) begin
-      @(posedge clk);
-      #0.1;
+      // i_rst_n low for exactly one clock edge, with grants and releases in flight
+      if (now == next_reset) begin
+        rst_n = 1'b0;
+        @(posedge clk);
+        #0.1;
+        rst_n = 1'b1;
+        restart_state();
+        resets++;
+        next_reset = now + longint'($urandom_range(reset_gap_max, reset_gap_min));
+      end else begin
+        @(posedge clk);
+        #0.1;
+      end
       drive_cycle();
       @(negedge clk);
       if (check_service) track_service();
@@ -1471,12 +1546,17 @@ module tb_vb_sched
     end
 
     $display("grants %0d, bytes measured %0d", grant_count, total_bytes);
+    if (reset_gap_max != 0) begin
+      $display("reset: %0d resets of one cycle", resets);
+      if (resets < 10) fail($sformatf("only %0d resets", resets));
+    end
     if (check_service)
       $display("service: longest wait %0d cycles, bound %0d", wait_max, service_bound);
     if (check_fairness) check_windows();
     if (scenario == "late") check_late();
     if (scenario == "isolate") check_watch();
     if (scenario == "zero") check_zero();
+    if (small_cap_tenants != 0) check_small_cap();
     if (check_hold) begin
       $display("hold: %0d candidates refused only by room, %0d grants passed a held pipe",
                hold_refusals, hold_passes);
