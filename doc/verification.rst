@@ -184,7 +184,8 @@ Command                             Action
                                     (decimal), drawn per transaction
 ``lat_range LO HI R0 R1 W0 W1``     read latency R0 to R1 and write latency W0 to W1
                                     (decimal) of accesses touching [LO, HI), ahead of
-                                    ``lat``
+                                    ``lat``. A range given again takes the new
+                                    latencies
 ``bp AR R AW W B``                  percentage of cycles each channel is stalled
                                     (decimal): ready low on AR, AW, W, valid held back
                                     on R and B
@@ -253,6 +254,9 @@ Command                             Action
 ``latency NAME ADDR LIMIT``         waits for the completion entry at ADDR and prints
                                     the cycles from the last host write, fails above
                                     LIMIT (decimal)
+``busy ADDR``                       a queue beside the next ``latency`` job, which
+                                    fails if a payload read covering ADDR was issued
+                                    at or before its completion
 ``job NAME ADDR BYTES``             a job of group NAME, rung by the last host write,
                                     completes at the entry ADDR and moves BYTES
                                     (decimal)
@@ -263,6 +267,12 @@ Command                             Action
                                     loses more than TPUT percent of the throughput of
                                     BASE or has a mean latency more than LAT percent
                                     above it (both decimal)
+``window BASE OTHER N PCT ...``     counts the jobs of the groups BASE and OTHER that
+                                    complete within N cycles of the group's first
+                                    doorbell and fails when OTHER completes fewer than
+                                    PCT percent of BASE's count (both decimal). Each
+                                    group, and each further group named, must still
+                                    have a job left after the window
 ``cmpl_data ENTRY DST BYTES``       when the completion entry at ENTRY is written
                                     (the later of its W beat and its AW), memory at
                                     DST must already hold BYTES. An entry never
@@ -750,47 +760,84 @@ The fairness and latency targets are also run with other traffic beside the
 measured tenant or queue, and the slow tenant tests check that one tenant
 whose memory answers late does not slow the others.
 
-=================================  ============================================  ===============
-Test                               Scenario                                      Target
-=================================  ============================================  ===============
-tb_measure_fair_w8_s1              as tb_measure_fair_s1 with the 16-byte        within 5% of
-                                   tenant at weight 8 and the 4 KiB tenants at   the share in
-                                   1, 2 and 4 (two queues each of 32, 64 and     every 256 KiB
-                                   128 jobs), four queues of 4,400 jobs of 16    window
-                                   bytes, so that the 16-byte tenant stays
-                                   backlogged for two windows at its share
-tb_measure_isolation_gcm_cbc_s1    as tb_measure_isolation_gcm_s1 with two CBC   1,500 cycles
-                                   encryptions of 4 KiB on each of queues 0 to
-                                   62
-tb_measure_isolation_gcm_xts_s1    the same with two XTS jobs of 4 KiB with      1,500 cycles
-                                   4 KiB data units on each queue
-tb_measure_isolation_gcm_gcm_s1    the same with two GCM jobs of 4 KiB on each   1,500 cycles
-                                   queue (AAD of 0 to 64 bytes, tags of 4 to
-                                   16 bytes, both directions)
-tb_measure_slow_sgl_s1             twelve queues of six tenants run eight ECB    throughput
-                                   or CTR jobs of 4 KiB each, half of them with  within 10%,
-                                   a destination SGL, alone and then beside a    mean latency
-                                   seventh tenant with 48 jobs of 256 to 512     within 20% of
-                                   bytes whose destination SGL tables answer     the first run
-                                   reads after 2,665 cycles (5 us)
-tb_measure_slow_write_s1           the same with flat destinations, and the      as above
-                                   seventh tenant's destinations answer writes
-                                   after 2,665 cycles
-tb_measure_fair_writes_s1          tenants 0 to 3 weighted 1, 2, 4 and 8 with    within 5% of
-                                   four queues each of 8, 16, 32 and 64 ECB or   the share in
-                                   CTR jobs of 4 KiB, reads after 10 to 40       every 256 KiB
-                                   cycles, writes answered 250 cycles after      window
-                                   their data and W stalled in 30% of the
-                                   cycles, so the writes are the bottleneck
-tb_treset_writes_s1                reset of tenant 7 (weight 4) 5,000 to 7,000   3,000 cycles,
-                                   cycles after the doorbells while 64 queues    other tenants'
-                                   of 16 tenants run three ECB, CBC, CTR or      output
-                                   XTS jobs of 4 to 8 KiB each, memory as for    unchanged
-                                   tb_measure_fair_writes_s1, then new jobs of
-                                   tenant 7
-tb_treset_writes_500ns_s1          the same with writes answered after 267       as above
-                                   cycles (500 ns) and no W stall
-=================================  ============================================  ===============
+=====================================  ============================================  ===============
+Test                                   Scenario                                      Target
+=====================================  ============================================  ===============
+tb_measure_fair_w8_s1                  as tb_measure_fair_s1 with the 16-byte        within 5% of
+                                       tenant at weight 8 and the 4 KiB tenants at   the share in
+                                       1, 2 and 4 (two queues each of 32, 64 and     every 256 KiB
+                                       128 jobs), four queues of 4,400 jobs of 16    window
+                                       bytes, so that the 16-byte tenant stays
+                                       backlogged for two windows at its share
+tb_measure_isolation_gcm_cbc_s1        as tb_measure_isolation_gcm_s1 with two CBC   1,500 cycles
+                                       encryptions of 4 KiB on each of queues 0 to
+                                       62
+tb_measure_isolation_gcm_xts_s1        the same with two XTS jobs of 4 KiB with      1,500 cycles
+                                       4 KiB data units on each queue
+tb_measure_isolation_gcm_gcm_s1        the same with two GCM jobs of 4 KiB on each   1,500 cycles
+                                       queue (AAD of 0 to 64 bytes, tags of 4 to
+                                       16 bytes, both directions)
+tb_measure_slow_sgl_s1                 twelve queues of six tenants run eight ECB    throughput
+                                       or CTR jobs of 4 KiB each, half of them with  within 10%,
+                                       a destination SGL, alone and then beside a    mean latency
+                                       seventh tenant with 48 jobs of 256 to 512     within 20% of
+                                       bytes whose destination SGL tables answer     the first run
+                                       reads after 2,665 cycles (5 us)
+tb_measure_slow_write_s1               the same with flat destinations, and the      as above
+                                       seventh tenant's destinations answer writes
+                                       after 2,665 cycles
+tb_measure_fair_writes_s1              tenants 0 to 3 weighted 1, 2, 4 and 8 with    within 5% of
+                                       four queues each of 8, 16, 32 and 64 ECB or   the share in
+                                       CTR jobs of 4 KiB, reads after 10 to 40       every 256 KiB
+                                       cycles, writes answered 250 cycles after      window
+                                       their data and W stalled in 30% of the
+                                       cycles, so the writes are the bottleneck
+tb_treset_writes_s1                    reset of tenant 7 (weight 4) 5,000 to 7,000   3,000 cycles,
+                                       cycles after the doorbells while 64 queues    other tenants'
+                                       of 16 tenants run three ECB, CBC, CTR or      output
+                                       XTS jobs of 4 to 8 KiB each, memory as for    unchanged
+                                       tb_measure_fair_writes_s1, then new jobs of
+                                       tenant 7
+tb_treset_writes_500ns_s1              the same with writes answered after 267       as above
+                                       cycles (500 ns) and no W stall
+tb_measure_slow_write_sgl_s1           tenant F (weight 1) with two queues of 96     F completes at
+                                       CTR jobs of 1 KiB to flat buffers, alone and  least half as
+                                       then rung 3,000 cycles after tenant S         many jobs in
+                                       (weight 1) with two queues of 15 CTR jobs of  6,000 cycles
+                                       512 bytes whose destination SGLs have         beside S as
+                                       elements of 16 to 48 bytes, reads after 60    alone
+                                       cycles, writes after 30 and S's destinations
+                                       after 2,665
+tb_measure_fair_one_queue_s1           tenants 0 to 3 weighted 1, 2, 4 and 8 with    within 5% of
+                                       one queue each of weight 1, tenant 0 with     the share in
+                                       1,500 ECB jobs of 16 bytes, the others with   every 256 KiB
+                                       16, 30 and 44 aligned ECB jobs of 4 KiB,      window
+                                       reads after 267 cycles, writes after 20
+tb_measure_fair_one_queue_min_s1       the same in the build with four queues and    as above
+                                       one pipe
+tb_measure_isolation_full_256_s1       a 64-byte GCM encryption (no AAD, 16-byte     1,500 cycles
+                                       tag) on queue 63, rung 4,500 cycles after
+                                       queues 0 to 62 (16 tenants) were filled with
+                                       31 ECB or CTR jobs of 256 bytes each, reads
+                                       and writes after 267 cycles
+tb_measure_isolation_full_256_w100_s1  the same with writes after 100 cycles         1,500 cycles
+tb_measure_isolation_full_4k_s1        the same with three ECB or CTR jobs of 4 KiB  1,500 cycles
+                                       on each of queues 0 to 62, writes after 267
+                                       cycles
+=====================================  ============================================  ===============
+
+The window test counts the jobs of F that complete within 6,000 cycles of
+F's first doorbell, in the run alone and in the run beside S, and F must keep
+at least half of its count alone, its share at equal weights. S is rung first
+so that F's window falls where S is already stalled on its write responses.
+The test fails without a figure when F has no job left after either window
+or S has none left after the second, since the count would then be limited by
+the work given and not by the engine. S's destinations answer after 60
+cycles once the window has passed, so the step drains quickly, and every
+destination and completion is compared with the model at the end. In the
+``_full`` isolation tests every busy queue must not have issued the read of
+its last source byte when the timed job completes (``latency_backlog``), or
+the test fails, so the queues were still full at that point.
 
 The slow tenant tests time each job of the six tenants from its doorbell to
 its completion entry. The throughput of a run is its payload bytes over the

@@ -117,6 +117,16 @@ module tb_axi_memory
       input address_t low, input address_t high, input int unsigned read_min,
       input int unsigned read_max, input int unsigned write_min, input int unsigned write_max);
     latency_range_t range;
+    // a range given again takes the new latencies
+    foreach (latency_ranges[i]) begin
+      if (latency_ranges[i].low == low && latency_ranges[i].high == high) begin
+        latency_ranges[i].read_min  = read_min;
+        latency_ranges[i].read_max  = read_max;
+        latency_ranges[i].write_min = write_min;
+        latency_ranges[i].write_max = write_max;
+        return;
+      end
+    end
     range.low       = low;
     range.high      = high;
     range.read_min  = read_min;

@@ -85,6 +85,9 @@ package tb_pkg;
   // a tenant is backlogged until the first read of the last source byte of one of its queues
   backlog_mark_t backlog_marks[$];
   longint unsigned backlog_ends[int unsigned];
+  // a queue kept busy beside a timed job, until the first read of its last source byte
+  address_t busy_marks[$];
+  longint unsigned busy_ends[int unsigned];
   // the inline port takes part in a fairness measurement as one more tenant
   localparam int unsigned INLINE_SHARE_TENANT = 16;
   bit inline_tracked = 1'b0;
@@ -147,6 +150,9 @@ package tb_pkg;
           )) begin
         backlog_ends[backlog_marks[i].tenant] = taken;
       end
+    end
+    foreach (busy_marks[i]) begin
+      if (low <= busy_marks[i] && busy_marks[i] < high && !busy_ends.exists(i)) busy_ends[i] = taken;
     end
   endfunction
 

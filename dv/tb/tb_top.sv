@@ -598,7 +598,7 @@ module tb_top
     case (name)
       "end": return arguments == 0;
       "interleave", "order", "wait", "reset", "inline_stall", "inline_pause", "inline_drain", "inline_share",
-          "read_beats_max":
+          "read_beats_max", "busy":
       return arguments == 1;
       "read_cap", "job_cap": return arguments == 2;
       "job_track": return arguments == 5;
@@ -618,6 +618,7 @@ module tb_top
       "bp": return arguments == 5;
       "lat_range": return arguments == 6;
       "compare": return arguments == 4;
+      "window": return arguments >= 4;
       "expect_any": return arguments >= 3;
       "outstanding": return arguments >= 2 && arguments % 2 == 0;
       default: return 1'b0;
@@ -888,6 +889,10 @@ module tb_top
         check.line        = command_line;
         completion_data[values[0]].push_back(check);
       end
+      "busy": begin
+        if (!operands(words, "h", values)) return;
+        busy_marks.push_back(values[0]);
+      end
       "backlog": begin
         backlog_mark_t mark;
         if (!operands(words, "hd", values)) return;
@@ -914,6 +919,12 @@ module tb_top
       "compare": begin
         if (!operands(words, "--dd", values)) return;
         compare_groups(words[1], words[2], values[2], values[3]);
+      end
+      "window": begin
+        string busy[$];
+        if (!operands(words, "--dd", values)) return;
+        for (int i = 5; i < words.size(); i++) busy.push_back(words[i]);
+        compare_windows(words[1], words[2], values[2], values[3], busy);
       end
       "inline_in": begin
         inline_user_t user;
@@ -1148,11 +1159,163 @@ module tb_top
     end
     $display("MEASURE %s cycles=%0d limit=%0d doorbell_cycle=%0d completion_cycle=%0d", name,
              done - start, limit, start, done);
+    if (!busy_until(name, done)) return;
     if (done - start > limit) begin
       target_misses.push_back($sformatf(
                               "latency %s: %0d cycles, above %0d", name, done - start, limit));
     end
   endtask
+
+  // Every queue marked busy must not have read its last source byte before the
+  // timed job completed, or the job was not timed beside full queues.
+  function automatic bit busy_until(input string name, input longint unsigned done);
+    int early = 0;
+    longint unsigned first_end = '1;
+    foreach (busy_marks[i]) begin
+      if (busy_ends.exists(i) && busy_ends[i] <= done) begin
+        early++;
+        if (busy_ends[i] < first_end) first_end = busy_ends[i];
+      end
+    end
+    if (busy_marks.size() != 0) begin
+      $display("MEASURE %s busy_queues=%0d ran_out=%0d", name, busy_marks.size(), early);
+    end
+    busy_marks.delete();
+    busy_ends.delete();
+    if (early != 0) begin
+      fail($sformatf(
+           "latency %s: %0d busy queues read their last source byte before the completion, the first in cycle %0d",
+           name,
+           early,
+           first_end
+           ));
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // the first completion of the job's entry at or after its doorbell
+  function automatic bit job_completion(input timed_job_t job, output longint unsigned done);
+    done = 0;
+    if (completion_cycles.exists(job.entry)) begin
+      foreach (completion_cycles[job.entry][c]) begin
+        if (completion_cycles[job.entry][c] >= job.doorbell) begin
+          done = completion_cycles[job.entry][c];
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Jobs of a group completed within the given cycles from the group's first
+  // doorbell, and the longest time in the window without a completion. A group
+  // with no job left after its window ran out of work, so its count is no rate.
+  function automatic bit window_jobs(input string name, input longint unsigned cycles,
+                                     output longint unsigned count,
+                                     output longint unsigned longest_gap,
+                                     output longint unsigned window_end);
+    longint unsigned first = '1;
+    longint unsigned previous;
+    longint unsigned done;
+    longint unsigned in_window[$];
+    bit later = 1'b0;
+    count = 0;
+    longest_gap = 0;
+    window_end = 0;
+    if (!timed_jobs.exists(name)) begin
+      fail($sformatf("line %0d: no job of group %s", command_line, name));
+      return 1'b0;
+    end
+    foreach (timed_jobs[name][i]) begin
+      if (timed_jobs[name][i].doorbell < first) first = timed_jobs[name][i].doorbell;
+    end
+    window_end = first + cycles;
+    foreach (timed_jobs[name][i]) begin
+      if (!job_completion(timed_jobs[name][i], done)) begin
+        fail($sformatf(
+             "group %s: no completion at %h after its doorbell", name, timed_jobs[name][i].entry));
+        return 1'b0;
+      end
+      if (done <= window_end) in_window.push_back(done);
+      else later = 1'b1;
+    end
+    if (!later) begin
+      fail($sformatf(
+           "window of %s: all %0d jobs completed within %0d cycles, so the group ran out of work",
+           name,
+           timed_jobs[name].size(),
+           cycles
+           ));
+      return 1'b0;
+    end
+    in_window.sort();
+    count = in_window.size();
+    previous = first;
+    foreach (in_window[i]) begin
+      if (in_window[i] - previous > longest_gap) longest_gap = in_window[i] - previous;
+      previous = in_window[i];
+    end
+    if (window_end - previous > longest_gap) longest_gap = window_end - previous;
+    $display("MEASURE %s window_cycles=%0d jobs=%0d of %0d longest_gap=%0d first_doorbell=%0d",
+             name, cycles, count, timed_jobs[name].size(), longest_gap, first);
+    return 1'b1;
+  endfunction
+
+  // the jobs the second group completes in its window must be at least the given
+  // percentage of those of the first, and each busy group must still have a job
+  // left after the second group's window
+  function automatic void compare_windows(input string base, input string other,
+                                          input longint unsigned cycles,
+                                          input longint unsigned percent,
+                                          input string busy[$]);
+    longint unsigned base_count;
+    longint unsigned other_count;
+    longint unsigned gap;
+    longint unsigned base_end;
+    longint unsigned other_end;
+    if (!window_jobs(base, cycles, base_count, gap, base_end)) return;
+    if (!window_jobs(other, cycles, other_count, gap, other_end)) return;
+    foreach (busy[b]) begin
+      longint unsigned last = 0;
+      longint unsigned done;
+      if (!timed_jobs.exists(busy[b])) begin
+        fail($sformatf("line %0d: no job of group %s", command_line, busy[b]));
+        return;
+      end
+      foreach (timed_jobs[busy[b]][i]) begin
+        if (!job_completion(timed_jobs[busy[b]][i], done)) begin
+          fail($sformatf(
+               "group %s: no completion at %h after its doorbell", busy[b], timed_jobs[busy[b]][i].entry
+               ));
+          return;
+        end
+        if (done > last) last = done;
+      end
+      $display("MEASURE %s last_completion=%0d window_end=%0d", busy[b], last, other_end);
+      if (last <= other_end) begin
+        fail($sformatf("window of %s: group %s had no job left after cycle %0d", other, busy[b],
+                       other_end));
+        return;
+      end
+    end
+    $display("MEASURE %s against %s jobs=%0d of %0d kept=%0.1f%% limit=%0d%%", other, base,
+             other_count, base_count,
+             base_count == 0 ? 0.0 : 100.0 * real'(other_count) / real'(base_count), percent);
+    if (base_count == 0) begin
+      fail($sformatf("window of %s: no job completed in %0d cycles", base, cycles));
+    end else if (other_count * 100 < base_count * percent) begin
+      target_misses.push_back($sformatf(
+                              "%s: %0d jobs in %0d cycles against %0d for %s, below %0d%%",
+                              other,
+                              other_count,
+                              cycles,
+                              base_count,
+                              base,
+                              percent
+                              ));
+    end
+  endfunction
 
   // throughput from the first doorbell to the last completion, and mean latency
   function automatic bit group_figures(input string name, output real gbps, output real latency);

@@ -109,6 +109,16 @@ $(eval $(call tb_generated,measure_isolation_gcm_gcm,default,1 2 3 4 5 6 7 8))
 $(eval $(call tb_generated,measure_slow_sgl,default,1))
 $(eval $(call tb_generated,measure_slow_write,default,1))
 $(eval $(call tb_generated,measure_fair_writes,default,1))
+$(eval $(call tb_generated,measure_slow_write_sgl,default,1))
+
+# weighted shares with one queue per tenant, in both pipe counts
+$(eval $(call tb_generated,measure_fair_one_queue,default,1))
+$(eval $(call tb_generated,measure_fair_one_queue_min,min,1))
+
+# isolation latency beside queues filled deep enough to stay full past the timed job
+$(eval $(call tb_generated,measure_isolation_full_256,default,1))
+$(eval $(call tb_generated,measure_isolation_full_256_w100,default,1))
+$(eval $(call tb_generated,measure_isolation_full_4k,default,1))
 
 # abort, tenant reset and key FREE while jobs run
 $(eval $(call tb_generated,abort,default,1 2))

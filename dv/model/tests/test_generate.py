@@ -35,6 +35,7 @@ ARITY = {
     "share": 2,
     "track": 3,
     "backlog": 2,
+    "busy": 1,
     "fairness": 3,
     "latency": 3,
     "lat_range": 6,
@@ -374,6 +375,12 @@ def test_case_generates_a_wellformed_program(case):
             assert args and len(args) % 2 == 0
             bounds = [int(word, 16) for word in args]
             assert all(low < high for low, high in zip(bounds[::2], bounds[1::2]))
+            continue
+        if name == "window":
+            # two group names, the cycles and the percentage, then any busy groups
+            assert len(args) >= 4
+            int(args[2])
+            int(args[3])
             continue
         assert name in ARITY, name
         if name == "inline_rate":

@@ -36,6 +36,7 @@ FAIRNESS_PERCENT = 5
 LATENCY_WAIT_CYCLES = 2000
 LATENCY_LIMIT_CYCLES = 1500
 COMPARE_PERCENT = (10, 20)
+WINDOW_PERCENT = 50
 # CAP_READ_TAGS of a tenant left at its reset value
 READ_TAGS_RESET = 48
 
@@ -499,7 +500,20 @@ class Generator:
                     batch[queue], held[queue] = batch[queue][:-count], batch[queue][-count:]
             if first_batch:
                 self.idle_resets(options)
-            self.ring_doorbells({queue: jobs for queue, jobs in batch.items() if queue not in late and queue != probe})
+            if probe is not None and options.get("latency_backlog"):
+                self.mark_busy(batch, probe)
+            timed = self.window_held(groups, options) if first_batch else set()
+            early = {queue: jobs for queue, jobs in batch.items() if queue not in late | timed and queue != probe}
+            self.ring_doorbells(early)
+            if timed:
+                p.emit("wait", options["window_wait"])
+                p.comment("doorbells of the timed window")
+                self.ring_doorbells({queue: jobs for queue, jobs in batch.items() if queue in timed})
+            if timed and "window_drain" in options:
+                # the slow ranges answer fast once the window has passed, so the step drains quickly
+                p.emit("wait", options["window_cycles"])
+                for entry in self.case.get("memory", {}).get("range", []):
+                    p.emit("lat_range", f"{entry['low']:x}", f"{entry['high']:x}", *options["window_drain"])
             if probe is not None:
                 self.probe_latency(batch, probe, options)
             if first_batch and "reset_after" in options:
@@ -544,6 +558,11 @@ class Generator:
             p.emit("measure", measure, "stop", measure_bytes, *minimum)
         if "compare" in options:
             p.emit("compare", *options["compare"], *options.get("compare_percent", COMPARE_PERCENT))
+        if "window" in options:
+            if "window_cycles" not in options:
+                raise CaseError("a window step needs window_cycles")
+            p.emit("window", *options["window"], options["window_cycles"],
+                   options.get("window_percent", WINDOW_PERCENT), *options.get("window_busy", []))
         if "fairness" in options:
             window = options.get("fairness_window", FAIRNESS_WINDOW_BYTES)
             p.emit("fairness", options["fairness"], window, options.get("fairness_percent", FAIRNESS_PERCENT))
@@ -597,6 +616,29 @@ class Generator:
             if last.src_sgl or not last.src_stream_length():
                 raise CaseError(f"the last job of queue {queue} needs a flat, nonempty source")
             p.emit("backlog", f"{last.src + last.src_stream_length() - 1:x}", tenant)
+
+    def window_held(self, groups, options):
+        """Queues of the window's second group, rung window_wait cycles after the other queues of the step."""
+        if "window_wait" not in options:
+            return set()
+        if "window" not in options:
+            raise CaseError("window_wait needs a window")
+        name = options["window"][1]
+        held = {queue for group in groups if group.get("group") == name for queue in group_queues(group)}
+        others = {queue for group in groups if group.get("group") != name for queue in group_queues(group)}
+        if not held or held & others:
+            raise CaseError(f"the queues of group {name} must run only that group in the step")
+        return held
+
+    def mark_busy(self, batch, probe):
+        """Each other queue of the batch must still have source bytes to read when the timed job completes."""
+        for queue, jobs in batch.items():
+            if queue == probe or not jobs:
+                continue
+            last = jobs[-1]
+            if last.src_sgl or not last.src_stream_length():
+                raise CaseError(f"the last job of queue {queue} needs a flat, nonempty source")
+            self.program.emit("busy", f"{last.src + last.src_stream_length() - 1:x}")
 
     def probe_latency(self, batch, queue, options):
         """Ring one queue's first job once the others are busy and time it to its completion entry."""
