@@ -803,7 +803,7 @@ tb_treset_writes_500ns_s1              the same with writes answered after 267  
 tb_measure_slow_write_sgl_s1           tenant F (weight 1) with two queues of 96     F completes at
                                        CTR jobs of 1 KiB to flat buffers, alone and  least half as
                                        then rung 3,000 cycles after tenant S         many jobs in
-                                       (weight 1) with two queues of 15 CTR jobs of  6,000 cycles
+                                       (weight 1) with two queues of 63 CTR jobs of  6,000 cycles
                                        512 bytes whose destination SGLs have         beside S as
                                        elements of 16 to 48 bytes, reads after 60    alone
                                        cycles, writes after 30 and S's destinations
@@ -821,9 +821,9 @@ tb_measure_isolation_full_256_s1       a 64-byte GCM encryption (no AAD, 16-byte
                                        31 ECB or CTR jobs of 256 bytes each, reads
                                        and writes after 267 cycles
 tb_measure_isolation_full_256_w100_s1  the same with writes after 100 cycles         1,500 cycles
-tb_measure_isolation_full_4k_s1        the same with three ECB or CTR jobs of 4 KiB  1,500 cycles
-                                       on each of queues 0 to 62, writes after 267
-                                       cycles
+tb_measure_isolation_full_4k_s1        the same with five ECB or CTR jobs of 4 KiB   1,500 cycles
+                                       on each of queues 0 to 62 (rings of 8
+                                       entries), writes after 267 cycles
 =====================================  ============================================  ===============
 
 The window test counts the jobs of F that complete within 6,000 cycles of
@@ -832,12 +832,13 @@ at least half of its count alone, its share at equal weights. S is rung first
 so that F's window falls where S is already stalled on its write responses.
 The test fails without a figure when F has no job left after either window
 or S has none left after the second, since the count would then be limited by
-the work given and not by the engine. S's destinations answer after 60
-cycles once the window has passed, so the step drains quickly, and every
+the work given and not by the engine. Once the window has passed the memory
+answers every access after 10 cycles, so the step drains quickly, and every
 destination and completion is compared with the model at the end. In the
 ``_full`` isolation tests every busy queue must not have issued the read of
 its last source byte when the timed job completes (``latency_backlog``), or
-the test fails, so the queues were still full at that point.
+the test fails, so the queues were still full at that point. Their rings hold
+more jobs in all than the 256 job entries of the default build.
 
 The slow tenant tests time each job of the six tenants from its doorbell to
 its completion entry. The throughput of a run is its payload bytes over the

@@ -510,8 +510,9 @@ class Generator:
                 p.comment("doorbells of the timed window")
                 self.ring_doorbells({queue: jobs for queue, jobs in batch.items() if queue in timed})
             if timed and "window_drain" in options:
-                # the slow ranges answer fast once the window has passed, so the step drains quickly
+                # the memory answers fast once the window has passed, so the step drains quickly
                 p.emit("wait", options["window_cycles"])
+                p.emit("lat", *options["window_drain"])
                 for entry in self.case.get("memory", {}).get("range", []):
                     p.emit("lat_range", f"{entry['low']:x}", f"{entry['high']:x}", *options["window_drain"])
             if probe is not None:
