@@ -981,7 +981,10 @@ Tests                   Checks
                         have landed. ``cq_guard`` checks every entry of B as its beat
                         is taken, and at the end nothing outside a destination or a
                         ring may have been written and every entry of B must match
-                        the model (``cq_hold.py``)
+                        the model (``cq_hold.py``). After the read error, A's jobs
+                        rung after the failed descriptor may have been fetched, so
+                        their destinations may hold their output, while the failed
+                        descriptor's own destination must not be written
 ``treset_cq_full``      Tenant 6 has three completions in a ring of four that software
                         never reads and five done jobs waiting for room. Tenant 11
                         then runs 40 jobs of 256 to 2,048 bytes, and 50 to 400 cycles

@@ -383,6 +383,22 @@ def test_descriptor_read_error_stops_queue():
     assert not engine.memory.is_defined(DST_BASE + 16)
 
 
+def test_descriptor_read_error_keeps_later_rung_jobs_running():
+    engine, rng, key, _ = new_engine(19)
+    plaintext = rng.randbytes(16)
+    engine.load(SRC_BASE, plaintext)
+    engine.load(DST_BASE, bytes(96))
+    engine.memory.add_error_range(SQ_BASE + 64 * 2, SQ_BASE + 64 * 3, RESP_SLVERR)
+    submit(engine, [descriptor(ECB, 5, i, SRC_BASE, DST_BASE + 16 * i, 16) for i in range(6)])
+    assert [job.descriptor.cookie for job in engine.jobs] == [0, 1, 3, 4, 5]
+    output = sm4(key, modes.ECB(), plaintext)
+    for job in engine.jobs[2:]:
+        assert job.completion is None
+        assert not engine.memory.is_defined(job.descriptor.dst)
+        assert job.dst_alternatives == [(job.descriptor.dst, [bytes(16), output])]
+    assert engine.memory.read(DST_BASE + 32, 16) == bytes(16)
+
+
 def test_completion_write_error_stops_queue():
     engine, _, _, _ = new_engine(16)
     engine.memory.add_error_range(CQ_BASE + 16 * 4, CQ_BASE + 16 * 4 + 1, RESP_DECERR)

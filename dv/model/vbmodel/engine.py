@@ -687,6 +687,7 @@ class Engine:
                 for address, length in job.dst.segments:
                     self.memory.mark_undefined(address, length)
         state.pending.clear()
+        self._fetched_ahead(queue, (index + 1) % state.sq_size)
         self._finish_frees()
 
     def _window_jobs(self, queue):
@@ -939,19 +940,19 @@ class Engine:
             for segment_address, length in job.dst.segments:
                 self.memory.mark_undefined(segment_address, length)
         state.pending.clear()
-        self._fetched_ahead(queue)
+        self._fetched_ahead(queue, state.sq_head)
         self._finish_frees()
 
-    def _fetched_ahead(self, queue):
+    def _fetched_ahead(self, queue, index):
         # The engine may have fetched any of the descriptors rung before the error, and a fetched job
         # runs to its end without a completion, so its destination holds either its old bytes or its
-        # output.
+        # output. A descriptor whose own beats fail is not fetched, but the later ones still may be.
         state = self.queues[queue]
-        index = state.sq_head
         while index != state.sq_tail:
             address = state.sq_base + DESCRIPTOR_BYTES * index
             if self.memory.access_responses(address, DESCRIPTOR_BYTES):
-                return
+                index = (index + 1) % state.sq_size
+                continue
             descriptor = Descriptor.decode(self.memory.read(address, DESCRIPTOR_BYTES))
             job = self._execute(queue, index, descriptor)
             index = (index + 1) % state.sq_size
