@@ -987,7 +987,10 @@ Tests                   Checks
                         then runs 40 jobs of 256 to 2,048 bytes, and 50 to 400 cycles
                         later tenant 6 is reset, with the memory answering within 40
                         cycles. RESET must read 0 within 3,000 cycles, and tenant 11's
-                        destinations and completions must match the model
+                        destinations and completions must match the model. Tenant
+                        11's CQ_TAIL poll has a budget of 20,000 cycles plus 8 per
+                        byte of the batch, because its jobs run as one stream and a
+                        CBC encryption issues one block per pass through the pipe
                         (``treset_cq_full.py``)
 ``cap_small_511``,      One queue of tenant 8 runs three jobs with CAP_BUF_BYTES at
 ``cap_small_256``,      512. The cap is then written to 511, 256 or 1 while nothing is

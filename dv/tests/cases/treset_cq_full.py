@@ -34,9 +34,15 @@ class TresetCqFull(Generator):
         p.emit("wait", SETTLE_CYCLES)
 
         p.comment(f"queue {other} keeps completing jobs")
-        self.ring_doorbells({other: [self.make_job(group, other) for _ in range(min(table.get("jobs", room), room))]})
+        jobs = [self.make_job(group, other) for _ in range(min(table.get("jobs", room), room))]
+        self.ring_doorbells({other: jobs})
         self.tenant_reset_during({held: []}, {"treset": tenant, "treset_wait": table.get("wait", [50, 400])})
-        tail = p.csr_poll(queue_register(other, regs.Q_CQ_TAIL), 0xFFFF, JOB_CYCLES)
+
+        # A queue is one stream, and each block of a CBC encryption waits for the one before it to
+        # leave the pipe, so the batch gets the generator's budget per byte and not a fixed one.
+        batch_bytes = sum(job.src_stream_length() + job.dst_stream_length() for job in jobs)
+        cycles = JOB_CYCLES + self.cycles_per_byte * batch_bytes
+        tail = p.csr_poll(queue_register(other, regs.Q_CQ_TAIL), 0xFFFF, cycles)
         p.csr_w(queue_register(other, regs.Q_CQ_HEAD), tail)
         self.engine.quiesce()
         super().finish()
