@@ -1445,9 +1445,9 @@ times, the proofs with a time limit of their own start first and then the
 deepest. With enough slots the target takes about as long as its longest
 proof. A proof passes only when SymbiYosys ends in PASS. A
 proof that fails, stays undecided or runs out of time fails the target, unless
-it is listed as ``formal:<folder>/<name>`` with its reason in
-``dv/known_issues.txt``. A listed proof is still run and reported as KNOWN,
-never as a pass.
+it is listed as ``formal:<folder>/<name>`` in ``dv/known_issues.txt`` with
+that failure (Known issues, below). A listed proof is still run and reported
+as KNOWN, never as a pass.
 
 ======================  ==================================  ==========================  ========================
 Proof                   Property                            Size                        Method
@@ -1824,6 +1824,47 @@ The synthesized netlist of the small whole build passes one top-level program
 and is checked for known control outputs after reset from X and from random
 starts. The checks and their results are described with the synthesis in
 ``doc/implementation.rst``.
+
+Known issues
+------------
+
+``dv/known_issues.txt`` lists the tests and proofs that may fail, one a line,
+each with the failure it may have. A line gives the test's name without its
+seed suffix, or ``formal:<folder>/<name>`` for a proof, then the status of the
+failing run and a regular expression, each in double quotes, and then the
+reason::
+
+   tb_measure_fair "FAIL no pass line" "^ERROR cycle \d+: fairness fair_1_2_4_8: a tenant left its share by more than 5%$" the weight-1 tenant ...
+
+A test's status is the one its ``.result`` file records.
+
+=====================  ==============================================================
+Status                 Run
+=====================  ==============================================================
+``PASS``               ended with ``TEST PASSED`` and an exit code of 0
+``FAIL no pass line``  ended with an exit code of 0 and without ``TEST PASSED``
+``FAIL exit N``        ended with the exit code N, as after ``$fatal``, a stop after
+                       ``$error`` or a crash
+``FAIL watchdog``      printed a watchdog line
+``FAIL timeout``       was stopped after ``TEST_TIMEOUT`` seconds
+``FAIL build``         its build failed
+``FAIL not run``       left no result
+=====================  ==============================================================
+
+The failure lines of a test's log are the testbench's ``ERROR`` lines and
+every line of the simulator with ``%Error`` or ``%Fatal``, apart from the
+simulator's ``Verilog $stop`` line after an earlier failure line. A listed test
+is reported as KNOWN only when its status is exactly the listed one, its log
+has a failure line and every failure line matches the expression. Any other
+failure of a listed test, such as a data mismatch, a failed assertion, the
+watchdog, the time limit, a crash or a missing result, fails ``make test``,
+``make sweep`` and ``make coverage`` as it does for a test that is not listed.
+A proof's status is the first word of its SymbiYosys status file, or
+``no status`` when the proof was stopped before it wrote one, and a listed
+proof is reported as KNOWN only when its status is the listed one and a line
+of its log matches the expression. A missed cover point is listed as
+``cover:<point>`` with its reason alone. A line in any other form stops the
+report, and the target fails.
 
 Tests outside CI
 ----------------

@@ -7,15 +7,46 @@ import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
 
+class Known:
+    # a listed failure: the status of the run and a pattern that every
+    # failure line of its log matches
+    def __init__(self, status, pattern, reason):
+        self.status = status
+        self.pattern = pattern
+        self.reason = reason
+
+    def __str__(self):
+        return self.reason
+
+
+KNOWN_LINE = re.compile(r'^(\S+)\s+"([^"]*)"\s+"([^"]*)"\s+(\S.*)$')
+
+
 def read_known_issues(path):
+    # A cover point is listed with its reason alone, because a missed point
+    # fails in one way only. Every test and proof gives its status and the
+    # pattern of its failure lines in double quotes ahead of the reason.
     known = {}
-    if path.exists():
-        for line in path.read_text().splitlines():
-            line = line.strip()
-            if not line or line.startswith("#"):
-                continue
+    if not path.exists():
+        return known
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        if line.startswith("cover:"):
             name, _, reason = line.partition(" ")
-            known[name] = reason.strip() or "no reason given"
+            if not reason.strip():
+                raise SystemExit(f"known issues: {path}:{number} gives no reason")
+            known[name] = Known(None, None, reason.strip())
+            continue
+        match = KNOWN_LINE.match(line)
+        if not match:
+            raise SystemExit(f"known issues: {path}:{number} is not name \"status\" \"pattern\" reason")
+        name, status, pattern, reason = match.groups()
+        try:
+            known[name] = Known(status, re.compile(pattern), reason)
+        except re.error as error:
+            raise SystemExit(f"known issues: {path}:{number} has a bad pattern: {error}")
     return known
 
 
@@ -24,6 +55,36 @@ def known_reason(known, test):
         return known[test]
     build = re.sub(r"_s\d+$", "", test)
     return known.get(build)
+
+
+# Lines of a test log that report a failure: the testbench's ERROR lines and
+# the simulator's errors, failed assertions and fatal stops. The simulator's
+# own line for the stop that ends a run after a failed $error only repeats it.
+FAILURE_LINE = re.compile(r"^ERROR |%Error|%Fatal")
+STOP_LINE = re.compile(r"%Error: \S+: Verilog \$stop$")
+
+
+def failure_lines(log):
+    lines = []
+    for line in log.read_text(errors="replace").splitlines() if log.exists() else []:
+        if not FAILURE_LINE.search(line):
+            continue
+        if lines and STOP_LINE.search(line):
+            continue
+        lines.append(line.strip())
+    return lines
+
+
+def unlisted_failure(entry, status, lines):
+    # why a failed run is not the failure its line names, or None when it is
+    if status != entry.status:
+        return f"status is not the listed \"{entry.status}\""
+    if not lines:
+        return "no failure line in the log"
+    for line in lines:
+        if not entry.pattern.search(line):
+            return f"failure line not listed: {line}"
+    return None
 
 
 def model_results(results):
@@ -59,18 +120,23 @@ def report_tests(args):
 
     passed = failed = blocking = 0
     for test, status in rows:
-        reason = known_reason(known, test)
+        entry = known_reason(known, test)
         if status == "PASS":
             passed += 1
-            note = "  (listed as a known issue but passes)" if reason else ""
+            note = "  (listed as a known issue but passes)" if entry else ""
             print(f"PASS    {test}{note}")
+            continue
+        failed += 1
+        log = results / f"{test}.log"
+        other = unlisted_failure(entry, status, failure_lines(log)) if entry else None
+        if entry and other is None:
+            print(f"KNOWN   {test}: {status}, known issue: {entry.reason}")
+        elif entry:
+            blocking += 1
+            print(f"FAIL    {test}: {status}, listed but failed otherwise ({other}), log {log}")
         else:
-            failed += 1
-            if reason:
-                print(f"KNOWN   {test}: {status}, known issue: {reason}")
-            else:
-                blocking += 1
-                print(f"FAIL    {test}: {status}, log {results}/{test}.log")
+            blocking += 1
+            print(f"FAIL    {test}: {status}, log {log}")
     print_timing(results, [test for test, _ in rows])
     print(f"test: {passed} passed, {failed} failed")
     return 1 if blocking else 0
@@ -398,18 +464,25 @@ def report_formal(args):
         status_file = Path(args.results) / name / "status"
         words = status_file.read_text().split() if status_file.exists() else []
         status = words[0] if words else "no status"
-        reason = known.get(f"formal:{proof}")
+        entry = known.get(f"formal:{proof}")
         method = proof_method(sby)
+        log = Path(args.results) / f"{name}.log"
         if status == "PASS":
             passed += 1
-            note = "  (listed as a known issue but passes)" if reason else ""
+            note = "  (listed as a known issue but passes)" if entry else ""
             print(f"PASS    {sby}: {method}{note}")
-        elif reason:
+        elif entry and status == entry.status and any(
+                entry.pattern.search(line) for line in
+                (log.read_text(errors="replace").splitlines() if log.exists() else [])):
             listed += 1
-            print(f"KNOWN   {sby}: {status}, {method}, known issue: {reason}")
+            print(f"KNOWN   {sby}: {status}, {method}, known issue: {entry.reason}")
+        elif entry:
+            blocking += 1
+            print(f"FAIL    {sby}: {status}, {method}, listed but failed otherwise "
+                  f"(not \"{entry.status}\" with a line of the listed pattern), log {log}")
         else:
             blocking += 1
-            print(f"FAIL    {sby}: {status}, {method}, log {args.results}/{name}.log")
+            print(f"FAIL    {sby}: {status}, {method}, log {log}")
     print(f"formal: {passed} passed, {listed} failed and listed, {blocking} failed")
     return 1 if blocking else 0
 
