@@ -35,8 +35,20 @@ Constraints
 Every layout run reads ``syn/pnr/constraint.sdc``. The clock period is
 1,875 ps. Every input with a load, other than the clock, has a maximum input
 delay of 375 ps and a minimum of 94 ps, and every output has the same two
-output delays. ``make synth`` times with ``syn/sta.tcl``, which sets the same
-maximum delays. Unloaded inputs get no delay, because they have no path and because
+output delays. As in ``syn/sta.tcl``, which ``make synth`` times with and which
+sets the same maximum delays, each such input is driven by a
+``BUFx2_ASAP7_75t_R`` and each output drives a load of 2.0 fF.
+
+The I/O delays are measured from the clock pin of one flip-flop of the unit
+(``-reference_pin``, the first by name), so that they start at the insertion
+delay of the clock tree at each corner. The registers that launch and capture
+at a unit's ports are clocked through the same tree as the registers and RAM
+macros inside it. Against the clock port itself an input's minimum delay would
+start before the clock edge reached any sink, and nearly every input bit that
+drives a RAM macro would need a hold buffer. Before the clock tree is built
+every clock pin, the reference included, has the ideal clock.
+
+Unloaded inputs get no delay, because they have no path and because
 OpenSTA keeps a separate tag for the delay of every input port and finds them
 all in one hash bucket. On a vb_err netlist one timing update took 349 s with
 delays on all 11,919 inputs and 4 s with delays on the 526 loaded ones, with
@@ -205,12 +217,22 @@ Every unit is built from ``syn/pnr/unit/config.mk`` and
 and hold at both the slow and the fast corner (BC). Hold is repaired to a
 margin of 20 ps (``HOLD_SLACK_MARGIN`` in ``syn/pnr/common.mk``), because
 detailed routing can take back part of the slack that the repairs before it
-left. ``syn/pnr/hold.tcl`` lifts the flow's limit of hold buffers (20% of the
-instances) in the repairs after the clock tree. The inputs of some units drive
-the data pins of RAM macros directly, and the minimum input delay is taken
-from the ideal clock while the macros' clock comes through the tree, so every
-such bit needs a hold buffer. vb_dma_out_buf needs 1,907 of them and vb_dma_rd
-2,488.
+left. The repairs keep the flow's limit of hold buffers (20% of the
+instances). The table gives the hold buffers that the repairs after the clock
+tree and after global routing inserted, with the I/O delays taken from the
+reference pin and, on the same RTL, from the clock port.
+
+=================  ==========================  ==========================
+Unit               From the reference pin      From the clock port
+=================  ==========================  ==========================
+vb_desc_admit      1 (1 and 0)                 30 (22 and 8)
+vb_dma_rd          134 after the clock tree    2,354 after the clock tree
+=================  ==========================  ==========================
+
+vb_dma_rd was run to the end of clock tree synthesis only for this
+comparison (``PNR_STAGE=cts``). Every endpoint that the repair's log names
+is an address or data pin of the RAM macros of its burst FIFO, whose hold time
+is 50 ps.
 
 After routing, ``syn/pnr/corners.tcl`` writes the worst setup and hold slack
 of each corner and the number of signal nets without a wire to

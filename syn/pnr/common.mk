@@ -22,10 +22,6 @@ export ADDITIONAL_LEFS = $(foreach m,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export MACRO_PLACE_HALO = 2 2
 
-# no limit on hold buffers in the repairs after the clock tree
-export PRE_CTS_TCL = $(PNR_CONFIG_DIR)/hold.tcl
-export PRE_GLOBAL_ROUTE_TCL = $(PNR_CONFIG_DIR)/hold.tcl
-
 # Hold is repaired to 20 ps above zero, because detailed routing moved the
 # fast-corner hold slack of vb_dma_rd from the repaired value to -8.0 ps.
 export HOLD_SLACK_MARGIN ?= 20

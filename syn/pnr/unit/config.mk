@@ -8,9 +8,9 @@ endif
 # filled every second track along most of each edge, and detailed routing was
 # 70% through its first pass after an hour. vb_err passed at two tracks and
 # keeps them. vb_inline takes a larger die than its pins need, because its
-# inputs drive the data pins of its RAM macros and the hold repair after the
-# clock tree adds about 10,000 buffers, which detailed placement could not
-# legalize on a 140 um die.
+# inputs drive the data pins of its RAM macros, and with the I/O delays taken
+# from the clock port the hold repair after the clock tree added about 10,000
+# buffers, which detailed placement could not legalize on a 140 um die.
 PNR_SIDE_vb_err := 60
 PNR_PIN_TRACKS_vb_err := 2
 PNR_SIDE_vb_csr := 180
