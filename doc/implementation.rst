@@ -327,8 +327,24 @@ Layout results
 
 Each row is from ``make pnr-report`` after ``make pnr UNIT=<unit>``. Slacks
 are in ps and cells are the count after the flow's synthesis. The flow time
-is the sum of the stage times with ``NUM_CORES`` of 2 to 6 on a machine
-shared with other jobs.
+is the sum of the stage times on a machine shared with other jobs.
+
+The rows below are of the present RTL and constraints, with ``NUM_CORES`` of
+6.
+
+===================  ======  =========  =======  =========  =======  ===  ========  =========  ======
+Unit                 Cells   WC setup   WC hold  BC setup   BC hold  DRC  Unrouted  Flow time  Result
+===================  ======  =========  =======  =========  =======  ===  ========  =========  ======
+vb_desc_admit        1,225   +706.0     +60.0    +1,019.9   +33.5    0    0         12 min     pass
+===================  ======  =========  =======  =========  =======  ===  ========  =========  ======
+
+The rows below are of the former constraints, which took the I/O delays from
+the clock port, set no driving cell and no load and lifted the limit of hold
+buffers to every instance, with ``NUM_CORES`` of 2 to 6. None of them is a
+sign-off of the present tree. The rows of vb_dma_rd and vb_dma_axi_wr are
+also of older RTL, and vb_err has gained one input since its run (the inline
+port's busy vector of the tenant reset). The other rows have not been
+compared with the present RTL.
 
 ===================  ======  =========  =======  =========  =======  ===  ========  =========  ======
 Unit                 Cells   WC setup   WC hold  BC setup   BC hold  DRC  Unrouted  Flow time  Result
@@ -336,7 +352,6 @@ Unit                 Cells   WC setup   WC hold  BC setup   BC hold  DRC  Unrout
 vb_sm4_round         1,784   +475.2     +5.3     +1,045.2   +46.9    0    0         23 min     pass
 vb_sm4_iter          4,997   +584.9     +8.6     +1,242.8   +47.9    0    0         97 min     pass
 vb_err               6,956   +767.2     +21.7    +943.4     +47.7    0    0         43 min     pass
-vb_desc_admit        1,225   +811.7     +22.5    +1,026.9   +33.6    0    0         8 min      pass
 vb_desc_store        3,093   +725.7     +14.6    +961.8     +16.4    0    0         129 min    pass
 vb_dma_axi_wr        4,748   +751.2     +33.8    +956.1     +48.8    0    0         33 min     pass
 vb_dma_land_buf      6,300   +671.7     +77.8    +1,107.0   +51.5    0    0         73 min     pass
@@ -363,10 +378,8 @@ vb_inline, 140 by    23,265                                                     
 
 vb_dma_rd, vb_keystore at 64 slots and the six descriptor, mode and
 scheduler rows from vb_desc_fetch to vb_sched were run with the hold margin of
-20 ps, the last six with ``NUM_CORES`` of 6. The other passing runs were made
-without it and have not been repeated. vb_err has gained one input since its
-run (the inline port's busy vector of the tenant reset), and the
-other passing units have not changed since theirs.
+20 ps, the last six with ``NUM_CORES`` of 6. The other passing runs of this
+table were made without it.
 
 vb_keycache (4 cache entries) spent 62 minutes in global routing and was
 stopped in detailed routing at 30% of a later pass with 9,736 violations and
@@ -377,9 +390,10 @@ resident. Neither result is a pass.
 The run of vb_inline on a 140 by 140 µm die stopped in clock tree synthesis,
 when detailed placement could not legalize the 9,924 hold buffers that the
 repair after the clock tree inserted for 2,991 endpoints. Most of its inputs
-drive the data pins of its RAM macros, as in vb_dma_out_buf, so nearly every
-input bit takes hold buffers. ``syn/pnr/unit/config.mk`` now gives it a 200 by
-200 µm die, on which it has not been run yet.
+drive the data pins of its RAM macros, as in vb_dma_out_buf, and with the I/O
+delays from the clock port nearly every such input bit took hold buffers.
+``syn/pnr/unit/config.mk`` gives it a 200 by 200 µm die, on which it has not
+been run.
 
 Not laid out on the current RTL are vb_csr (on its 180 µm die),
 vb_inline (on its 200 µm die), vb_ghash, vb_desc_cmpl, vb_desc_dst,
