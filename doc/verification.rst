@@ -1863,8 +1863,9 @@ A proof's status is the first word of its SymbiYosys status file, or
 ``no status`` when the proof was stopped before it wrote one, and a listed
 proof is reported as KNOWN only when its status is the listed one and a line
 of its log matches the expression. A missed cover point is listed as
-``cover:<point>`` with its reason alone. A line in any other form stops the
-report, and the target fails.
+``cover:<point>`` and a surviving mutant as ``mutant:<row>``, each with its
+reason alone. A line in any other form stops the report, and the target
+fails.
 
 Tests outside CI
 ----------------

@@ -23,9 +23,9 @@ KNOWN_LINE = re.compile(r'^(\S+)\s+"([^"]*)"\s+"([^"]*)"\s+(\S.*)$')
 
 
 def read_known_issues(path):
-    # A cover point is listed with its reason alone, because a missed point
-    # fails in one way only. Every test and proof gives its status and the
-    # pattern of its failure lines in double quotes ahead of the reason.
+    # A cover point or a surviving mutant is listed with its reason alone,
+    # because it fails in one way only. Every test and proof gives its status
+    # and the pattern of its failure lines in double quotes ahead of the reason.
     known = {}
     if not path.exists():
         return known
@@ -33,7 +33,7 @@ def read_known_issues(path):
         line = line.strip()
         if not line or line.startswith("#"):
             continue
-        if line.startswith("cover:"):
+        if line.startswith(("cover:", "mutant:")):
             name, _, reason = line.partition(" ")
             if not reason.strip():
                 raise SystemExit(f"known issues: {path}:{number} gives no reason")
