@@ -1135,7 +1135,7 @@ Completion writer
 
 vb_desc_cmpl writes the completions of one queue per run. A run takes the done
 jobs from the head of the queue's list, reads each job's cookie from the
-descriptor store and sends the entries as one burst of up to nine beats on a
+descriptor store and sends the entries as one burst of up to eight beats on a
 control write tag. A queue whose completions are dropped, because of its error
 state or a discard without abort, releases its entries two per cycle instead
 and writes nothing.
@@ -1149,6 +1149,14 @@ they never depend on the run before. A run limited to zero returns to idle
 without writing and keeps the queue's check, so the queue is claimed again
 once it may run.
 
+The drop flag can change during the walk, when a completion write of the queue
+is answered with an error or a tenant reset starts, and a run claimed as
+dropping can become a writing run when CTRL.ABORT is written in its claim
+cycle. The flag is therefore read again in ``CMPL_ADDR``. A run whose queue
+now drops its completions goes to ``CMPL_FREE`` and releases its entries
+without writing, and a writing run raises its address request only while a
+tag is free for its class.
+
 Per queue the writer keeps:
 
 ================  =====  ======================================================
@@ -1157,28 +1165,32 @@ Register          Bits   Contents
 ``check_r``       1      the head may be done: set when the head job is done,
                          when the discard settles and after every run of the
                          queue, cleared at the claim
-``idle_age_r``    2      steps at every wrap of a free-running 10-bit cycle
+``idle_age_r``    2      steps at every wrap of a free-running 9-bit cycle
                          count while the queue holds no job, up to 2, and is
                          zero while it holds one
-``express_r``     1      set when the queue takes a job with ``idle_age_r`` at
-                         2, cleared when its next run finishes and at enable
-                         and clear
+``express_r``     1      set when the queue takes a job while holding none
+                         with ``idle_age_r`` at 2, cleared when the queue
+                         holds two jobs or more, in ``CMPL_FINISH`` of a run
+                         of the queue and at enable and clear
 ================  =====  ======================================================
 
 A queue may be claimed when ``check_r`` is set, it holds a job, and it drops
-its completions or its ring has room and a tag is free for it. It is then an
-express request when ``express_r`` is set and a normal request otherwise. A
-queue is express only after it has held no job for at least 1,024 cycles (it
-qualifies for certain after 2,048), and only for one run. A small ring that
-software keeps full can lose every job it holds in one run when the writer is
-behind, and software refills it a few hundred cycles later. That queue's next
-job is then fetched on its reserved entry like the job of an idle queue, so a
-marker of the reserved entry alone would make every such queue express, and the
-class would become a second round robin over all of them. The fetch serves a
-queue with no job in the table on the priority tags, and the scheduler's
-express rule grants the job of a queue that has run out of work ahead of the
-round, so the job of an idle queue reaches the writer early and the express
-class keeps it ahead there.
+its completions or its ring has room and a tag is free for its class. It is
+then an express request when ``express_r`` is set and a normal request
+otherwise. A queue is express when its job was fetched after the queue had
+held no job for at least 512 cycles (it qualifies for certain after 1,024),
+and only while that job is its only job. A queue that takes a second job
+before its express run drops out of the class at once, so a busy queue that
+starts from idle is express for a few cycles at most, and a lone job keeps its
+place. The age keeps out a busy queue whose jobs were all written before its
+next descriptor read returned, which is fetched on its reserved entry like the
+job of an idle queue. ``express_r`` is cleared only in ``CMPL_FINISH``, which
+a run reaches only after taking at least one entry, so a claim whose walk
+finds nothing keeps the queue express. The fetch serves a queue with no job in
+the table on the priority tags, and the scheduler's express rule grants the
+job of a queue that has run out of work ahead of the round, so the job of an
+idle queue reaches the writer early and the express class keeps it ahead
+there.
 
 Completion pick
 ~~~~~~~~~~~~~~~
@@ -1190,10 +1202,9 @@ cycle, also during a run, so a run that ends finds registered winners.
 =====  =======  ===============================================================
 Cycle  Name     Work
 =====  =======  ===============================================================
-1      flags    the free write tags are registered as two flags, at least one
-                and at least two, and the express and normal requests of
-                every queue are computed with the tag flags of the cycle
-                before and registered
+1      flags    the express and normal requests of every queue are computed
+                from its registers, the ring pointers and the busy tags and
+                registered, the queue claimed in the cycle left out
 2      pick     each class has a vb_desc_pick whose winner (valid, index,
                 one-hot grant and the queues above it) is registered
 3      claim    in ``CMPL_IDLE`` the class is chosen, the winner is checked
@@ -1203,37 +1214,44 @@ Cycle  Name     Work
 
 The claim takes the express winner when the last claim was normal or no normal
 winner is valid, and the normal winner otherwise, so while normal requests
-wait, express and normal claims alternate. An express run takes any free tag,
-and a normal run only one of two or more free tags, so normal writes hold at
-most seven of the eight tags and an express run waits for a tag only behind
-other express writes. A writing queue without a tag for its class makes no
-request, so a dropping queue, which needs no tag, is not held behind it. In the
-check the winner's ``check_r``, and for an express claim its ``express_r``,
-must still be set, and a writing winner needs a free tag for its class. When
-the chosen winner fails the check, the other class's winner is claimed if it
-passes. A class's pointer moves past its winner only when the winner is
-claimed, and the claim drops a winner of the claimed queue picked in its cycle
-in both classes.
+wait, express and normal claims alternate. An express run needs a free tag and
+fewer than four tags held by express writes, and a normal run needs two free
+tags. Express writes therefore hold at most four of the eight tags, normal
+writes at most seven, and at least three tags stay within reach of the normal
+class while express writes hold their four. A writing queue without a tag for
+its class makes no request, so a dropping queue, which needs no tag, is not
+held behind it. In the check the winner's ``check_r``, and for an express
+claim its ``express_r``, must still be set. When the chosen winner fails the
+check, the other class's winner is claimed if it passes. A class's pointer
+moves past its winner only when the winner is claimed, and the claim drops a
+winner of the claimed queue picked in its cycle in both classes.
 
 The flags are one cycle and the winners two cycles behind the state. Only the
 writer takes tags, in ``CMPL_ADDR``, at least three cycles before the next
-claim, so the tag flags never count a taken tag as free. A queue's ring room
-only grows while it is not running. At the end of its own run its tail moves,
-and flags computed before can show room that the ring no longer has. Such a
-winner, like one whose drop flag has changed since its flags were computed,
-is claimed with the limits of its present state, and a run limited to zero
-keeps its check as above.
+claim, so a winner never counts a taken tag as free. A queue's ring room only
+grows while it is not running, and its ``check_r`` is set in the same cycle as
+its tail moves at the end of its run, so no flag of the queue is computed from
+the tail before the run. A winner whose drop flag has changed since its flags
+were computed is claimed with the limits of its present state.
 
 Wait bounds
 ~~~~~~~~~~~
 
-A run lasts at most ``R`` = 102 cycles when the descriptor store grants every
+A run lasts at most ``R`` = 110 cycles when the descriptor store grants every
 cookie read and the memory takes a W beat in every cycle. Of these, 21 cycles
 are the writer's own (claim, preparation, a walk of 16 jobs and its last
-cycle, address and finish) and 81 are the W channel: the burst follows at most
-nine payload bursts of eight beats, the eight in the order queue of
+cycle, address and finish) and 89 are the W channel: the burst follows at most
+nine payload bursts of up to nine beats, the eight in the order queue of
 vb_dma_axi_wr and one that wins the address round robin before it, and then
-sends its own nine beats.
+sends its own burst of at most eight beats.
+
+A run may also wait for a tag. With completion writes answered within ``L``
+cycles of their last W beat, the tag wait is at most ``W = L + 3`` cycles.
+Every tag held at a claim belongs to a run whose burst has been sent, so its
+response returns within ``L`` cycles, and it is seen by the flags, the
+winners and the claim in the three cycles after. While a class waits for a
+tag, the other class is claimed, so the wait overlaps that class's runs, and
+the run in progress when the tag returns ends within ``R``.
 
 The head job of a queue is done in cycle ``d``. Its ``check_r`` is set in
 ``d+2``, its flags in ``d+3``, its winner in ``d+4``, and its run, once
@@ -1241,23 +1259,28 @@ claimed, requests the address four cycles after the claim. With ``X`` other
 express requests ahead of it in the express round robin, and ``N`` normal
 requests ahead of it in the normal one:
 
-======================  ======================  ======================
-Request                 Claim, cycles after d   Bound
-======================  ======================  ======================
-express                 ``4 + (2X + 2) R``      208 cycles at ``X = 0``
-normal                  ``4 + (N + 1) R``       6,532 cycles at
-                                                ``N = 63``
-normal beside express   ``4 + 2 (N + 1) R``     13,060 cycles at
-                                                ``N = 63``
-======================  ======================  ======================
+======================  ===========================  ===========================
+Request                 Claim, cycles after d        Bound at L = 267
+======================  ===========================  ===========================
+express                 ``4 + (X + 1) (2R + W)``     494 cycles at ``X = 0``
+normal                  ``4 + (N + 1) (R + W)``      24,324 cycles at ``N = 63``
+normal beside express   ``4 + (N + 1) (2R + W)``     31,364 cycles at ``N = 63``
+======================  ===========================  ===========================
 
-The second row is a plain round robin over the normal requests, and the last
-one needs an express request at every other claim, which each queue can make
-once per 1,024 idle cycles. The express completion of an idle queue beside 63
-busy queues that are not express requests its address within 212 cycles of
-its job being done. A normal request also waits for two free tags, so with
-write responses after ``L`` cycles the normal writes issue at most seven per
-``L`` plus a run.
+Between two claims of its class a request waits for the run of its class, one
+run of the other class when both classes wait, and the tag wait that overlaps
+the other class's run. The last row needs an express request at every other
+claim, and each queue can make one only after 512 idle cycles. The express
+completion of an idle queue beside 63 busy queues that are not express
+requests its address within ``8 + 2R + W`` cycles of its job being done,
+498 cycles at ``L = 267``, and within 228 cycles when no express write holds
+a tag at ``d``, because the tag wait applies only when four express writes or
+all eight tags are out.
+
+One queue whose completion writes are answered slowly holds up to seven tags
+with its normal runs, one per run, so the normal requests of other queues
+wait for its responses. The tag limits keep three tags in reach of the normal
+class and give the express class its own share, but no tenant has a tag cap.
 
 Runs do not overlap. Most of a run in the busy case is the wait of its burst
 behind payload bursts in the W order queue. A second set of run registers

@@ -22,7 +22,9 @@ descriptor engine's registered fetch pick and destination mapper reads,
 made before their RTL. Rows Q1 to Q5 come from a
 review of the scheduler's request stage and of a waiter per pipe for the
 room, made before their RTL, and rows S1 to S4 from a second review of the
-waiter, also made before its RTL. Each finding below was worked as a concrete case
+waiter, also made before its RTL. Rows C1 to C7 come from a review of the
+completion writer's express class and registered pick, made before its RTL.
+Each finding below was worked as a concrete case
 and the plan was changed. The last column names the test or run that covers
 the case, or says that none does yet.
 
@@ -685,3 +687,72 @@ Findings
        cycle, the holder keeps its credit and is served later in the same
        round, so no client gets more than its share of a round.
      - None yet. The waiter is not in the present scheduler.
+   * - C1
+     - Every busy queue that starts from idle becomes express. With 63 queues
+       rung after 2,048 idle cycles, each takes its first job on an aged
+       queue, and the job of a queue that is really idle waits behind about
+       30 express requests.
+     - high
+     - A queue that takes a second job before its express run leaves the
+       class at once, and a lone job keeps it. The idle age is cut to 512
+       to 1,024 cycles (a 2-bit age stepped by a 9-bit count), which still
+       keeps out a busy queue whose jobs were all written before its next
+       descriptor read returned.
+     - desc_cmpl unit test, case express (63 queues with waiting completions
+       started from idle beside one idle queue, checked against the express
+       bound).
+   * - C2
+     - The plan made a completion express after an idle time that the
+       interface does not state, so no test could derive what an idle
+       queue's completion may expect.
+     - medium
+     - The interface states, under Completions, what makes a completion
+       express and what it waits behind. The cycle bounds are in the
+       architecture.
+     - desc_cmpl unit test, case express.
+   * - C3
+     - One queue whose completion writes are answered slowly takes a tag per
+       run and holds seven of the eight, so the normal requests of every other
+       queue wait for its responses, about 3,000 cycles.
+     - high
+     - No fix in this change: a tag cap per tenant or queue would be a new
+       feature. The interface now says that slow completion writes of one
+       queue can delay the completions of others. Express requests still
+       find a tag, because normal writes hold at most seven.
+     - None.
+   * - C4
+     - The bounds left out the wait for a tag, and express requests could
+       take every freed tag while normal requests waited for two free ones.
+     - medium
+     - Express writes hold at most four tags, so at least three stay in reach
+       of normal requests. The bound table gives the tag wait ``W = L + 3``
+       with the response latency ``L``.
+     - Assertions a_express_tags and a_normal_tags in vb_desc_cmpl, desc_cmpl
+       unit test, case express (completion writes answered after 300 cycles).
+   * - C5
+     - The drop flag was fixed in ``CMPL_PREP`` but changes during the walk or
+       the address wait, when an earlier completion write of the queue is
+       answered with an error or a tenant reset starts. CTRL.ABORT written in
+       the claim cycle of a dropping run turns it into a writing run that
+       issues its address with no tag free.
+     - medium
+     - ``CMPL_ADDR`` reads the drop flag again and goes to ``CMPL_FREE`` when
+       it is set. The address request is raised only while a tag is free for
+       the run's class.
+     - desc_cmpl unit test, case drop (an abort in the claim cycle of a
+       dropping run with every tag held, and an error during a walk).
+   * - C6
+     - A claim whose walk found no done job went back to idle and would have
+       cleared the queue's express bit, so its job lost the class.
+     - medium
+     - ``express_r`` is cleared only in ``CMPL_FINISH``, which a run reaches
+       after taking at least one entry.
+     - desc_cmpl unit test, case express.
+   * - C7
+     - The run bound took payload bursts of eight beats and a completion
+       burst of nine. Payload bursts to unaligned destinations have nine
+       beats and a completion burst has at most eight.
+     - minor
+     - ``R`` = 9 x 9 + 8 + 21 = 110 cycles, and the bounds use it.
+     - None. The bound is derived, and the unit test's W channel keeps within
+       it.

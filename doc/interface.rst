@@ -514,12 +514,26 @@ CQ_TAIL first wraps to zero and toggles at every wrap. Several completions may
 be written in one burst. CQ_TAIL can run ahead of the entries in memory, so
 software finds new entries by their phase bit. A job's completion is written only after every one
 of its payload writes has been acknowledged, and after its tag check.
-Completions of different queues are not ordered, and a write response that
-one queue still waits for never holds back the completions of another. Chunks
-that wait for an earlier chunk of their queue keep an entry of the write
+Completions of different queues are not ordered, and a payload write response
+that one queue still waits for never holds back the completions of another.
+Completion writes of all queues share eight write IDs, so completion writes
+of one queue that are answered slowly can delay the completions of other
+queues by up to their response latency per completion write.
+
+Chunks that wait for an earlier chunk of their queue keep an entry of the write
 engine's record table of 160 entries. One tenant holds at most 80 entries, and
 4 entries are kept for every tenant, so the chunks of a tenant with a slow
 write response leave entries to the other tenants.
+
+A completion is express when its queue held no job for at least 1,024 cycles
+before the job was fetched and fetched no other job before the completion was
+written. Express completions are written ahead of the others. While no other
+express completion waits, fewer than four express completion writes are out
+and a completion write ID is free, at most two completion bursts of other queues are sent between the job's
+end and its express completion. Otherwise it may also wait for one completion
+write response, and completions of other queues may be written during that
+wait. The cycle bounds of the completion writer are given in
+doc/architecture.rst.
 
 Errors, abort and tenant reset
 ------------------------------
