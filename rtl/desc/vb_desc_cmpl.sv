@@ -70,6 +70,10 @@ module vb_desc_cmpl
   localparam int unsigned RUN = CMPL_PER_WRITE;
   localparam int unsigned RUN_W = $clog2(RUN + 1);
   localparam int unsigned LANE_BYTES = CMPL_BYTES;
+  localparam int unsigned TAG_COUNT_W = $clog2(TAGS + 1);
+  localparam int unsigned EXPRESS_TAGS = 4;
+  localparam int unsigned AGE_COUNT_W = 9;
+  localparam logic [1:0] AGE_IDLE = 2'd2;
 
   typedef enum logic [2:0] {
     CMPL_IDLE,
@@ -82,68 +86,146 @@ module vb_desc_cmpl
   } cmpl_state_e;
 
   // queue state
-  ring_idx_t                    cq_tail_r     [NUM_QUEUES];
-  ring_idx_t                    sq_idx_r      [NUM_QUEUES];
-  logic        [NUM_QUEUES-1:0] phase_r;
-  logic        [NUM_QUEUES-1:0] check_r;
-  logic        [NUM_QUEUES-1:0] settled_r;
-  logic        [NUM_QUEUES-1:0] abort_sent_r;
-  ring_idx_t                    cq_mask       [NUM_QUEUES];
-  logic        [NUM_QUEUES-1:0] no_write;
-  logic        [NUM_QUEUES-1:0] room;
-  logic        [NUM_QUEUES-1:0] eligible;
-  logic        [NUM_QUEUES-1:0] pick_grant;
-  logic        [    QIDX_W-1:0] pick_index;
-  logic                         pick_valid;
-  logic        [NUM_QUEUES-1:0] touch_set;
-  job_touch_t                   touch_r       [   TOUCHES];
+  ring_idx_t                     cq_tail_r        [NUM_QUEUES];
+  ring_idx_t                     sq_idx_r         [NUM_QUEUES];
+  logic        [ NUM_QUEUES-1:0] phase_r;
+  logic        [ NUM_QUEUES-1:0] check_r;
+  logic        [ NUM_QUEUES-1:0] settled_r;
+  logic        [ NUM_QUEUES-1:0] abort_sent_r;
+  ring_idx_t                     cq_mask          [NUM_QUEUES];
+  logic        [ NUM_QUEUES-1:0] no_write;
+  logic        [ NUM_QUEUES-1:0] room;
+  logic        [ NUM_QUEUES-1:0] jobs_any;
+  logic        [ NUM_QUEUES-1:0] jobs_many;
+
+  // express class
+  logic        [ NUM_QUEUES-1:0] held_r;
+  logic        [            1:0] idle_age_r       [NUM_QUEUES];
+  logic        [AGE_COUNT_W-1:0] age_count_r;
+  logic                          age_step;
+  logic        [ NUM_QUEUES-1:0] express_r;
+
+  // pick
+  logic        [ NUM_QUEUES-1:0] express_req;
+  logic        [ NUM_QUEUES-1:0] normal_req;
+  logic        [ NUM_QUEUES-1:0] express_req_r;
+  logic        [ NUM_QUEUES-1:0] normal_req_r;
+  logic                          express_valid;
+  logic        [     QIDX_W-1:0] express_index;
+  logic        [ NUM_QUEUES-1:0] express_grant;
+  logic                          normal_valid;
+  logic        [     QIDX_W-1:0] normal_index;
+  logic        [ NUM_QUEUES-1:0] normal_grant;
+  logic                          express_live;
+  logic                          normal_live;
+  logic                          choose_express;
+  logic                          take_express;
+  logic                          take_normal;
+  logic        [ NUM_QUEUES-1:0] claim_grant;
+  logic        [     QIDX_W-1:0] claim_index;
+  logic                          last_express_r;
+  logic        [ NUM_QUEUES-1:0] touch_set;
+  job_touch_t                    touch_r          [   TOUCHES];
 
   // write tags
-  logic        [      TAGS-1:0] tag_busy_r;
-  queue_t                       tag_queue_r   [      TAGS];
-  logic        [     RUN_W-1:0] tag_count_r   [      TAGS];
-  logic                         tag_free;
-  ctrl_tag_t                    tag_pick;
+  logic        [       TAGS-1:0] tag_busy_r;
+  queue_t                        tag_queue_r      [      TAGS];
+  logic        [      RUN_W-1:0] tag_count_r      [      TAGS];
+  logic        [       TAGS-1:0] tag_express_r;
+  logic        [TAG_COUNT_W-1:0] tags_busy;
+  logic        [TAG_COUNT_W-1:0] tags_express;
+  logic                          tag_free;
+  logic                          tag_ok_express;
+  logic                          tag_ok_normal;
+  logic                          tag_ok_express_r;
+  logic                          tag_ok_normal_r;
+  logic                          run_tag_ok;
+  ctrl_tag_t                     tag_pick;
 
   // run in progress
-  cmpl_state_e                  state_r;
-  logic        [    QIDX_W-1:0] q_r;
-  logic                         q_no_write_r;
-  logic                         q_settled_r;
-  ring_idx_t                    q_tail_r;
-  ring_idx_t                    q_cq_mask_r;
-  ring_idx_t                    q_sq_mask_r;
-  ring_idx_t                    q_sq_idx_r;
-  logic                         q_phase_r;
-  addr_t                        q_base_r;
-  logic        [     RUN_W-1:0] limit_r;
-  logic        [     RUN_W-1:0] count_r;
-  job_t                         walk_job_r;
-  logic                         cookie_due_r;
-  job_t                         run_job_r     [       RUN];
-  status_e                      run_status_r  [       RUN];
-  logic        [          63:0] run_cookie_r  [       RUN];
-  logic        [           3:0] beat_r;
-  logic        [           3:0] beats_r;
-  logic        [     RUN_W-1:0] free_index_r;
+  cmpl_state_e                   state_r;
+  logic        [     QIDX_W-1:0] q_r;
+  logic                          q_no_write_r;
+  logic                          run_express_r;
+  logic                          drop_now_r;
+  logic                          req_held_r;
+  logic                          q_settled_r;
+  ring_idx_t                     q_tail_r;
+  ring_idx_t                     q_cq_mask_r;
+  ring_idx_t                     q_sq_mask_r;
+  ring_idx_t                     q_sq_idx_r;
+  logic                          q_phase_r;
+  addr_t                         q_base_r;
+  logic        [      RUN_W-1:0] limit_r;
+  logic        [      RUN_W-1:0] count_r;
+  job_t                          walk_job_r;
+  logic                          cookie_due_r;
+  job_t                          run_job_r        [       RUN];
+  status_e                       run_status_r     [       RUN];
+  logic        [           63:0] run_cookie_r     [       RUN];
+  logic        [            3:0] beat_r;
+  logic        [            3:0] beats_r;
+  logic        [      RUN_W-1:0] free_index_r;
 
-  logic                         walk_done_job;
-  logic                         walk_take;
-  logic                         walk_accept;
-  ring_idx_t                    prep_free;
-  logic        [  RING_IDX_W:0] prep_to_end;
-  logic        [     RUN_W-1:0] prep_limit;
+  logic                          walk_done_job;
+  logic                          walk_take;
+  logic                          walk_accept;
+  ring_idx_t                     prep_free;
+  logic        [   RING_IDX_W:0] prep_to_end;
+  logic        [      RUN_W-1:0] prep_limit;
 
-  logic                         post_valid_r;
-  queue_t                       post_queue_r;
-  logic        [           4:0] post_count_r;
+  logic                          post_valid_r;
+  queue_t                        post_queue_r;
+  logic        [            4:0] post_count_r;
 
   // per-queue conditions
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
     assign cq_mask[q] = ring_idx_t'((17'd1 << i_queue_cq_log2[q]) - 1'b1);
     assign no_write[q] = i_queue_error[q] || (i_queue_discard[q] && !i_abort_req[q]);
     assign room[q] = (((cq_tail_r[q] + 1'b1) & cq_mask[q]) != (i_queue_cq_head[q] & cq_mask[q]));
-    assign eligible[q] = check_r[q] && (i_jobs[q] != '0) && (no_write[q] || (room[q] && tag_free));
+    assign jobs_any[q] = (i_jobs[q] != '0);
+    assign jobs_many[q] = (i_jobs[q] > COUNT_W'(1));
+    assign express_req[q] = check_r[q] && jobs_any[q] && express_r[q]
+        && (no_write[q] || (room[q] && tag_ok_express));
+    assign normal_req[q] = check_r[q] && jobs_any[q] && !express_r[q]
+        && (no_write[q] || (room[q] && tag_ok_normal));
+  end
+
+  // idle age and express bit
+  assign age_step = (age_count_r == '1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      age_count_r <= '0;
+      held_r <= '0;
+      express_r <= '0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        idle_age_r[q] <= '0;
+      end
+    end else begin
+      age_count_r <= age_count_r + 1'b1;
+      held_r <= jobs_any;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (jobs_any[q]) begin
+          idle_age_r[q] <= '0;
+        end else if (age_step && (idle_age_r[q] != AGE_IDLE)) begin
+          idle_age_r[q] <= idle_age_r[q] + 1'b1;
+        end
+        if (jobs_any[q] && !held_r[q] && (idle_age_r[q] == AGE_IDLE)) begin
+          express_r[q] <= 1'b1;
+        end
+        // a second job ends the class, so a busy queue started from idle leaves it at once
+        if (jobs_many[q]) begin
+          express_r[q] <= 1'b0;
+        end
+        if ((state_r == CMPL_FINISH) && (q_r == QIDX_W'(q))) begin
+          express_r[q] <= 1'b0;
+        end
+        if (i_restart[q] || i_queue_clear[q]) begin
+          express_r[q] <= 1'b0;
+        end
+      end
+    end
   end
 
   // A job event re-checks its queue only when the job is the head and done,
@@ -172,17 +254,61 @@ module vb_desc_cmpl
     end
   end
 
-  vb_rr_arb #(
+  // request flags, the queue claimed in this cycle left out
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      express_req_r <= '0;
+      normal_req_r  <= '0;
+    end else begin
+      express_req_r <= express_req & ~claim_grant;
+      normal_req_r  <= normal_req & ~claim_grant;
+    end
+  end
+
+  vb_desc_pick #(
       .N(NUM_QUEUES)
-  ) u_pick_arb (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_req        (eligible),
-      .i_advance    (state_r == CMPL_IDLE),
-      .o_grant      (pick_grant),
-      .o_grant_index(pick_index),
-      .o_valid      (pick_valid)
+  ) u_express_pick (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_req  (express_req_r),
+      .i_take (take_express),
+      .i_kill (claim_grant),
+      .o_valid(express_valid),
+      .o_index(express_index),
+      .o_grant(express_grant)
   );
+
+  vb_desc_pick #(
+      .N(NUM_QUEUES)
+  ) u_normal_pick (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_req  (normal_req_r),
+      .i_take (take_normal),
+      .i_kill (claim_grant),
+      .o_valid(normal_valid),
+      .o_index(normal_index),
+      .o_grant(normal_grant)
+  );
+
+  // Claim with the winners checked again. The classes alternate while both
+  // wait, and a winner that fails its check gives way to the other class.
+  assign express_live = express_valid && ((express_grant & check_r & express_r) != '0);
+  assign normal_live = normal_valid && ((normal_grant & check_r) != '0);
+  assign choose_express = express_valid && (!last_express_r || !normal_valid);
+  assign take_express = (state_r == CMPL_IDLE) && express_live && (choose_express || !normal_live);
+  assign take_normal = (state_r == CMPL_IDLE) && normal_live && !take_express;
+  assign claim_grant = ({NUM_QUEUES{take_express}} & express_grant)
+      | ({NUM_QUEUES{take_normal}} & normal_grant);
+  assign claim_index = take_express ? express_index : normal_index;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_express_r <= 1'b0;
+    end else if (take_express || take_normal) begin
+      last_express_r <= take_express;
+    end
+  end
 
   // write tags
   always_comb begin
@@ -194,10 +320,34 @@ module vb_desc_cmpl
     end
   end
 
+  // tag flags: express writes hold at most four tags, normal writes leave one free
+  always_comb begin
+    tags_busy = '0;
+    tags_express = '0;
+    for (int t = 0; t < TAGS; t++) begin
+      tags_busy = tags_busy + TAG_COUNT_W'(tag_busy_r[t]);
+      tags_express = tags_express + TAG_COUNT_W'(tag_busy_r[t] && tag_express_r[t]);
+    end
+  end
+
   assign tag_free = (tag_busy_r != '1);
+  assign tag_ok_express = tag_free && (tags_express < TAG_COUNT_W'(EXPRESS_TAGS));
+  assign tag_ok_normal = (tags_busy + TAG_COUNT_W'(2) <= TAG_COUNT_W'(TAGS));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tag_ok_express_r <= 1'b0;
+      tag_ok_normal_r  <= 1'b0;
+    end else begin
+      tag_ok_express_r <= tag_ok_express;
+      tag_ok_normal_r  <= tag_ok_normal;
+    end
+  end
+
+  assign run_tag_ok  = run_express_r ? tag_ok_express_r : tag_ok_normal_r;
 
   // run limits: ring room, 256-byte line of the ring, ring end, sixteen entries
-  assign prep_free = (i_queue_cq_head[q_r] - cq_tail_r[q_r] - 1'b1) & cq_mask[q_r];
+  assign prep_free   = (i_queue_cq_head[q_r] - cq_tail_r[q_r] - 1'b1) & cq_mask[q_r];
   assign prep_to_end = {1'b0, cq_mask[q_r]} - {1'b0, cq_tail_r[q_r]} + 1'b1;
 
   // q_no_write_r loads in this cycle and still holds the last run's flag
@@ -235,7 +385,7 @@ module vb_desc_cmpl
       cookie_due_r <= walk_accept && !q_no_write_r;
       case (state_r)
         CMPL_IDLE: begin
-          if (pick_valid) begin
+          if (take_express || take_normal) begin
             state_r <= CMPL_PREP;
           end
         end
@@ -252,8 +402,10 @@ module vb_desc_cmpl
           end
         end
         CMPL_ADDR: begin
-          if (i_cw_req_ready) begin
+          if (o_cw_req_valid && i_cw_req_ready) begin
             state_r <= CMPL_DATA;
+          end else if (!req_held_r && drop_now_r) begin
+            state_r <= CMPL_FREE;
           end
         end
         CMPL_DATA: begin
@@ -276,7 +428,10 @@ module vb_desc_cmpl
   always_ff @(posedge i_clk) begin
     case (state_r)
       CMPL_IDLE: begin
-        q_r <= pick_index;
+        if (take_express || take_normal) begin
+          q_r <= claim_index;
+          run_express_r <= take_express;
+        end
       end
       CMPL_PREP: begin
         q_no_write_r <= no_write[q_r];
@@ -303,6 +458,11 @@ module vb_desc_cmpl
           walk_job_r <= i_next[walk_job_r[JIDX_W-1:0]];
         end
       end
+      CMPL_ADDR: begin
+        if (!req_held_r && drop_now_r) begin
+          q_no_write_r <= 1'b1;
+        end
+      end
       CMPL_DATA: begin
         if (i_cw_data_ready) begin
           beat_r <= beat_r + 1'b1;
@@ -314,6 +474,18 @@ module vb_desc_cmpl
       default: begin
       end
     endcase
+  end
+
+  // The drop flag is taken again for the address, because an error response,
+  // a tenant reset or an abort can change it after the run's limits were set.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drop_now_r <= 1'b0;
+      req_held_r <= 1'b0;
+    end else begin
+      drop_now_r <= no_write[q_r];
+      req_held_r <= o_cw_req_valid && !i_cw_req_ready;
+    end
   end
 
   // the cookie comes from the store one cycle after the accept
@@ -341,7 +513,7 @@ module vb_desc_cmpl
     end
   end
 
-  assign o_cw_req_valid = (state_r == CMPL_ADDR);
+  assign o_cw_req_valid = (state_r == CMPL_ADDR) && (req_held_r || (!drop_now_r && run_tag_ok));
   assign o_cw_req_tag = tag_pick;
   assign o_cw_req_addr = q_base_r + {43'd0, q_tail_r[15:1], 5'd0};
   assign o_cw_req_beats = beats_r;
@@ -386,7 +558,7 @@ module vb_desc_cmpl
     end else begin
       settled_r <= i_discard_settled;
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        if ((state_r == CMPL_IDLE) && pick_grant[q]) begin
+        if (claim_grant[q]) begin
           check_r[q] <= 1'b0;
         end
         // a run limited to zero leaves without CMPL_FINISH and keeps the queue's check
@@ -431,8 +603,9 @@ module vb_desc_cmpl
   // write tags and responses
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tag_busy_r   <= '0;
-      post_valid_r <= 1'b0;
+      tag_busy_r    <= '0;
+      tag_express_r <= '0;
+      post_valid_r  <= 1'b0;
     end else begin
       post_valid_r <= i_cw_rsp_valid && ((i_cw_rsp_resp == RESP_OKAY)
           || (i_cw_rsp_resp == RESP_EXOKAY));
@@ -441,9 +614,10 @@ module vb_desc_cmpl
           tag_busy_r[t] <= 1'b0;
         end
         if (o_cw_req_valid && i_cw_req_ready && (tag_pick == ctrl_tag_t'(t))) begin
-          tag_busy_r[t]  <= 1'b1;
-          tag_queue_r[t] <= queue_t'(q_r);
-          tag_count_r[t] <= count_r;
+          tag_busy_r[t]    <= 1'b1;
+          tag_express_r[t] <= run_express_r;
+          tag_queue_r[t]   <= queue_t'(q_r);
+          tag_count_r[t]   <= count_r;
         end
       end
     end
@@ -498,6 +672,28 @@ module vb_desc_cmpl
   a_room_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_cw_req_valid |-> RING_IDX_W'(count_r) <= prep_free);
+  a_one_class_claim :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(take_express && take_normal));
+  a_claim_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (take_express || take_normal) |-> check_r[claim_index]
+      && (!take_express || express_r[claim_index]) && $onehot(
+      claim_grant
+  ) && claim_grant[claim_index]);
+  a_express_tags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      tags_express <= TAG_COUNT_W'(EXPRESS_TAGS));
+  a_normal_tags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      tags_busy - tags_express <= TAG_COUNT_W'(TAGS - 1));
+  a_class_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_cw_req_valid && !req_held_r |-> run_tag_ok && (run_express_r ? tag_ok_express : tag_ok_normal));
+  a_drop_not_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_cw_req_valid && !req_held_r |-> !q_no_write_r && !drop_now_r);
+  a_express_lone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (express_r & $past(jobs_many)) == '0);
   a_beat_has_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cw_data_valid |-> lane_valid != '0);
 `endif
