@@ -698,9 +698,9 @@ Findings
        to 1,024 cycles (a 2-bit age stepped by a 9-bit count), which still
        keeps out a busy queue whose jobs were all written before its next
        descriptor read returned.
-     - desc_cmpl unit test, case express (63 queues with waiting completions
-       started from idle beside one idle queue, checked against the express
-       bound).
+     - desc_cmpl_express (63 queues with waiting completions started from
+       idle beside one idle queue, checked against the express bound).
+       Assertion a_express_lone in vb_desc_cmpl.
    * - C2
      - The plan made a completion express after an idle time that the
        interface does not state, so no test could derive what an idle
@@ -709,7 +709,7 @@ Findings
      - The interface states, under Completions, what makes a completion
        express and what it waits behind. The cycle bounds are in the
        architecture.
-     - desc_cmpl unit test, case express.
+     - desc_cmpl_express.
    * - C3
      - One queue whose completion writes are answered slowly takes a tag per
        run and holds seven of the eight, so the normal requests of every other
@@ -727,8 +727,9 @@ Findings
      - Express writes hold at most four tags, so at least three stay in reach
        of normal requests. The bound table gives the tag wait ``W = L + 3``
        with the response latency ``L``.
-     - Assertions a_express_tags and a_normal_tags in vb_desc_cmpl, desc_cmpl
-       unit test, case express (completion writes answered after 300 cycles).
+     - Assertions a_express_tags, a_normal_tags and a_class_tag in
+       vb_desc_cmpl, desc_cmpl_express (completion writes answered after 300
+       and 20 cycles).
    * - C5
      - The drop flag was fixed in ``CMPL_PREP`` but changes during the walk or
        the address wait, when an earlier completion write of the queue is
@@ -739,15 +740,16 @@ Findings
      - ``CMPL_ADDR`` reads the drop flag again and goes to ``CMPL_FREE`` when
        it is set. The address request is raised only while a tag is free for
        the run's class.
-     - desc_cmpl unit test, case drop (an abort in the claim cycle of a
-       dropping run with every tag held, and an error during a walk).
+     - desc_cmpl_drop (an abort in the claim cycle of a dropping run while
+       the normal class has no tag, and a tenant reset and an error during a
+       walk).
    * - C6
      - A claim whose walk found no done job went back to idle and would have
        cleared the queue's express bit, so its job lost the class.
      - medium
      - ``express_r`` is cleared only in ``CMPL_FINISH``, which a run reaches
        after taking at least one entry.
-     - desc_cmpl unit test, case express.
+     - None yet. No case makes an express claim whose walk finds nothing.
    * - C7
      - The run bound took payload bursts of eight beats and a completion
        burst of nine. Payload bursts to unaligned destinations have nine
