@@ -97,6 +97,7 @@ module vb_desc_cmpl
   logic        [ NUM_QUEUES-1:0] room;
   logic        [ NUM_QUEUES-1:0] jobs_any;
   logic        [ NUM_QUEUES-1:0] jobs_many;
+  logic        [ NUM_QUEUES-1:0] eligible;
 
   // express class
   logic        [ NUM_QUEUES-1:0] held_r;
@@ -185,10 +186,10 @@ module vb_desc_cmpl
     assign room[q] = (((cq_tail_r[q] + 1'b1) & cq_mask[q]) != (i_queue_cq_head[q] & cq_mask[q]));
     assign jobs_any[q] = (i_jobs[q] != '0);
     assign jobs_many[q] = (i_jobs[q] > COUNT_W'(1));
-    assign express_req[q] = check_r[q] && jobs_any[q] && express_r[q]
-        && (no_write[q] || (room[q] && tag_ok_express));
-    assign normal_req[q] = check_r[q] && jobs_any[q] && !express_r[q]
-        && (no_write[q] || (room[q] && tag_ok_normal));
+    assign eligible[q] = check_r[q] && jobs_any[q]
+        && (no_write[q] || (room[q] && (express_r[q] ? tag_ok_express : tag_ok_normal)));
+    assign express_req[q] = eligible[q] && express_r[q];
+    assign normal_req[q] = eligible[q] && !express_r[q];
   end
 
   // idle age and express bit
