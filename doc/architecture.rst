@@ -538,6 +538,15 @@ has sent has been accepted, so each request in the count has had its first
 segment taken by the write engine, and the count never exceeds the requests
 whose first segment the write engine has seen and whose last it has not.
 
+vb_dma drives ``o_dst_queue_hold`` (packed, one bit per queue), registered,
+high while the tenant of the queue is held at its write tag ceiling
+(Destination and write tags). vb_desc loads a segment with bytes of queue
+``q`` into its segment output register only in a cycle in which bit ``q`` is
+low, so such a segment is first presented in the cycle after one in which the
+bit was low. Error segments are never held. A request that reaches a segment
+with bytes while its bit is high is parked, and the requests of other queues
+pass it as they pass a request that waits for a table read.
+
 Control transfers
 ~~~~~~~~~~~~~~~~~
 
@@ -654,9 +663,10 @@ Destination mapping
 ~~~~~~~~~~~~~~~~~~~
 
 vb_desc_dst turns each request of the write engine into destination segments.
-It holds at most one request per queue, and a request that waits for a
-destination SGL element is parked while requests of other queues pass it, so a
-queue whose table reads are slow holds up only itself.
+It holds at most one request per queue. A request that waits for a
+destination SGL element, or whose tenant is held at its write tag ceiling, is
+parked while requests of other queues pass it, so a queue whose table reads or
+whose tenant's writes are slow holds up only itself.
 
 The write engine and the mapper keep the following rules, and both sides are
 asserted:
@@ -670,6 +680,8 @@ asserted:
 - The segments of one request come out in order. Segments of different
   requests may interleave. Every segment carries the output slot of its
   request, and the lengths of a request's segments add up to its byte count.
+- A segment with bytes of queue ``q`` is loaded into the segment output
+  register only in a cycle in which ``i_dst_queue_hold[q]`` is low.
 - A segment with ``error`` set covers all bytes left of its request and
   carries the request's output slot and the status. Every later request of the
   same job is answered with one error segment.
@@ -705,6 +717,21 @@ back and clears the busy bit. Because a queue has one request in the mapper at
 most, the cursor RAM needs no bypass, and a park record is written at least one
 cycle before it is read.
 
+Stage 3 also parks a request whose next segment has bytes while the hold bit
+of its queue (``i_dst_queue_hold``) is high. As for a table read, the cursor
+is written back, with an element taken in that cycle already in it, and the
+park record is written. A held bit per queue records the reason, and a park
+for the hold makes no table read of its own. A held queue may resume once its
+hold bit is low and no table read of it is pending, in the same round robin as
+the other parked queues. A request whose next segment is an error segment, or
+that needs an element that has not arrived, is not parked for the hold. Since
+a queue has at most one request in the mapper and the park RAM has an entry
+per queue, a park for the hold needs no storage but the held bit, and the park
+RAM cannot be full. The hold bit is read from a register through a multiplexer
+at the queue of stage 3, beside the element checks of the park for a table
+read, and stage 3 moves to the next request in the cycle in which it sees the
+bit.
+
 The cursor and park RAMs are read in every cycle at the accept candidate (the
 resume winner, else the new request), whether it is taken or not. A request
 uses the read data in its first cycle in stage 1, and a hold register keeps
@@ -716,27 +743,29 @@ page and the element, compared directly with the bytes left rather than
 through the segment length, for the same reason.
 
 A request can park after some of its segments have gone out, when it needs an
-element of a table beat that has not arrived. Such a request parks only in a
-cycle in which the segment output register is empty or its segment is
-accepted, and a bit per queue and a counter (``o_park_count``) hold the
-requests parked after their first segment. The write engine leaves them out
-of its write flight count, so a request parked on a slow table read holds no
-part of that budget whether or not it has sent a segment.
+element of a table beat that has not arrived or when its tenant is held. Such
+a request parks only in a cycle in which the segment output register is empty
+or its segment is accepted, and a bit per queue and a counter
+(``o_park_count``) hold the requests parked after their first segment, for
+either reason. The write engine leaves them out of its write flight count, so
+a request parked on a slow table read or on its tenant's hold holds no part of
+that budget whether or not it has sent a segment.
 
 The parked bits also go to the cutter, which picks no queue whose bit is set.
-A queue whose destination request waits for a table read is therefore offered
-no new chunk. Only the chunk already offered and one in the cut stages can
-still be granted, so the queue keeps the chunks it was granted before it
-parked and takes new ones only as fast as its table reads return. Without
-this rule the scheduler goes on granting the queue its share while none of
-its records can be written. A trace of tb_measure_slow_sgl (``make test``
-with a monitor added to the testbench) on the tree before this rule showed
-the slow tenant's two queues holding 75 chunks 3,500 cycles after their
-doorbells, and every output and landing slot of the pipe both were bound to.
-The other tenants' queues bound to that pipe waited behind them while the
-other pipe stood idle. The rule does not
-bound the chunks granted before the first park, about one grant-to-request
-latency (read, landing, pipe and take) at the queue's share.
+A queue whose destination request waits for a table read or for its tenant's
+hold is therefore offered no new chunk. Only the chunk already offered and one
+in the cut stages can still be granted, so the queue keeps the chunks it was
+granted before it parked and takes new ones only as fast as its table reads
+return. Without this rule the scheduler goes on granting the queue its share
+while none of its records can be written. A trace of tb_measure_slow_sgl
+(``make test`` with a monitor added to the testbench) on the tree before this
+rule showed the slow tenant's two queues holding 75 chunks 3,500 cycles after
+their doorbells, and every output and landing slot of the pipe both were bound
+to. The other tenants' queues bound to that pipe waited behind them while the
+other pipe stood idle. The rule does not bound the chunks granted before the
+first park, about one grant-to-request latency (read, landing, pipe and take)
+at the queue's share. A queue parked for the hold takes new chunks only as
+fast as its tenant's write responses return, for the same reason.
 
 Each queue has at most one table read pending. Stage 3 writes the read (table
 address and lanes) to the queue's entry of u_fetch_ram and sets the queue's
@@ -764,15 +793,19 @@ u_fetch_ram        NUM_QUEUES   72     table read of the queue                  
 
 Per queue the mapper also keeps in flip-flops the loaded job, the two valid
 bits of the element buffer, the status of the last table read and the busy,
-parked, pending, stale and request bits.
+parked, held, pending, stale and request bits.
 
 The mapper sees no abort and no tenant reset. A parked request completes when
 its table read returns, with the read status when the read failed, so its
 output slot is always released and the reset's wait for output slots ends. A
-queue is enabled only when it is idle, so no request of it is in the mapper at
-a restart. When the next job of a queue is loaded while a table read of its
-previous job is still pending, the read is marked stale and dropped on arrival,
-and the new job waits for it parked, not in a stage.
+request parked for the hold resumes once write responses of its tenant bring
+the tenant below the hold. A held tenant sends no segment with bytes, so its
+count only falls as the bus answers its writes and the hold always ends. The
+request then writes its remaining segments like any request sent before a
+reset or an abort. A queue is enabled only when it is idle, so no request of
+it is in the mapper at a restart. When the next job of a queue is loaded while
+a table read of its previous job is still pending, the read is marked stale
+and dropped on arrival, and the new job waits for it parked, not in a stage.
 
 With one-segment requests on eight queues and every handshake ready, the
 mapper accepted 1.000 requests and sent 1.000 segments per cycle
@@ -864,10 +897,10 @@ mapper accepts its request (or the held register releases it as writing
 nothing), and again from its first segment at the segment skid until the
 segment that ends it is accepted. A request inside the mapper is not counted,
 and one parked there after its first segment is subtracted through
-``o_dst_park_count``, so a request parked on a slow SGL table read holds no part of the budget. A
-writing record is taken only while fewer than WRITE_FLIGHT_MAX (2) are
-counted, so the choice is made as late as the W channel allows and the oldest
-ready head is the one taken.
+``o_dst_park_count``, so a request parked on a slow SGL table read or on its
+tenant's hold holds no part of the budget. A writing record is taken only
+while fewer than WRITE_FLIGHT_MAX (2) are counted, so the choice is made as
+late as the W channel allows and the oldest ready head is the one taken.
 
 The pipes hand records over in the order of their dispatchers, which serve
 the landed chunks of a pipe round robin by queue, so the handover order
@@ -898,12 +931,96 @@ stalled and held to STALLED_WRITE_TAGS (16).
 
 Both limits are checked when a record is taken, and a record over small
 destination elements can make many bursts (up to 18 for a 256-byte chunk over
-elements of 16 to 48 bytes). A segment with bytes therefore waits at the
-segment skid while its tenant holds WRITE_TAG_CARRY (8) tags past its limit,
-56 tags for a flowing tenant and 24 for a stalled one. The flag is registered
-per tenant from the next count, so no segment passes it. The wait also holds
-the segments of other tenants behind it until one of the tenant's own
-responses arrives, which only a tenant with fragmented destinations reaches.
+elements of 16 to 48 bytes). The bursts of records already taken are
+therefore held at a ceiling of WRITE_TAG_CARRY (8) tags past the limit, 56
+tags for a flowing tenant and 24 for a stalled one. The hold acts in the
+destination mapper, which parks the held request and passes the requests of
+other queues, so the segment stream never waits for a tenant. A segment at the
+segment skid waits only for a free tag and for room in the burst and write
+descriptor queues.
+
+The write engine keeps an issued count per tenant, the tags it holds and its
+segments with bytes in the segment skid. A segment is counted when the skid
+accepts it, with its tenant looked up from its output slot, and stays counted
+through its tag until the write response. The mapper's segment output register
+holds at most one segment that is not yet counted, so the hold of a tenant is
+set when its next count reaches the ceiling less one. It is cleared when the
+next count is WRITE_HOLD_ROOM (4, in vb_dma_pkg) below that, so a released
+tenant sends at least four segments before it is held again and a held request
+is not resumed for one segment at a time. The hold flags are registered per
+tenant, and the take registers them per queue through its queue tenants, from
+the same next values, as ``o_dst_queue_hold``. The mapper decides a segment on
+the bit of the cycle before it is presented, and that bit was formed from the
+count of the same cycle, so the segment decided then is the one that is not
+yet counted.
+
+The next value of a tenant's stall flag can only rise in the cycle after the
+ages step. So that no segment is decided on the flowing ceiling in that cycle,
+the next hold flag uses the stalled ceiling in the cycle at whose end the ages
+step for a tenant with a tag at age 6 whose data has gone out, as well as
+whenever the next stall flag is set. The stall flag and the take's limits are
+not changed by this. From the cycle in which its next stall flag sets, the
+issued count of a tenant at 24 or more does not rise, so its IDs on the bus
+rise by at most the eight bursts that can be past the mapper. These are one in
+the segment output register, two in the segment skid, three in the payload
+burst queue and two in the address skid of vb_dma_axi_wr. The payload burst
+queue has three entries for this reason, one fewer than the write descriptor
+queue. A tag ages from the cycle after its last beat enters the W skid, and
+the beat reaches the port a cycle or more later, so a write has been 448
+cycles without a response at the port no earlier than the cycle in which the
+next stall flag of its tenant sets.
+
+==========================================  ==================================
+Invariant (asserted in vb_dma_wr_ctrl)      Rule
+==========================================  ==================================
+issued count                                equal to the tags held plus the
+                                            segments with bytes in the skid
+ceiling                                     the issued count of a tenant, with
+                                            its segment in the mapper's output
+                                            register, never exceeds 56
+stalled ceiling                             from the cycle in which a tenant's
+                                            next stall flag sets, that count
+                                            does not rise while it is 24 or
+                                            more
+hold contract                               a segment with bytes is first
+                                            presented only in the cycle after
+                                            its queue's hold bit was low
+queue hold                                  the hold bit of a queue with a
+                                            request outstanding equals the
+                                            hold flag of its tenant
+==========================================  ==================================
+
+The hold is a stricter form of the ceiling on tags, because the tags a tenant
+holds never exceed its issued count. A tenant stays held only while its issued
+count is at least its take limit plus 4, when it holds at least its limit plus
+2 tags and the take takes no record of it. The only exception is an age step,
+after which the take's registered limit follows the stall flag two cycles
+later than the hold. The requests that a hold parks are therefore the ones
+already taken, at most one per queue, and they keep their output slots and
+record entries, which the tenant's limits of the record table already count.
+Segments of one request keep their order, because a held request resumes from
+its cursor, and requests of one queue keep theirs, because a queue has at most
+one request in the mapper. Segments of different tenants are not ordered.
+
+A segment of a tenant below its ceiling therefore waits for no write response
+of another tenant while a data write tag is free. At the mapper it waits for
+the requests ahead of it in the three stages and for the resumes picked before
+its request. A held request leaves stage 3 in the cycle in which it sees its
+hold bit, and after each release the held tenant sends at most
+WRITE_HOLD_ROOM + 1 segments before it is held again, whichever of its parked
+queues resumes. A release of a held tenant with ``n`` parked queues
+therefore delays the requests of other tenants in the mapper by at most
+``2 * n + 5`` cycles (a resume and a park cycle per queue and five segments),
+9 cycles for a tenant of two queues, and a release follows at least four
+write responses of the held tenant. Beyond the mapper a segment waits only
+at the segment skid, for the two skid entries and the four write descriptors
+ahead of it, as every segment does. These bounds follow from the rules above
+and have not been measured.
+
+The hold keeps per tenant a 7-bit issued count and a hold flag, and per queue
+a hold register in the take and a held bit in the mapper, 256 flip-flops in
+the default build. It needs no RAM and no queue, because a held request keeps
+its place in the park RAM of the mapper.
 
 Every tag has a bit that is set
 when the last W beat of its burst enters the W skid (``o_data_done_valid`` of
@@ -1123,12 +1240,15 @@ Stage  Name      Work
 The next table beat of two elements is read while the current element is in
 use. When a request needs an element that has not arrived, the segment stage
 writes the cursor back, stores the output slot, job and bytes left in the park
-RAM, marks the queue parked and takes the next request. A parked queue
-resumes, ahead of new requests and round robin among queues, once its element
-buffer is filled or holds a read error. The last segment writes the cursor back
-and clears the busy bit. Because a queue has one request in the mapper at most,
-the cursor RAM needs no bypass. The only wait in stage 2 is for the
-descriptor store port, which is shared with admission.
+RAM, marks the queue parked and takes the next request. A request whose next
+segment has bytes while the write engine holds its queue
+(``i_dst_queue_hold``) is parked the same way. Parked queues resume ahead of
+new requests and round robin among queues, one parked for an element once its
+element buffer is filled or holds a read error, and one parked for the hold
+once its hold bit is low and no table read of it is pending. The last segment
+writes the cursor back and clears the busy bit. Because a queue has one
+request in the mapper at most, the cursor RAM needs no bypass. The only wait
+in stage 2 is for the descriptor store port, which is shared with admission.
 
 Scheduler
 ---------
