@@ -539,13 +539,19 @@ segment taken by the write engine, and the count never exceeds the requests
 whose first segment the write engine has seen and whose last it has not.
 
 vb_dma drives ``o_dst_queue_hold`` (packed, one bit per queue), registered,
-high while the tenant of the queue is held at its write tag ceiling
-(Destination and write tags). vb_desc loads a segment with bytes of queue
-``q`` into its segment output register only in a cycle in which bit ``q`` is
-low, so such a segment is first presented in the cycle after one in which the
-bit was low. Error segments are never held. A request that reaches a segment
-with bytes while its bit is high is parked, and the requests of other queues
-pass it as they pass a request that waits for a table read.
+high while the queue has a request outstanding and its tenant is held at its
+write tag ceiling (Destination and write tags). vb_desc loads a segment with
+bytes of queue ``q`` into its segment output register only in a cycle in
+which bit ``q`` is low, so such a segment is first presented in the cycle
+after one in which the bit was low. Error segments are never held. A request
+that reaches a segment with bytes while its bit is high is parked, and the
+requests of other queues pass it as they pass a request that waits for a
+table read.
+
+vb_dma also drives ``o_write_wait`` (packed, one bit per queue), registered,
+high while the queue has a record listed in the take or a request
+outstanding and its tenant is held or is stalled with STALLED_WRITE_TAGS
+(16) or more tags. The cutter of vb_desc picks no queue whose bit is set.
 
 Control transfers
 ~~~~~~~~~~~~~~~~~
@@ -717,14 +723,17 @@ back and clears the busy bit. Because a queue has one request in the mapper at
 most, the cursor RAM needs no bypass, and a park record is written at least one
 cycle before it is read.
 
-Stage 3 also parks a request whose next segment has bytes while the hold bit
-of its queue (``i_dst_queue_hold``) is high. As for a table read, the cursor
-is written back, with an element taken in that cycle already in it, and the
-park record is written. A held bit per queue records the reason, and a park
-for the hold makes no table read of its own. A held queue may resume once its
-hold bit is low and no table read of it is pending, in the same round robin as
-the other parked queues. A request whose next segment is an error segment, or
-that needs an element that has not arrived, is not parked for the hold. Since
+Stage 3 also parks a request while the hold bit of its queue
+(``i_dst_queue_hold``) is high, unless its next segment is an error segment
+or it needs an element that has not arrived, which parks it for the table
+read instead. Such a request would send a segment with bytes, or take an
+element of no bytes first. As for a table read, the cursor is written back,
+with an element taken in that cycle already in it, and the park record is
+written. A held bit per queue records the reason, and a park for the hold
+makes no table read of its own, although a read ahead of the next table
+beat may start in the same cycle. A held queue may resume once its hold bit
+is low and no table read of it is pending, in the same round robin as the
+other parked queues. Since
 a queue has at most one request in the mapper and the park RAM has an entry
 per queue, a park for the hold needs no storage but the held bit, and the park
 RAM cannot be full. The hold bit is read from a register through a multiplexer
@@ -751,9 +760,11 @@ either reason. The write engine leaves them out of its write flight count, so
 a request parked on a slow table read or on its tenant's hold holds no part of
 that budget whether or not it has sent a segment.
 
-The parked bits also go to the cutter, which picks no queue whose bit is set.
-A queue whose destination request waits for a table read or for its tenant's
-hold is therefore offered no new chunk. Only the chunk already offered and one
+The parked bits also go to the cutter, which picks no queue whose bit is set,
+and so do the write wait bits of the write engine (``i_write_wait``). A queue
+whose destination request waits for a table read or for its tenant's hold,
+or whose records wait in the take for the IDs of its stalled tenant, is
+therefore offered no new chunk. Only the chunk already offered and one
 in the cut stages can still be granted, so the queue keeps the chunks it was
 granted before it parked and takes new ones only as fast as its table reads
 return. Without this rule the scheduler goes on granting the queue its share
@@ -766,6 +777,18 @@ other pipe stood idle. The rule does not bound the chunks granted before the
 first park, about one grant-to-request latency (read, landing, pipe and take)
 at the queue's share. A queue parked for the hold takes new chunks only as
 fast as its tenant's write responses return, for the same reason.
+
+A queue is also held out while its tenant is stalled and at its take limit,
+because its next record then waits at the take after each held request
+ends, until responses bring the tenant below the limit, with none of its
+requests in the mapper to park. Without the wait bit a stalled tenant of one queue with 16-byte
+destination elements and 256-byte chunks is granted its full share in that
+time, and its chunks fill the 64 landing and 48 output slots of the pipe so
+that every other queue of the pipe stops. A flowing tenant at
+TENANT_WRITE_TAGS (48) is not held out. Its tags return within a normal
+write response time, its chunks are written soon after, and holding it out
+would take grants from a tenant that is entitled to them, such as the
+weighted tenants of the write fairness case.
 
 Each queue has at most one table read pending. Stage 3 writes the read (table
 address and lanes) to the queue's entry of u_fetch_ram and sets the queue's
@@ -956,10 +979,15 @@ yet counted.
 
 The next value of a tenant's stall flag can only rise in the cycle after the
 ages step. So that no segment is decided on the flowing ceiling in that cycle,
-the next hold flag uses the stalled ceiling in the cycle at whose end the ages
-step for a tenant with a tag at age 6 whose data has gone out, as well as
-whenever the next stall flag is set. The stall flag and the take's limits are
-not changed by this. From the cycle in which its next stall flag sets, the
+the hold bits sent to the take use the stalled ceiling in the cycle at whose
+end the ages step for a tenant with a tag at age 6 whose data has gone out,
+as well as whenever the next stall flag is set. The hold state, which keeps
+the hysteresis, uses the stalled ceiling only while the next stall flag is
+set. A tenant answered in 321 to 384 cycles has a tag at age 6 at almost
+every step and is never stalled, and with the early ceiling in its state it
+would stay held from 52 to 55 issued segments. It is held for the one cycle
+of each such step instead. The stall flag and the take's limits are not
+changed by this. From the cycle in which its next stall flag sets, the
 issued count of a tenant at 24 or more does not rise, so its IDs on the bus
 rise by at most the eight bursts that can be past the mapper. These are one in
 the segment output register, two in the segment skid, three in the payload
@@ -1017,10 +1045,16 @@ at the segment skid, for the two skid entries and the four write descriptors
 ahead of it, as every segment does. These bounds follow from the rules above
 and have not been measured.
 
+The ceilings do not keep the pool of 64 tags from running out. Two slow
+tenants can hold 56 and 8 tags before either is stalled, and three stalled
+tenants may hold 24 each. A segment of another tenant then waits at the head
+of the segment skid for a free tag, and the segments of every tenant wait
+behind it until a response of the slow tenants returns.
+
 The hold keeps per tenant a 7-bit issued count and a hold flag, and per queue
-a hold register in the take and a held bit in the mapper, 256 flip-flops in
-the default build. It needs no RAM and no queue, because a held request keeps
-its place in the park RAM of the mapper.
+a hold register and a write wait register in the take and a held bit in the
+mapper, 320 flip-flops in the default build. It needs no RAM and no queue,
+because a held request keeps its place in the park RAM of the mapper.
 
 Every tag has a bit that is set
 when the last W beat of its burst enters the W skid (``o_data_done_valid`` of

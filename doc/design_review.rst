@@ -22,9 +22,11 @@ descriptor engine's registered fetch pick and destination mapper reads,
 made before their RTL. Rows Q1 to Q5 come from a
 review of the scheduler's request stage and of a waiter per pipe for the
 room, made before their RTL, and rows S1 to S4 from a second review of the
-waiter, also made before its RTL. Each finding below was worked as a concrete case
-and the plan was changed. The last column names the test or run that covers
-the case, or says that none does yet.
+waiter, also made before its RTL. Rows H1 to H4 come from a review of the
+hold of destination requests in the mapper, made before its RTL. Each finding
+below was worked as a concrete case and the plan was changed, except H2,
+which is recorded without a fix. The last column names the test or run that
+covers the case, or says that none does yet.
 
 Findings
 --------
@@ -685,3 +687,55 @@ Findings
        cycle, the holder keeps its credit and is served later in the same
        round, so no client gets more than its share of a round.
      - None yet. The waiter is not in the present scheduler.
+   * - H1
+     - A queue whose next record waits at the take for its tenant's write IDs
+       is still offered chunks, because the cutter holds out only queues
+       parked in the mapper. A stalled tenant with one queue, 16-byte
+       destination elements, 256-byte chunks and writes answered after 5 us
+       waits at the take after each held request ends until it falls below
+       16 tags, is granted its full share meanwhile, and its chunks fill the
+       64 landing and 48 output slots of its pipe, so every other queue of
+       the pipe stops.
+     - high
+     - The write engine drives a registered wait bit per queue, high while
+       the queue has a record listed or a request outstanding and its tenant
+       is held or is stalled at its take limit, and the cutter picks no queue
+       whose bit is set. A flowing tenant at 48 tags is left out, because
+       holding it out would take grants from weighted tenants that are
+       entitled to them while its tags return in a normal response time.
+     - Assertion a_pick_not_waiting (vb_desc_cut), dma unit test slowseg
+       (wait bits checked against the tenant's issued segments).
+       tb_measure_slow_sgl and tb_measure_fair_writes, and no test of the
+       case itself yet.
+   * - H2
+     - The ceilings do not keep the 64 write tags from running out. Two slow
+       tenants can hold 56 and 8 tags before either is stalled, and three
+       stalled tenants may hold 24 each, 72 in all. A segment of a third
+       tenant then waits at the head of the segment skid for a free tag, and
+       the segments of every tenant wait behind it.
+     - medium
+     - None. A reserve in the pool (hold any tenant with 16 or more issued
+       while 47 or more tags are issued in all) would need its own review
+       and may cost write bandwidth of flowing tenants.
+     - None.
+   * - H3
+     - The interface said that a slow tenant leaves at least 48 IDs to the
+       others once stalled and 16 before, against ceilings of 56 and 24. It
+       leaves 8 before the stall. Once stalled it takes no more IDs until
+       those taken before the stall are answered, and leaves 40 after that.
+     - low
+     - The sentence of the interface gives the figures of the ceilings.
+     - Assertions a_issued_ceiling and a_stalled_ceiling (vb_dma_wr_ctrl),
+       dma unit tests slowt and slowseg (write IDs per tenant).
+   * - H4
+     - The stalled ceiling applied a cycle early also set the hold state. A
+       tenant answered in 321 to 384 cycles has a tag at age 6 at almost
+       every age step, so its hold rose against 24 at each step, and with 52
+       to 54 segments issued the hysteresis kept it held although it is
+       never stalled.
+     - low
+     - The early stalled ceiling sets only the hold bits sent to the take.
+       The hold state uses the stalled ceiling only while the next stall flag
+       is set.
+     - Assertion a_stalled_ceiling (vb_dma_wr_ctrl). No test measures the
+       hold of a tenant answered in 321 to 384 cycles.

@@ -63,9 +63,11 @@ its last W beat. A stalled tenant that holds 16 or more payload write IDs has
 no further chunk taken for writing. Both limits are checked when a chunk is
 taken, so the bursts of chunks already taken can carry the count past them
 by up to 8 bursts. A tenant whose writes are answered slowly therefore leaves
-at least 48 IDs to the others once it is stalled, and 16 before. The bursts
-of a chunk that wait for the IDs of its tenant never hold back the bursts of
-other tenants' chunks.
+at least 8 IDs to the others before it is stalled. Once it is stalled, the
+IDs it holds rise by no more than the 8 bursts already on their way and never
+past 56, and once they have fallen below 24 it holds no more than 24, which
+leaves at least 40 to the others. The bursts of a chunk that wait for the IDs
+of its tenant never hold back the bursts of other tenants' chunks.
 
 The engine starts no new payload read while more than 280 payload read beats
 are outstanding (counted from the engine's request to each beat), so that a
@@ -231,8 +233,10 @@ A queue is ready while the engine offers a chunk of it, the queue's pipe has a
 landing slot and a read tag, and its tenant is under its caps. It also counts
 as ready in the two cycles after each of its own grants, with or without an
 offer. The engine offers no new chunk of a queue while the write of one of
-its chunks waits for a destination SGL table read or for payload write IDs
-of its tenant. Between two queues that
+its chunks waits for a destination SGL table read. Nor does it offer one of
+a queue with a chunk waiting to be written while the bursts of its tenant
+are held back at the limit plus 8, or while its tenant is stalled and holds
+16 or more payload write IDs. Between two queues that
 are ready over an interval, the granted source bytes in that interval differ
 by no more than:
 
