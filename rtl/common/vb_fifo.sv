@@ -78,7 +78,7 @@ module vb_fifo #(
   a_inputs_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_valid, i_ready}));
   a_count_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= FULL);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) <= DEPTH);
   a_valid_matches_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid == (count_r != '0));
   a_ready_matches_count :

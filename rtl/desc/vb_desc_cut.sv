@@ -13,6 +13,7 @@ module vb_desc_cut
     input  logic       [NUM_QUEUES-1:0] i_restart,
     input  logic       [NUM_QUEUES-1:0] i_wake,
     input  logic       [NUM_QUEUES-1:0] i_dst_parked,
+    input  logic       [NUM_QUEUES-1:0] i_write_wait,
     // job table
     input  job_t                        i_src_ptr        [NUM_QUEUES],
     input  logic       [NUM_QUEUES-1:0] i_src_valid,
@@ -171,9 +172,11 @@ module vb_desc_cut
   src_cursor_t                   s4_write;
 
   // stage 0: pick a queue whose chunk is wanted and not in the pipeline
-  // A queue whose destination request is parked on a table read gets no new
-  // chunk, so its output cannot take the output slots of other queues.
-  assign eligible = dirty_r & ~busy_r & ~i_pending & ~i_queue_discard & ~i_dst_parked;
+  // A queue whose destination request is parked, or whose tenant waits for
+  // write IDs, gets no new chunk, so its output cannot take the output slots
+  // of other queues.
+  assign eligible = dirty_r & ~busy_r & ~i_pending & ~i_queue_discard & ~i_dst_parked &
+      ~i_write_wait;
 
   vb_rr_arb #(
       .N(NUM_QUEUES)
@@ -589,6 +592,8 @@ module vb_desc_cut
       s3_kind_r == PASS_ZERO |-> s3_cur_r.first);
   a_pick_not_parked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (pick_grant & i_dst_parked) == '0);
+  a_pick_not_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pick_grant & i_write_wait) == '0);
   a_pick_not_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (pick_grant & busy_r) == '0);
   a_no_arrival_into_full :

@@ -21,6 +21,7 @@ module vb_desc_dst
     input  dst_req_t                    i_dst_req,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic       [NUM_QUEUES-1:0] o_dst_queue_ready,
+    input  logic       [NUM_QUEUES-1:0] i_dst_queue_hold,
     output logic                        o_dst_seg_valid,
     input  logic                        i_dst_seg_ready,
     output dst_seg_t                    o_dst_seg,
@@ -62,6 +63,8 @@ module vb_desc_dst
   status_e                      buf_err_r     [NUM_QUEUES];
   logic        [NUM_QUEUES-1:0] busy_r;
   logic        [NUM_QUEUES-1:0] parked_r;
+  logic        [NUM_QUEUES-1:0] held_r;
+  logic        [NUM_QUEUES-1:0] hold_r;
   logic        [NUM_QUEUES-1:0] sent_parked_r;
   logic        [PARK_CNT_W-1:0] park_count_r;
   logic        [NUM_QUEUES-1:0] fetch_want;
@@ -127,6 +130,8 @@ module vb_desc_dst
   logic        [    QIDX_W-1:0] s3_queue;
   logic                         s3_done;
   logic                         s3_park;
+  logic                         s3_park_hold;
+  logic                         s3_hold;
   logic                         s3_sent;
   dst_park_t                    s3_park_rec;
   dst_cursor_t                  s3_work;
@@ -141,8 +146,19 @@ module vb_desc_dst
   logic                         push;
   sgl_req_t                     push_req;
 
-  // accept, parked requests first
-  assign resume_ready = parked_r & ~buf_pend_r;
+  // Accept, parked requests first, a held one once its hold is low. The hold
+  // is registered again for the resume, which keeps the input off the
+  // arbiter and the RAM read address. A request resumed on a stale bit parks
+  // again in stage 3, which sees the hold of its own cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_r <= '0;
+    end else begin
+      hold_r <= i_dst_queue_hold;
+    end
+  end
+
+  assign resume_ready = parked_r & ~buf_pend_r & ~(held_r & hold_r);
 
   vb_rr_arb #(
       .N(NUM_QUEUES)
@@ -310,7 +326,9 @@ module vb_desc_dst
     load_cur.err = ST_OK;
   end
 
-  // stage 3, with the buffer state of stage 2's queue
+  // stage 3, with the buffer state of stage 2's queue and the hold of its own
+  assign s3_hold = i_dst_queue_hold[s3_queue];
+
   assign s2_buf_valid = buf_valid_r[s2_queue_r];
   assign s2_buf_pend  = buf_pend_r[s2_queue_r];
   assign s2_buf_stale = buf_stale_r[s2_queue_r];
@@ -333,6 +351,7 @@ module vb_desc_dst
       .i_s2_buf_pend  (s2_buf_pend),
       .i_s2_buf_stale (s2_buf_stale),
       .i_s2_buf_err   (s2_buf_err),
+      .i_hold         (s3_hold),
       .i_sgl_valid    (i_sgl_valid),
       .i_sgl_queue    (i_sgl_queue),
       .i_sgl_lanes    (i_sgl_lanes),
@@ -342,6 +361,7 @@ module vb_desc_dst
       .o_queue        (s3_queue),
       .o_done         (s3_done),
       .o_park         (s3_park),
+      .o_park_hold    (s3_park_hold),
       .o_sent         (s3_sent),
       .o_park_rec     (s3_park_rec),
       .o_work         (s3_work),
@@ -386,6 +406,7 @@ module vb_desc_dst
       buf_stale_r <= '0;
       busy_r      <= '0;
       parked_r    <= '0;
+      held_r      <= '0;
       for (int q = 0; q < NUM_QUEUES; q++) begin
         buf_valid_r[q] <= '0;
         buf_err_r[q]   <= ST_OK;
@@ -408,9 +429,11 @@ module vb_desc_dst
         end
         if (s3_park && at_s3) begin
           parked_r[q] <= 1'b1;
+          held_r[q]   <= s3_park_hold;
         end
         if (accept_resume && (resume_queue == QIDX_W'(q))) begin
           parked_r[q] <= 1'b0;
+          held_r[q]   <= 1'b0;
         end
 
         // A released job takes its cached cursor with it, its entry may be reused.
@@ -556,6 +579,11 @@ module vb_desc_dst
   a_resume_read_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       accept_resume |-> parked_r[resume_queue] && !buf_pend_r[resume_queue]);
+  a_held_parked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (held_r & ~parked_r) == '0);
+  a_resume_not_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept_resume |-> !(held_r[resume_queue] && hold_r[resume_queue]));
   a_resume_loaded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s1_move && s1_resume_r |-> loaded_r[s1_queue_r] && (job_r[s1_queue_r] == s1_job));

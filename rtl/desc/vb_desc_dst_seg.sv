@@ -21,6 +21,8 @@ module vb_desc_dst_seg
     input  logic                        i_s2_buf_pend,
     input  logic                        i_s2_buf_stale,
     input  status_e                     i_s2_buf_err,
+    // write engine hold of this stage's queue
+    input  logic                        i_hold,
     // scatter-gather entries
     input  logic                        i_sgl_valid,
     input  queue_t                      i_sgl_queue,
@@ -32,6 +34,7 @@ module vb_desc_dst_seg
     output logic        [   QIDX_W-1:0] o_queue,
     output logic                        o_done,
     output logic                        o_park,
+    output logic                        o_park_hold,
     output logic                        o_sent,
     output dst_park_t                   o_park_rec,
     output dst_cursor_t                 o_work,
@@ -93,6 +96,8 @@ module vb_desc_dst_seg
   logic                        out_free;
   logic                        s3_step;
   logic                        s3_park;
+  logic                        park_element;
+  logic                        park_hold;
   logic                        emit_err;
   logic                        emit_data;
   logic                        emit;
@@ -241,9 +246,15 @@ module vb_desc_dst_seg
   assign s3_step = s3_valid_r && out_free;
   // A request parks only once its segments so far have left, so a park never
   // overtakes the first segment it follows on the way to the write engine.
-  assign s3_park = s3_valid_r && out_free && (stream_err == ST_OK) && need_elem && buf_empty;
+  // While the write engine holds its queue, a request with no error to send
+  // and no element to wait for parks instead of sending a segment with bytes.
+  assign park_element = s3_valid_r && out_free && (stream_err == ST_OK) && need_elem && buf_empty;
+  assign park_hold = s3_valid_r && out_free && (stream_err == ST_OK) && !(need_elem && buf_empty) &&
+      i_hold;
+  assign s3_park = park_element || park_hold;
   assign emit_err = s3_step && (stream_err != ST_OK);
-  assign emit_data = s3_step && (stream_err == ST_OK) && (!need_elem || take) && seg_some;
+  assign emit_data = s3_step && (stream_err == ST_OK) && (!need_elem || take) && seg_some &&
+      !i_hold;
   assign emit = emit_err || emit_data;
   assign seg_last = emit_err || seg_fits;
   assign s3_done = s3_park || (emit && seg_last);
@@ -253,7 +264,7 @@ module vb_desc_dst_seg
   assign prefetch = s3_valid_r && (stream_err == ST_OK) && s3_work_r.sgl && !need_elem
       && buf_empty && !s3_buf_pend_r && (s3_buf_err_r == ST_OK) && (s3_work_r.count_left != '0)
       && (s3_work_r.total > DST_LEN_W'(s3_work_r.elem_remain));
-  assign push = prefetch || (s3_park && !s3_buf_pend_r);
+  assign push = prefetch || (park_element && !s3_buf_pend_r);
   assign push_lanes = s3_work_r.table_addr[4] ? 2'b10
       : ((s3_work_r.count_left >= SGL_COUNT_W'(2)) ? 2'b11 : 2'b01);
   assign o_push_req.queue = queue_t'(s3_queue_r);
@@ -319,6 +330,7 @@ module vb_desc_dst_seg
   assign o_queue = s3_queue_r;
   assign o_done = s3_done;
   assign o_park = s3_park;
+  assign o_park_hold = park_hold;
   assign o_sent = s3_sent_r;
   assign o_park_rec.slot = s3_slot_r;
   assign o_park_rec.job = s3_job_r;
@@ -387,6 +399,10 @@ module vb_desc_dst_seg
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_valid_r |-> s3_rem_r != '0);
   a_fetch_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !s3_buf_pend_r);
+  a_hold_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) emit_data |-> !i_hold);
+  a_hold_park_no_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) park_hold |-> !park_element);
   a_move_into_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_s2_move |-> !s3_valid_r || s3_done);
 `endif

@@ -85,6 +85,8 @@ module vb_dma
     output dst_req_t                     o_dst_req,
     input  logic       [ NUM_QUEUES-1:0] i_dst_queue_ready,
     input  logic       [      QUEUE_W:0] i_dst_park_count,
+    output logic       [ NUM_QUEUES-1:0] o_dst_queue_hold,
+    output logic       [ NUM_QUEUES-1:0] o_write_wait,
     input  logic                         i_dst_seg_valid,
     output logic                         o_dst_seg_ready,
     input  dst_seg_t                     i_dst_seg,
@@ -143,6 +145,11 @@ module vb_dma
 
   // write engine
   logic         [    MAX_QUEUES-1:0] dst_queue_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // queues past the build
+  logic         [    MAX_QUEUES-1:0] dst_queue_hold;
+  logic         [    MAX_QUEUES-1:0] write_wait;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                              burst_valid;
   logic                              burst_ready;
   write_burst_t                      burst;
@@ -403,6 +410,7 @@ module vb_dma
       .o_dst_req        (o_dst_req),
       .i_dst_queue_ready(dst_queue_ready),
       .i_dst_park_count (i_dst_park_count),
+      .o_dst_queue_hold (dst_queue_hold),
       .i_dst_seg_valid  (i_dst_seg_valid),
       .o_dst_seg_ready  (o_dst_seg_ready),
       .i_dst_seg        (i_dst_seg),
@@ -428,10 +436,14 @@ module vb_dma
       .o_cw_rsp_valid   (o_cw_rsp_valid),
       .o_cw_rsp_tag     (o_cw_rsp_tag),
       .o_cw_rsp_resp    (o_cw_rsp_resp),
+      .o_write_wait     (write_wait),
       .o_tenant_busy    (o_tenant_busy),
       .o_log_valid      (wr_log_valid),
       .o_log            (wr_log)
   );
+
+  assign o_dst_queue_hold = dst_queue_hold[NUM_QUEUES-1:0];
+  assign o_write_wait = write_wait[NUM_QUEUES-1:0];
 
   vb_dma_wr_data #(
       .NUM_PIPES(NUM_PIPES)

@@ -34,6 +34,8 @@ package vb_dma_pkg;
   localparam int unsigned STALLED_WRITE_TAGS = DATA_WRITE_TAGS / 4;
   // bursts of records already taken that may go past either limit
   localparam int unsigned WRITE_TAG_CARRY = 8;
+  // segments a held tenant may send after its release before it is held again
+  localparam int unsigned WRITE_HOLD_ROOM = 4;
   localparam int unsigned WRITE_AGE_PERIOD = 64;
   localparam int unsigned WRITE_STALL_TICKS = 7;
   localparam int unsigned WRITE_AGE_W = $clog2(WRITE_STALL_TICKS + 1);

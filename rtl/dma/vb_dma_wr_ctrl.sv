@@ -17,6 +17,7 @@ module vb_dma_wr_ctrl
     output dst_req_t                       o_dst_req,
     input  logic         [ MAX_QUEUES-1:0] i_dst_queue_ready,
     input  logic         [      QUEUE_W:0] i_dst_park_count,
+    output logic         [ MAX_QUEUES-1:0] o_dst_queue_hold,
     input  logic                           i_dst_seg_valid,
     output logic                           o_dst_seg_ready,
     input  dst_seg_t                       i_dst_seg,
@@ -47,13 +48,16 @@ module vb_dma_wr_ctrl
     output logic                           o_cw_rsp_valid,
     output ctrl_tag_t                      o_cw_rsp_tag,
     output axi_resp_e                      o_cw_rsp_resp,
+    // queues whose tenant is held or stalled at its take limit
+    output logic         [ MAX_QUEUES-1:0] o_write_wait,
     // status
     output logic         [NUM_TENANTS-1:0] o_tenant_busy,
     output logic                           o_log_valid,
     output log_event_t                     o_log
 );
 
-  localparam int unsigned BURST_DEPTH = 4;
+  localparam int unsigned BURST_DEPTH = 3;
+  localparam int unsigned DESC_DEPTH = 4;
   localparam int unsigned HELD_DEPTH = 4;
   localparam logic [AXI_ID_W-CTRL_WRITE_TAG_W-1:0] CTRL_ID_HIGH =
       CTRL_ID_BASE[AXI_ID_W-1:CTRL_WRITE_TAG_W];
@@ -117,8 +121,17 @@ module vb_dma_wr_ctrl
   logic         [ $clog2(WRITE_AGE_PERIOD)-1:0] age_tick_r;
   logic         [              NUM_TENANTS-1:0] tenant_stalled_nxt;
   logic         [              NUM_TENANTS-1:0] tenant_stalled_r;
-  logic         [              NUM_TENANTS-1:0] tenant_capped_nxt;
-  logic         [              NUM_TENANTS-1:0] tenant_capped_r;
+  logic         [              NUM_TENANTS-1:0] tenant_stall_soon;
+
+  // destination hold
+  logic                                         seg_in;
+  tenant_t                                      seg_in_tenant;
+  logic         [              TAG_COUNT_W-1:0] issued_r           [    NUM_TENANTS];
+  logic         [              TAG_COUNT_W-1:0] issued_nxt         [    NUM_TENANTS];
+  logic         [              NUM_TENANTS-1:0] hold_state_r;
+  logic         [              NUM_TENANTS-1:0] hold_state_nxt;
+  logic         [              NUM_TENANTS-1:0] tenant_hold_nxt;
+  logic         [              NUM_TENANTS-1:0] tenant_wait_nxt;
 
   // record table
   logic                                         record_space;
@@ -148,7 +161,7 @@ module vb_dma_wr_ctrl
 
   // occupancies the control does not need
   logic         [    $clog2(BURST_DEPTH+1)-1:0] unused_burst_count;
-  logic         [    $clog2(BURST_DEPTH+1)-1:0] unused_desc_count;
+  logic         [     $clog2(DESC_DEPTH+1)-1:0] unused_desc_count;
 
   // take from the queue lists in handover order
   vb_dma_wr_take #(
@@ -160,6 +173,8 @@ module vb_dma_wr_ctrl
       .i_out_done       (i_out_done),
       .i_treset_active  (i_treset_active),
       .i_tenant_full_nxt(tenant_full_nxt),
+      .i_tenant_hold_nxt(tenant_hold_nxt),
+      .i_tenant_wait_nxt(tenant_wait_nxt),
       .i_dst_accept     (o_dst_req_valid && i_dst_req_ready),
       .i_seg_first      (seg_first),
       .i_retire_valid   (o_retire_valid),
@@ -170,7 +185,9 @@ module vb_dma_wr_ctrl
       .i_release_queue  (release_queue),
       .i_load           (take_load),
       .o_held_valid     (read_valid),
-      .o_held           (read_record)
+      .o_held           (read_record),
+      .o_dst_queue_hold (o_dst_queue_hold),
+      .o_write_wait     (o_write_wait)
   );
 
   // The take sends a record only when the held FIFO has room for it and the
@@ -302,7 +319,7 @@ module vb_dma_wr_ctrl
   assign seg_end = seg.last || seg.error;
   assign seg_needs_desc = seg_burst || seg_end;
   assign seg_go = seg_valid && (!seg_needs_desc || desc_ready) &&
-      (!seg_burst || (tag_avail && burst_ready && !tenant_capped_r[seg_wait.tenant]));
+      (!seg_burst || (tag_avail && burst_ready));
 
   assign seg_last_byte = (LANE_W + OUT_LEN_W)'(seg.addr[LANE_W-1:0]) +
       (LANE_W + OUT_LEN_W)'(seg.len) - 1'b1;
@@ -338,7 +355,7 @@ module vb_dma_wr_ctrl
   );
 
   vb_fifo #(
-      .DEPTH(BURST_DEPTH),
+      .DEPTH(DESC_DEPTH),
       .WIDTH($bits(write_desc_t))
   ) u_desc_fifo (
       .i_clk  (i_clk),
@@ -422,12 +439,6 @@ module vb_dma_wr_ctrl
   // answer slowly leaves tags for the others. The flag is registered in the
   // take, because the take's pick would leave too little of the cycle to an
   // input.
-  //
-  // Records already taken keep writing, and a record over small destination
-  // elements can make more bursts than the carry allows. A segment with bytes
-  // therefore waits while its tenant holds WRITE_TAG_CARRY tags past its
-  // limit. The wait holds the segments of other tenants behind it until one
-  // of the tenant's own responses arrives.
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
       tenant_tags_nxt[t] = tenant_tags_r[t] +
@@ -435,9 +446,46 @@ module vb_dma_wr_ctrl
           TAG_COUNT_W'(resp_data_hit && (tag_tenant_r[resp_tag] == tenant_t'(t)));
       tenant_full_nxt[t] = (32'(tenant_tags_nxt[t]) >= TENANT_WRITE_TAGS) ||
           (tenant_stalled_r[t] && (32'(tenant_tags_nxt[t]) >= STALLED_WRITE_TAGS));
-      tenant_capped_nxt[t] = (32'(tenant_tags_nxt[t]) >= TENANT_WRITE_TAGS + WRITE_TAG_CARRY) ||
-          (tenant_stalled_nxt[t] &&
-          (32'(tenant_tags_nxt[t]) >= STALLED_WRITE_TAGS + WRITE_TAG_CARRY));
+    end
+  end
+
+  // tenants whose next stall flag can rise in the next cycle
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      tenant_stall_soon[t] = 1'b0;
+      for (int k = 0; k < DATA_WRITE_TAGS; k++) begin
+        tenant_stall_soon[t] = tenant_stall_soon[t] || (tag_sent_r[k] &&
+            (32'(tag_age_r[k]) == WRITE_STALL_TICKS - 1) && (tag_tenant_r[k] == tenant_t'(t)));
+      end
+      tenant_stall_soon[t] = tenant_stall_soon[t] && (age_tick_r == '1);
+    end
+  end
+
+  // Segments with bytes issued per tenant, from the segment skid to the write
+  // response. A record over small destination elements can make more bursts
+  // than the carry allows, so the mapper parks the requests of a tenant near
+  // its ceiling. The mapper's output register holds one segment not yet
+  // counted, so the hold is set one below the ceiling.
+  assign seg_in = i_dst_seg_valid && o_dst_seg_ready && !i_dst_seg.error && (i_dst_seg.len != '0);
+  assign seg_in_tenant = slot_wait_r[i_dst_seg.slot.pipe][i_dst_seg.slot.index].tenant;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      int unsigned ceiling;
+      issued_nxt[t] = issued_r[t] + TAG_COUNT_W'(seg_in && (seg_in_tenant == tenant_t'(t))) -
+          TAG_COUNT_W'(resp_data_hit && (tag_tenant_r[resp_tag] == tenant_t'(t)));
+      ceiling = tenant_stalled_nxt[t] ? STALLED_WRITE_TAGS + WRITE_TAG_CARRY :
+          TENANT_WRITE_TAGS + WRITE_TAG_CARRY;
+      hold_state_nxt[t] = (32'(issued_nxt[t]) >= ceiling - 1) ||
+          (hold_state_r[t] && (32'(issued_nxt[t]) > ceiling - 1 - WRITE_HOLD_ROOM));
+      // The stalled ceiling is applied a cycle early, so that no segment is
+      // decided on the flowing ceiling in the cycle in which the next stall
+      // flag rises. It is kept out of the hold state, since most such steps
+      // stall nothing.
+      tenant_hold_nxt[t] = hold_state_nxt[t] || (tenant_stall_soon[t] &&
+          (32'(issued_nxt[t]) >= STALLED_WRITE_TAGS + WRITE_TAG_CARRY - 1));
+      tenant_wait_nxt[t] = tenant_hold_nxt[t] ||
+          (tenant_stalled_r[t] && (32'(tenant_tags_nxt[t]) >= STALLED_WRITE_TAGS));
     end
   end
 
@@ -445,13 +493,15 @@ module vb_dma_wr_ctrl
     if (!i_rst_n) begin
       for (int t = 0; t < NUM_TENANTS; t++) begin
         tenant_tags_r[t] <= '0;
+        issued_r[t] <= '0;
       end
       tenant_stalled_r <= '0;
-      tenant_capped_r  <= '0;
+      hold_state_r <= '0;
     end else begin
       tenant_tags_r    <= tenant_tags_nxt;
+      issued_r         <= issued_nxt;
       tenant_stalled_r <= tenant_stalled_nxt;
-      tenant_capped_r  <= tenant_capped_nxt;
+      hold_state_r     <= hold_state_nxt;
     end
   end
 
@@ -604,6 +654,14 @@ module vb_dma_wr_ctrl
   int unsigned                  tags_held;
   logic                         tag_push_r;
   out_len_t                     seg_total;
+  int unsigned                  skid_issued_r   [NUM_TENANTS];
+  logic        [NUM_TENANTS-1:0] out_issued;
+  logic        [NUM_TENANTS-1:0] stall_check_r;
+  int unsigned                  issued_seen_r   [NUM_TENANTS];
+  logic                         seg_waiting_r;
+  logic        [ MAX_QUEUES-1:0] queue_hold_seen_r;
+  logic        [ MAX_QUEUES-1:0] request_seen_r;
+  logic        [NUM_TENANTS-1:0] hold_seen_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -643,6 +701,55 @@ module vb_dma_wr_ctrl
       tags_held = tags_held + 32'(tenant_tags_r[t]);
     end
   end
+
+  // segments with bytes in the skid, and the mapper's output register
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        skid_issued_r[t] <= 0;
+      end
+    end else begin
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        skid_issued_r[t] <= skid_issued_r[t] +
+            32'(seg_in && (seg_in_tenant == tenant_t'(t))) -
+            32'(seg_go && seg_burst && (seg_wait.tenant == tenant_t'(t)));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      out_issued[t] = i_dst_seg_valid && !i_dst_seg.error && (i_dst_seg.len != '0) &&
+          (seg_in_tenant == tenant_t'(t));
+    end
+  end
+
+  // From a cycle with the next stall flag set, a stalled tenant at its
+  // ceiling gains no segment.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stall_check_r <= '0;
+      seg_waiting_r <= 1'b0;
+      queue_hold_seen_r <= '0;
+      request_seen_r <= '0;
+      hold_seen_r <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        stall_check_r[t] <= tenant_stalled_nxt[t] && (32'(issued_r[t]) + 32'(out_issued[t]) >=
+            STALLED_WRITE_TAGS + WRITE_TAG_CARRY);
+        issued_seen_r[t] <= 32'(issued_r[t]) + 32'(out_issued[t]);
+      end
+      seg_waiting_r <= i_dst_seg_valid && !o_dst_seg_ready;
+      queue_hold_seen_r <= o_dst_queue_hold;
+      request_seen_r <= u_take.request_r;
+      hold_seen_r <= tenant_hold_nxt;
+    end
+  end
+
+  a_hold_contract :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_dst_seg_valid && !seg_waiting_r && !i_dst_seg.error && (i_dst_seg.len != '0) |->
+      !queue_hold_seen_r[slot_wait_r[i_dst_seg.slot.pipe][i_dst_seg.slot.index].queue_id]);
 
   assign seg_live  = slot_live_r[seg.slot.pipe][seg.slot.index];
   assign seg_total = seg_wait.offset + seg.len;
@@ -725,10 +832,22 @@ module vb_dma_wr_ctrl
     a_tags_capped :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         32'(tenant_tags_r[t]) <= TENANT_WRITE_TAGS + WRITE_TAG_CARRY);
-    a_stalled_tags_capped :
+    a_issued_count :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        tenant_stalled_r[t] && (32'(tenant_tags_r[t]) >= STALLED_WRITE_TAGS + WRITE_TAG_CARRY) |->
-        tenant_tags_nxt[t] <= tenant_tags_r[t]);
+        issued_r[t] == tenant_tags_r[t] + TAG_COUNT_W'(skid_issued_r[t]));
+    a_issued_ceiling :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        32'(issued_r[t]) + 32'(out_issued[t]) <= TENANT_WRITE_TAGS + WRITE_TAG_CARRY);
+    a_stalled_ceiling :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        stall_check_r[t] |-> 32'(issued_r[t]) + 32'(out_issued[t]) <= issued_seen_r[t]);
+  end
+
+  for (genvar q = 0; q < MAX_QUEUES; q++) begin : g_queue_checks
+    a_queue_hold :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        u_take.request_r[q] && request_seen_r[q] |->
+        o_dst_queue_hold[q] == hold_seen_r[u_take.queue_tenant_r[q]]);
   end
 `endif
 

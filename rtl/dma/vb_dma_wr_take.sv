@@ -13,6 +13,10 @@ module vb_dma_wr_take
     input  logic      [  NUM_TENANTS-1:0] i_treset_active,
     // tenants at their write tag limit from the next cycle
     input  logic      [  NUM_TENANTS-1:0] i_tenant_full_nxt,
+    // tenants held at their write tag ceiling, and those held or stalled at
+    // their limit, from the next cycle
+    input  logic      [  NUM_TENANTS-1:0] i_tenant_hold_nxt,
+    input  logic      [  NUM_TENANTS-1:0] i_tenant_wait_nxt,
     // requests accepted by the destination mapper, and first segments back
     input  logic                          i_dst_accept,
     input  logic                          i_seg_first,
@@ -29,7 +33,11 @@ module vb_dma_wr_take
     // taken records, read a cycle after the take
     input  logic                          i_load,
     output logic                          o_held_valid,
-    output held_t                         o_held
+    output held_t                         o_held,
+    // per queue, the hold of its tenant for the mapper and the wait for the
+    // cutter
+    output logic      [   MAX_QUEUES-1:0] o_dst_queue_hold,
+    output logic      [   MAX_QUEUES-1:0] o_write_wait
 );
 
   localparam int unsigned QUEUE_INDEX_W = $clog2(MAX_QUEUES);
@@ -69,6 +77,8 @@ module vb_dma_wr_take
   logic          [  NUM_TENANTS-1:0] queue_member       [ MAX_QUEUES];
   logic          [   MAX_QUEUES-1:0] request_r;
   logic          [   MAX_QUEUES-1:0] list_keep;
+  logic          [   MAX_QUEUES-1:0] queue_hold_r;
+  logic          [   MAX_QUEUES-1:0] write_wait_r;
 
   // ready head records
   logic          [   MAX_QUEUES-1:0] claimed_r;
@@ -330,6 +340,25 @@ module vb_dma_wr_take
     assign write_req[q] = list_valid_r[q] && !head_nowrite && !claimed_r[q] && !request_r[q] &&
         i_dst_queue_ready[q];
   end
+
+  // Tenant holds per queue. The queue's tenant is known only while it has a
+  // record listed or a request outstanding, and a queue without either has
+  // nothing to hold.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queue_hold_r <= '0;
+      write_wait_r <= '0;
+    end else begin
+      for (int q = 0; q < MAX_QUEUES; q++) begin
+        queue_hold_r[q] <= request_r[q] && ((queue_member[q] & i_tenant_hold_nxt) != '0);
+        write_wait_r[q] <= (list_valid_r[q] || request_r[q]) &&
+            ((queue_member[q] & i_tenant_wait_nxt) != '0);
+      end
+    end
+  end
+
+  assign o_dst_queue_hold = queue_hold_r;
+  assign o_write_wait = write_wait_r;
 
   // per-tenant views of the queues, one OR tree per tenant
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_tenant
@@ -652,6 +681,8 @@ module vb_dma_wr_take
         i_load,
         i_treset_active,
         i_tenant_full_nxt,
+        i_tenant_hold_nxt,
+        i_tenant_wait_nxt,
         i_dst_queue_ready,
         i_release_valid
       }

@@ -251,6 +251,8 @@ module vb_top
   dst_req_t                                         dst_req;
   logic        [   NUM_QUEUES-1:0]                  dst_queue_ready;
   logic        [        QUEUE_W:0]                  dst_park_count;
+  logic        [   NUM_QUEUES-1:0]                  dst_queue_hold;
+  logic        [   NUM_QUEUES-1:0]                  write_wait;
   logic                                             dst_seg_valid;
   logic                                             dst_seg_ready;
   dst_seg_t                                         dst_seg;
@@ -487,6 +489,8 @@ module vb_top
       .i_dst_req         (dst_req),
       .o_dst_queue_ready (dst_queue_ready),
       .o_dst_park_count  (dst_park_count),
+      .i_dst_queue_hold  (dst_queue_hold),
+      .i_write_wait      (write_wait),
       .o_dst_seg_valid   (dst_seg_valid),
       .i_dst_seg_ready   (dst_seg_ready),
       .o_dst_seg         (dst_seg),
@@ -874,6 +878,8 @@ module vb_top
       .o_dst_req        (dst_req),
       .i_dst_queue_ready(dst_queue_ready),
       .i_dst_park_count (dst_park_count),
+      .o_dst_queue_hold (dst_queue_hold),
+      .o_write_wait     (write_wait),
       .i_dst_seg_valid  (dst_seg_valid),
       .o_dst_seg_ready  (dst_seg_ready),
       .i_dst_seg        (dst_seg),
