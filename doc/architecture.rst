@@ -733,7 +733,10 @@ written. A held bit per queue records the reason, and a park for the hold
 makes no table read of its own, although a read ahead of the next table
 beat may start in the same cycle. A held queue may resume once its hold bit
 is low and no table read of it is pending, in the same round robin as the
-other parked queues. Since
+other parked queues. The resume pick reads the hold bits through a register
+of its own, which keeps the port off the arbiter and the RAM read address. A
+request resumed on a bit that has risen again parks in stage 3, which reads
+the bit of its own cycle. Since
 a queue has at most one request in the mapper and the park RAM has an entry
 per queue, a park for the hold needs no storage but the held bit, and the park
 RAM cannot be full. The hold bit is read from a register through a multiplexer
@@ -1052,8 +1055,8 @@ of the segment skid for a free tag, and the segments of every tenant wait
 behind it until a response of the slow tenants returns.
 
 The hold keeps per tenant a 7-bit issued count and a hold flag, and per queue
-a hold register and a write wait register in the take and a held bit in the
-mapper, 320 flip-flops in the default build. It needs no RAM and no queue,
+a hold register and a write wait register in the take and a held bit and a
+copy of the hold bit in the mapper, 384 flip-flops in the default build. It needs no RAM and no queue,
 because a held request keeps its place in the park RAM of the mapper.
 
 Every tag has a bit that is set

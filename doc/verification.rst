@@ -113,7 +113,10 @@ testbench's own walk of the job's destination: its slot, address, length,
 In every cycle a queue shown parked on ``o_parked`` must have an open request,
 and ``o_park_count`` must equal the number of parked queues whose open request
 has had a segment accepted. A run that never parks a request after a segment
-fails.
+fails. The write engine's hold bits are set per queue by a case or flipped at
+random. A segment with bytes first presented in the cycle after one in which
+the hold bit of its queue was high fails the run, and so does a run in which
+no request is parked for the hold.
 
 =========  ================================================================
 Case       Checks
@@ -127,9 +130,13 @@ abort      a request whose job is dropped ends after its read returns, a
            old job is pending, and a queue restart follows once it is idle
 error      a failed read in the middle of a job and at its first read, and a
            table shorter than the stream, each give error segments
+hold       queue 0, with elements of 16 to 48 bytes, is held for 1,500
+           cycles after its first request. At least ten requests of queue 1
+           end while its request is open, it is shown parked and held for at
+           least 1,000 cycles, and its job ends once released
 random     400 jobs on all queues, flat and SGL, zero-length elements,
            unused table entries, and a failing table entry in 10 % of the
-           SGL jobs
+           SGL jobs, with every hold bit flipped in 5 % of the cycles
 rate       one-segment requests on all queues with every handshake ready
            must run at 0.95 requests and segments per cycle or more
 =========  ================================================================
@@ -1367,12 +1374,12 @@ M012   vb_dma_free_list.sv:102          push count plus to minus        killed b
 M013   vb_dma_records.sv:93             oldest term dropped             killed by dma_p2_mixed_s1
 M014   vb_dma_ram_fifo.sv:68            in-flight test inverted         killed by dma_p2_mixed_s1
 M015   vb_dma_free_list.sv:77           base offset plus to minus       equivalent, ``M015.eqy``
-M016   vb_dma_wr_ctrl.sv:468            response hit AND to OR          killed by dma_p2_mixed_s1
+M016   vb_dma_wr_ctrl.sv:528            response hit AND to OR          killed by dma_p2_mixed_s1
 M017   vb_mode_post.sv:119              write valid cleared to set      killed by mode_mixed_s1
 M018   vb_mode.sv:387                   tenant compare == to !=         killed by mode_mixed_s1
 M021   vb_mode_dispatch_issue.sv:104    slot merge OR to AND            killed by mode_mixed_s1
 M022   vb_desc_jobs.sv:251              release test inverted           killed by desc_smoke_s1
-M023   vb_desc.sv:270                   discard settle test inverted    killed by desc_smoke_s1
+M023   vb_desc.sv:272                   discard settle test inverted    killed by desc_smoke_s1
 M024   vb_sched_credit.sv:134           ample flag on clear 0 to 1      killed by sched_q64_legal_s1
 M025   vb_desc_admit.sv:73              GCM compare == to !=            killed by desc_smoke_s1
 M026   vb_desc_fetch.sv:333             normal claim term dropped       killed by desc_smoke_s1
@@ -1390,7 +1397,7 @@ M038   vb_mode_tweak.sv:146             engine busy != to ==            killed b
 M039   vb_inline_land.sv:65             free part test inverted         killed by inline_s1
 M040   vb_inline.sv:202                 no-cap compare == to !=         killed by inline_s1
 M041   vb_inline.sv:199                 frame error != to ==            killed by inline_s1
-M042   vb_top.sv:706                    read owner inversion dropped    killed by tb_ecb_one_s1
+M042   vb_top.sv:708                    read owner inversion dropped    killed by tb_ecb_one_s1
 =====  ===============================  ==============================  ====================================
 
 ``M006.sby`` holds ``vb_keystore`` at 4 key slots and two pipes. Besides the

@@ -232,6 +232,8 @@ module tb_vb_desc #(
       .i_dst_req         (dst_req),
       .o_dst_queue_ready (dst_queue_ready),
       .o_dst_park_count  (dst_park_count),
+      .i_dst_queue_hold  ('0),
+      .i_write_wait      ('0),
       .o_dst_seg_valid   (dst_seg_valid),
       .i_dst_seg_ready   (dst_seg_ready),
       .o_dst_seg         (dst_seg),

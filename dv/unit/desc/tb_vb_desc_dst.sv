@@ -55,6 +55,7 @@ module tb_vb_desc_dst #(
   logic                          dst_req_ready;
   dst_req_t                      dst_req;
   logic        [ NUM_QUEUES-1:0] dst_queue_ready;
+  logic        [ NUM_QUEUES-1:0] dst_queue_hold;
   logic                          dst_seg_valid;
   logic                          dst_seg_ready;
   dst_seg_t                      dst_seg;
@@ -92,6 +93,7 @@ module tb_vb_desc_dst #(
       .o_dst_req_ready  (dst_req_ready),
       .i_dst_req        (dst_req),
       .o_dst_queue_ready(dst_queue_ready),
+      .i_dst_queue_hold (dst_queue_hold),
       .o_dst_seg_valid  (dst_seg_valid),
       .i_dst_seg_ready  (dst_seg_ready),
       .o_dst_seg        (dst_seg),
@@ -143,6 +145,13 @@ module tb_vb_desc_dst #(
   int          drop_job;
   int          offer_percent;
   int          pass_queue;
+  // hold bits of the write engine: forced per queue, or flipped at random
+  bit          hold_force    [NUM_QUEUES];
+  int          hold_flip_percent;
+  logic        [ NUM_QUEUES-1:0] hold_before;
+  bit          seg_waiting;
+  longint      hold_parks;
+  longint      held_cycles   [NUM_QUEUES];
 
   initial begin
     clk = 1'b0;
@@ -375,6 +384,23 @@ module tb_vb_desc_dst #(
         drop_job = -1;
       end
 
+      // A segment with bytes is first presented only in the cycle after one
+      // in which its queue's hold bit was low.
+      if (dst_seg_valid && !seg_waiting && !dst_seg.error) begin
+        int q;
+        q = slot_queue[int'(dst_seg.slot)];
+        if (q >= 0 && hold_before[q]) begin
+          fail($sformatf("segment of queue %0d presented after a cycle with its hold bit high", q));
+        end
+      end
+      seg_waiting = dst_seg_valid && !dst_seg_ready;
+      hold_before = dst_queue_hold;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (dst_queue_hold[q] && parked[q] && outstanding[q].open) begin
+          held_cycles[q]++;
+        end
+      end
+
       // segment accepted
       if (dst_seg_valid && dst_seg_ready) begin
         int q;
@@ -458,6 +484,27 @@ module tb_vb_desc_dst #(
           dst_req_valid <= 1'b0;
         end
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dst_queue_hold <= '0;
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (hold_flip_percent == 0) begin
+          dst_queue_hold[q] <= hold_force[q];
+        end else if ($urandom_range(0, 99) < hold_flip_percent) begin
+          dst_queue_hold[q] <= !dst_queue_hold[q];
+        end
+      end
+    end
+  end
+
+  // parks for the hold, seen at the park record write
+  always @(posedge clk) begin
+    if (rst_n && u_dut.s3_park_hold) begin
+      hold_parks++;
     end
   end
 
@@ -700,6 +747,42 @@ module tb_vb_desc_dst #(
     end
   endtask
 
+  // queue 0 held by the write engine while queue 1's requests pass it, then
+  // released
+  task automatic run_hold();
+    job_c a;
+    job_c b;
+    $display("case hold");
+    watch_queue = 0;
+    pass_queue = 1;
+    passes = 0;
+    held_cycles[0] = 0;
+    a = new_job(take_id(), 0, 1'b1, 2000, 20);
+    make_sgl(a, 16, 48, 1'b0, 0);
+    split_requests(a, 100, 250);
+    b = new_job(take_id(), 1, 1'b0, 6000, 10);
+    make_flat(b);
+    split_requests(b, 16, 256);
+    add_job(a);
+    while (a.sent == 0) begin
+      @(posedge clk);
+    end
+    wait_cycles(3);
+    hold_force[0] = 1'b1;
+    add_job(b);
+    wait_cycles(1500);
+    $display("  %0d requests of queue 1 finished while queue 0 was held, held parked %0d cycles",
+             passes, held_cycles[0]);
+    if (passes < 10) begin
+      fail("queue 1 did not pass the held queue 0");
+    end
+    if (held_cycles[0] < 1000) begin
+      fail("queue 0 was not parked while held");
+    end
+    hold_force[0] = 1'b0;
+    wait_idle(50000);
+  endtask
+
   // every queue, random jobs and latencies
   task automatic run_random(input int jobs);
     int made;
@@ -785,12 +868,18 @@ module tb_vb_desc_dst #(
     pass_queue = -1;
     drop_job = -1;
     offer_percent = 90;
+    hold_flip_percent = 0;
+    hold_before = '0;
+    seg_waiting = 1'b0;
+    hold_parks = 0;
     parked_sent_cycles = 0;
     for (int s = 0; s < SLOTS; s++) begin
       slot_queue[s] = -1;
     end
     for (int q = 0; q < NUM_QUEUES; q++) begin
       hold_queue[q] = 1'b0;
+      hold_force[q] = 1'b0;
+      held_cycles[q] = 0;
     end
     rel_job[0] = '0;
     rel_job[1] = '0;
@@ -805,13 +894,20 @@ module tb_vb_desc_dst #(
     pass_queue = -1;
     run_abort();
     run_error();
+    run_hold();
+    watch_queue = -1;
+    pass_queue = -1;
+    hold_flip_percent = 5;
     run_random(400);
+    hold_flip_percent = 0;
     run_rate();
 
     $display("%0d requests, %0d segments, %0d error segments", requests_accepted,
              segments_accepted, error_segments);
     $display("%0d cycles with a request parked after a segment", parked_sent_cycles);
     if (parked_sent_cycles == 0) fail("no request parked after a segment");
+    $display("%0d parks for the hold", hold_parks);
+    if (hold_parks == 0) fail("no request parked for the hold");
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

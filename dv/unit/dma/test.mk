@@ -11,7 +11,7 @@ DMA_TIMEOUT := 600
 
 # test:seed for the default build with two pipes
 DMA_TESTS_2 := smoke:1 read:1 read:2 write:1 write:2 ctrl:1 ctrl:2 mixed:1 mixed:2 mixed:3 \
-	reset:1 reset:2 bw_read:1 bw_write:1 bw_write_short:1 park:1 park:2 slowb:1 slowt:1
+	reset:1 reset:2 bw_read:1 bw_write:1 bw_write_short:1 park:1 park:2 slowb:1 slowt:1 slowseg:1
 # test:seed for the build with one pipe
 DMA_TESTS_1 := smoke:1 read:3 write:3 mixed:4 reset:3 park:3
 

@@ -86,6 +86,8 @@ module vb_dma_tb;
   logic                         dst_req_ready;
   dst_req_t                     dst_req;
   logic       [ MAX_QUEUES-1:0] dst_queue_ready;
+  logic       [ MAX_QUEUES-1:0] dst_queue_hold;
+  logic       [ MAX_QUEUES-1:0] write_wait;
   logic                         dst_seg_valid;
   logic                         dst_seg_ready;
   dst_seg_t                     dst_seg;
@@ -195,6 +197,8 @@ module vb_dma_tb;
       .o_dst_req        (dst_req),
       .i_dst_queue_ready(dst_queue_ready),
       .i_dst_park_count ('0),
+      .o_dst_queue_hold (dst_queue_hold),
+      .o_write_wait     (write_wait),
       .i_dst_seg_valid  (dst_seg_valid),
       .o_dst_seg_ready  (dst_seg_ready),
       .i_dst_seg        (dst_seg),
@@ -327,6 +331,8 @@ module vb_dma_tb;
       .o_dst_req_ready  (dst_req_ready),
       .i_dst_req        (dst_req),
       .o_dst_queue_ready(dst_queue_ready),
+      .i_dst_queue_hold (dst_queue_hold),
+      .i_write_wait     (write_wait),
       .o_dst_seg_valid  (dst_seg_valid),
       .i_dst_seg_ready  (dst_seg_ready),
       .o_dst_seg        (dst_seg),
@@ -433,6 +439,7 @@ module vb_dma_tb;
     dst_seg_valid_pct = 75;
     dst_park_pct = 0;
     dst_interleave = 1'b0;
+    slow_small_segments = 1'b0;
     cw_data_pct = 80;
     read_errors = 1'b0;
     write_errors = 1'b0;
@@ -542,7 +549,7 @@ module vb_dma_tb;
         rgap_pct = 0;
         bgap_pct = 0;
       end
-      "slowt": begin
+      "slowt", "slowseg": begin
         record_target = 2000;
         record_open_max = 4;
         out_wr_pct = 100;
@@ -552,6 +559,8 @@ module vb_dma_tb;
         latency_fixed = 100;
         slow_tenant_b = 3000;
         slow_tenant_pct = 15;
+        slow_small_segments = test_name == "slowseg";
+        dst_interleave = test_name == "slowseg";
         arready_pct = 100;
         awready_pct = 100;
         wready_pct = 100;
@@ -829,6 +838,10 @@ module vb_dma_tb;
              records_requested, segments_sent);
     $display("destination requests: %0d parked, %0d taken while one was parked", parks_made,
              requests_past_park);
+    $display("destination segments: %0d cycles held for the write tag ceiling", hold_waits);
+    if (slow_small_segments) begin
+      check(hold_waits != 0, "the slow tenant's requests were never held");
+    end
     if (dst_park_pct != 0 && record_target >= 1000) begin
       check(parks_made != 0 && requests_past_park != 0,
             "no destination request was taken while another was parked");

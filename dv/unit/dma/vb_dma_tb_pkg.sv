@@ -80,6 +80,8 @@ package vb_dma_tb_pkg;
   bit record_errors;
   bit full_reads;
   bit aligned_only;
+  // segments of 16 to 48 bytes for the slow tenant
+  bit slow_small_segments;
   bit measure_reads;
   bit measure_writes;
 
@@ -100,6 +102,7 @@ package vb_dma_tb_pkg;
   int unsigned segments_sent;
   int unsigned parks_made;
   int unsigned requests_past_park;
+  int unsigned hold_waits;
   int unsigned ctrl_reads_done;
   int unsigned ctrl_writes_done;
   longint read_window_cycles;
@@ -160,6 +163,7 @@ package vb_dma_tb_pkg;
     segments_sent = 0;
     parks_made = 0;
     requests_past_park = 0;
+    hold_waits = 0;
     ctrl_reads_done = 0;
     ctrl_writes_done = 0;
     read_window_cycles = 0;

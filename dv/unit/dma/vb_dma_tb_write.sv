@@ -22,6 +22,8 @@ module vb_dma_tb_write
     output logic                        o_dst_req_ready,
     input  dst_req_t                    i_dst_req,
     output logic      [ MAX_QUEUES-1:0] o_dst_queue_ready,
+    input  logic      [ MAX_QUEUES-1:0] i_dst_queue_hold,
+    input  logic      [ MAX_QUEUES-1:0] i_write_wait,
     output logic                        o_dst_seg_valid,
     input  logic                        i_dst_seg_ready,
     output dst_seg_t                    o_dst_seg,
@@ -125,6 +127,10 @@ module vb_dma_tb_write
   u64_t        write_cursor       [              4];
   // payload writes from AW to B per tenant, for the write ID limits
   int unsigned tenant_writes      [    NUM_TENANTS];
+  // segments with bytes taken by the write engine and not yet answered, and
+  // the hold bits of the cycle before
+  int unsigned tenant_issued      [    NUM_TENANTS];
+  bit          hold_before        [     MAX_QUEUES];
   int unsigned tenant_writes_max  [    NUM_TENANTS];
   int unsigned late_level         [    NUM_TENANTS];
   int unsigned late_seen;
@@ -179,6 +185,10 @@ module vb_dma_tb_write
     for (int q = 0; q < MAX_QUEUES; q++) begin
       queue_held[q] = 1'b0;
       queue_free_at[q] = 0;
+      hold_before[q] = 1'b0;
+    end
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      tenant_issued[t] = 0;
     end
     segment_by_line.delete();
     segment_driven = null;
@@ -416,6 +426,9 @@ module vb_dma_tb_write
         return;
       end
       s.len  = (aligned_only || chance(40)) ? remaining : 1 + pick(remaining);
+      if (slow_small_segments && r.job.tenant == 0) begin
+        s.len = (remaining < 48) ? remaining : 16 + pick(33);
+      end
       region = 0;
       if (write_errors && chance(6)) begin
         region = 1 + pick(2);
@@ -491,11 +504,19 @@ module vb_dma_tb_write
     queue_held[q.queue] = 1'b1;
   endfunction
 
+  // A segment with bytes is first presented only in the cycle after one in
+  // which its queue's hold bit was low.
+  function automatic bit held_back(input request_item q);
+    return hold_before[q.queue] && q.segments.size() != 0 && !q.segments[0].error;
+  endfunction
+
   // A request parks before one of its segments as if its element were being
   // read, while the segments of the other requests go on.
   function automatic void choose_segment();
     request_item ready[$];
     request_item q;
+    bit          held;
+    held = 1'b0;
     foreach (requests_open[i]) begin
       q = requests_open[i];
       if (q.parked && cycle >= q.park_until) begin
@@ -507,9 +528,14 @@ module vb_dma_tb_write
         q.park_until = cycle + 40 + longint'(pick(400));
         parks_made++;
       end
-      if (!q.parked) begin
+      if (!q.parked && held_back(q)) begin
+        held = 1'b1;
+      end else if (!q.parked) begin
         ready.push_back(q);
       end
+    end
+    if (held) begin
+      hold_waits++;
     end
     if (ready.size() == 0) begin
       return;
@@ -557,6 +583,7 @@ module vb_dma_tb_write
       return;
     end
     r.bursts_open++;
+    tenant_issued[r.job.tenant]++;
     segment_by_line[s.addr&~u64_t'(31)] = s;
     if (write_response(s.addr) == RESP_OKAY) begin
       for (int i = 0; i < s.len; i++) begin
@@ -583,6 +610,7 @@ module vb_dma_tb_write
       choose_segment();
     end
     o_dst_seg_valid = segment_driven != null;
+    check_hold();
     if (segment_driven != null) begin
       o_dst_seg.slot.pipe = pipe_t'(segment_driven.record.pipe);
       o_dst_seg.slot.index = out_t'(segment_driven.record.slot);
@@ -592,6 +620,39 @@ module vb_dma_tb_write
       o_dst_seg.error = segment_driven.error;
       o_dst_seg.status = segment_driven.status;
       segment_fired = i_dst_seg_ready;
+    end
+  endfunction
+
+  // The write engine holds a tenant before its issued segments and the one
+  // presented pass the ceiling of 56. A hold or wait bit never names a queue
+  // whose tenant is far below the lower, stalled ceiling. The engine counts a
+  // response up to two cycles after the bus does.
+  localparam int unsigned ISSUED_CEILING = 56;
+  localparam int unsigned HOLD_FLOOR = 24 - 1 - 4 + 1;
+  localparam int unsigned WAIT_FLOOR = 16;
+
+  function automatic void check_hold();
+    int unsigned driven_tenant;
+    if (segment_driven != null && !segment_driven.error) begin
+      driven_tenant = segment_driven.record.job.tenant;
+      check(tenant_issued[driven_tenant] + 1 <= ISSUED_CEILING, $sformatf(
+            "tenant %0d has %0d segments issued and one more presented", driven_tenant,
+            tenant_issued[driven_tenant]));
+    end
+    for (int q = 0; q < MAX_QUEUES; q++) begin
+      int unsigned tenant;
+      tenant = (q / NUM_PIPES) % NUM_TENANTS;
+      if (i_dst_queue_hold[q]) begin
+        check(tenant_issued[tenant] + 2 >= HOLD_FLOOR, $sformatf(
+              "queue %0d held with %0d segments of tenant %0d issued", q, tenant_issued[tenant],
+              tenant));
+      end
+      if (i_write_wait[q]) begin
+        check(tenant_issued[tenant] + 2 >= WAIT_FLOOR, $sformatf(
+              "queue %0d waits for write IDs with %0d segments of tenant %0d issued", q,
+              tenant_issued[tenant], tenant));
+      end
+      hold_before[q] = i_dst_queue_hold[q];
     end
   endfunction
 
@@ -662,6 +723,7 @@ module vb_dma_tb_write
       s = write_inflight[tag];
       write_inflight[tag] = null;
       tenant_writes[s.record.job.tenant]--;
+      tenant_issued[s.record.job.tenant]--;
       r = s.record;
       r.bursts_open--;
       if (i_bresp[1]) begin
