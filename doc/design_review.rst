@@ -703,10 +703,9 @@ Findings
        whose bit is set. A flowing tenant at 48 tags is left out, because
        holding it out would take grants from weighted tenants that are
        entitled to them while its tags return in a normal response time.
-     - Assertion a_pick_not_waiting (vb_desc_cut), dma unit test slowseg
-       (wait bits checked against the tenant's issued segments).
-       tb_measure_slow_sgl and tb_measure_fair_writes, and no test of the
-       case itself yet.
+     - Assertion a_pick_not_waiting (vb_desc_cut) and dma unit test slowseg,
+       which checks the wait bits against the tenant's issued segments. No
+       test runs the case itself yet.
    * - H2
      - The ceilings do not keep the 64 write tags from running out. Two slow
        tenants can hold 56 and 8 tags before either is stalled, and three

@@ -79,7 +79,7 @@ hierarchy kept                                                  ``PARAMS="NUM_ST
 vb_desc, hierarchy kept                        +146.0     yes   ``UNIT=vb_desc HIERARCHY=1``
 vb_desc_fetch, hierarchy kept                  +158.7     yes   ``UNIT=vb_desc_fetch HIERARCHY=1``
 vb_desc_ctrl_rd, hierarchy kept                +543.7     yes   ``UNIT=vb_desc_ctrl_rd HIERARCHY=1``
-vb_desc_dst, hierarchy kept                    +324.5     yes   ``UNIT=vb_desc_dst HIERARCHY=1``
+vb_desc_dst, hierarchy kept          29,112   +322.0     yes   ``UNIT=vb_desc_dst HIERARCHY=1``
 vb_desc_cut, hierarchy kept                    +493.9     yes   ``UNIT=vb_desc_cut HIERARCHY=1``
 vb_mode_chunks, 65 streams,                    +304.6     yes   ``UNIT=vb_mode_chunks HIERARCHY=1``
 hierarchy kept                                                  ``PARAMS="NUM_STREAMS=65"``
