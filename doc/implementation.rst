@@ -69,6 +69,8 @@ vb_inline, hierarchy kept             23,720   +488.0     yes   ``UNIT=vb_inline
 vb_dma, two pipes, hierarchy kept     215,752  +188.7     yes   ``UNIT=vb_dma HIERARCHY=1``
 vb_dma_wr_take, two pipes,            66,775   +251.2     yes   ``UNIT=vb_dma_wr_take HIERARCHY=1``
 hierarchy kept
+vb_dma_wr_ctrl, two pipes,            166,563  +228.7     yes   ``UNIT=vb_dma_wr_ctrl HIERARCHY=1``
+hierarchy kept
 vb_dma_records, 160 entries           49,385   +672.7     yes   ``UNIT=vb_dma_records``
 vb_sched, 8 queues, one pipe,         24,831   +307.0     yes   ``UNIT=vb_sched HIERARCHY=1``
 hierarchy kept                                                  ``PARAMS="NUM_QUEUES=8 NUM_PIPES=1"``
@@ -90,7 +92,13 @@ discarded queues first, which adds a 2:1 select in front of an arbiter with
 +989 ps of slack, and vb_desc whole before the last change of the fetch
 winners, which touches only the drop of the fetched queue's winner. The
 take of the write engine was synthesized at its default size with the
-hierarchy kept only, and not flat or with one pipe. Without its request
+hierarchy kept only, and not flat or with one pipe, and alone only before the
+hold of destination requests. In the write control its worst endpoint, a
+write wait register fed from the issued counts, has +309.6 ps, and the
+worst path of the write control runs from its held FIFO into the record
+table. vb_dma, vb_desc and vb_desc_cut were synthesized before the hold, which
+adds to them the wait bits, the issued counts and one more term of the
+cutter's pick mask. Without its request
 stage, on the same tree otherwise, vb_sched missed the clock by 82.6 ps (22,788 cells) at 8 queues
 and by 397.7 ps (87,870 cells) at 64 queues, on paths from the landing slot
 input through both picks into the credit and the candidate. The key cache is
