@@ -82,7 +82,7 @@ vb_desc, hierarchy kept                        +146.0     yes   ``UNIT=vb_desc H
 vb_desc_fetch, hierarchy kept                  +158.7     yes   ``UNIT=vb_desc_fetch HIERARCHY=1``
 vb_desc_ctrl_rd, hierarchy kept                +543.7     yes   ``UNIT=vb_desc_ctrl_rd HIERARCHY=1``
 vb_desc_dst, hierarchy kept          29,112   +322.0     yes   ``UNIT=vb_desc_dst HIERARCHY=1``
-vb_desc_cut, hierarchy kept                    +493.9     yes   ``UNIT=vb_desc_cut HIERARCHY=1``
+vb_desc_cut, hierarchy kept          21,743   +554.4     yes   ``UNIT=vb_desc_cut HIERARCHY=1``
 vb_mode_chunks, 65 streams,                    +304.6     yes   ``UNIT=vb_mode_chunks HIERARCHY=1``
 hierarchy kept                                                  ``PARAMS="NUM_STREAMS=65"``
 ====================================  =======  =========  ====  ==============================================
@@ -96,9 +96,9 @@ hierarchy kept only, and not flat or with one pipe, and alone only before the
 hold of destination requests. In the write control its worst endpoint, a
 write wait register fed from the issued counts, has +309.6 ps, and the
 worst path of the write control runs from its held FIFO into the record
-table. vb_dma, vb_desc and vb_desc_cut were synthesized before the hold, which
-adds to them the wait bits, the issued counts and one more term of the
-cutter's pick mask. Without its request
+table. vb_dma and vb_desc were synthesized before the hold, which adds to
+them the wait bits, the issued counts and one more term of the cutter's pick
+mask. Without its request
 stage, on the same tree otherwise, vb_sched missed the clock by 82.6 ps (22,788 cells) at 8 queues
 and by 397.7 ps (87,870 cells) at 64 queues, on paths from the landing slot
 input through both picks into the credit and the candidate. The key cache is
