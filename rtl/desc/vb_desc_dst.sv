@@ -330,9 +330,9 @@ module vb_desc_dst
   assign s3_hold = i_dst_queue_hold[s3_queue];
 
   assign s2_buf_valid = buf_valid_r[s2_queue_r];
-  assign s2_buf_pend  = buf_pend_r[s2_queue_r];
+  assign s2_buf_pend = buf_pend_r[s2_queue_r];
   assign s2_buf_stale = buf_stale_r[s2_queue_r];
-  assign s2_buf_err   = buf_err_r[s2_queue_r];
+  assign s2_buf_err = buf_err_r[s2_queue_r];
 
   vb_desc_dst_seg #(
       .NUM_QUEUES(NUM_QUEUES)

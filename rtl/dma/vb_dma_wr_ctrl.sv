@@ -647,18 +647,18 @@ module vb_dma_wr_ctrl
 
 `ifndef SYNTHESIS
   // requested slots and their byte counts, for the checks only
-  logic        [ OUT_SLOTS-1:0] slot_live_r     [NUM_PIPES];
-  out_len_t                     slot_bytes_r    [NUM_PIPES] [OUT_SLOTS];
-  logic        [MAX_QUEUES-1:0] queue_request_r;
-  logic                         seg_live;
-  int unsigned                  tags_held;
-  logic                         tag_push_r;
-  out_len_t                     seg_total;
-  int unsigned                  skid_issued_r   [NUM_TENANTS];
+  logic        [  OUT_SLOTS-1:0] slot_live_r       [  NUM_PIPES];
+  out_len_t                      slot_bytes_r      [  NUM_PIPES] [OUT_SLOTS];
+  logic        [ MAX_QUEUES-1:0] queue_request_r;
+  logic                          seg_live;
+  int unsigned                   tags_held;
+  logic                          tag_push_r;
+  out_len_t                      seg_total;
+  int unsigned                   skid_issued_r     [NUM_TENANTS];
   logic        [NUM_TENANTS-1:0] out_issued;
   logic        [NUM_TENANTS-1:0] stall_check_r;
-  int unsigned                  issued_seen_r   [NUM_TENANTS];
-  logic                         seg_waiting_r;
+  int unsigned                   issued_seen_r     [NUM_TENANTS];
+  logic                          seg_waiting_r;
   logic        [ MAX_QUEUES-1:0] queue_hold_seen_r;
   logic        [ MAX_QUEUES-1:0] request_seen_r;
   logic        [NUM_TENANTS-1:0] hold_seen_r;

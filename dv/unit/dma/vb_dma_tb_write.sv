@@ -425,7 +425,7 @@ module vb_dma_tb_write
         q.segments.push_back(s);
         return;
       end
-      s.len  = (aligned_only || chance(40)) ? remaining : 1 + pick(remaining);
+      s.len = (aligned_only || chance(40)) ? remaining : 1 + pick(remaining);
       if (slow_small_segments && r.job.tenant == 0) begin
         s.len = (remaining < 48) ? remaining : 16 + pick(33);
       end
@@ -636,21 +636,29 @@ module vb_dma_tb_write
     if (segment_driven != null && !segment_driven.error) begin
       driven_tenant = segment_driven.record.job.tenant;
       check(tenant_issued[driven_tenant] + 1 <= ISSUED_CEILING, $sformatf(
-            "tenant %0d has %0d segments issued and one more presented", driven_tenant,
-            tenant_issued[driven_tenant]));
+            "tenant %0d has %0d segments issued and one more presented",
+            driven_tenant,
+            tenant_issued[driven_tenant]
+            ));
     end
     for (int q = 0; q < MAX_QUEUES; q++) begin
       int unsigned tenant;
       tenant = (q / NUM_PIPES) % NUM_TENANTS;
       if (i_dst_queue_hold[q]) begin
         check(tenant_issued[tenant] + 2 >= HOLD_FLOOR, $sformatf(
-              "queue %0d held with %0d segments of tenant %0d issued", q, tenant_issued[tenant],
-              tenant));
+              "queue %0d held with %0d segments of tenant %0d issued",
+              q,
+              tenant_issued[tenant],
+              tenant
+              ));
       end
       if (i_write_wait[q]) begin
         check(tenant_issued[tenant] + 2 >= WAIT_FLOOR, $sformatf(
-              "queue %0d waits for write IDs with %0d segments of tenant %0d issued", q,
-              tenant_issued[tenant], tenant));
+              "queue %0d waits for write IDs with %0d segments of tenant %0d issued",
+              q,
+              tenant_issued[tenant],
+              tenant
+              ));
       end
       hold_before[q] = i_dst_queue_hold[q];
     end
