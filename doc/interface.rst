@@ -63,10 +63,10 @@ its last W beat. A stalled tenant that holds 16 or more payload write IDs has
 no further chunk taken for writing. Both limits are checked when a chunk is
 taken, so the bursts of chunks already taken can carry the count past them
 by up to 8 bursts. A tenant whose writes are answered slowly therefore leaves
-at least 8 IDs to the others before it is stalled. Once it is stalled, the
-IDs it holds rise by no more than the 8 bursts already on their way and never
-past 56, and once they have fallen below 24 it holds no more than 24, which
-leaves at least 40 to the others. The bursts of a chunk that wait for the IDs
+at least 8 IDs to the others before it is stalled. Once it is stalled, it
+holds no more than 24 IDs or, if more, the IDs it held at the stall plus 8,
+and never more than 56. Once its IDs have fallen below 24 it holds no more
+than 24, which leaves at least 40 to the others. The bursts of a chunk that wait for the IDs
 of its tenant never hold back the bursts of other tenants' chunks.
 
 The engine starts no new payload read while more than 280 payload read beats
