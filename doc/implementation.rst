@@ -226,13 +226,14 @@ reference pin and, on the same RTL, from the clock port.
 Unit               From the reference pin      From the clock port
 =================  ==========================  ==========================
 vb_desc_admit      1 (1 and 0)                 30 (22 and 8)
-vb_dma_rd          134 after the clock tree    2,354 after the clock tree
+vb_dma_rd          146 (134 and 12)            2,354 after the clock tree
 =================  ==========================  ==========================
 
-vb_dma_rd was run to the end of clock tree synthesis only for this
-comparison (``PNR_STAGE=cts``). Every endpoint that the repair's log names
-is an address or data pin of the RAM macros of its burst FIFO, whose hold time
-is 50 ps.
+With the I/O delays from the clock port, vb_dma_rd was run to the end of
+clock tree synthesis only (``PNR_STAGE=cts``). With those from the reference
+pin, every endpoint that the repair after the clock tree names in its log is
+an address or data pin of the RAM macros of the unit's burst FIFO, whose hold
+time is 50 ps.
 
 After routing, ``syn/pnr/corners.tcl`` writes the worst setup and hold slack
 of each corner and the number of signal nets without a wire to
@@ -330,21 +331,22 @@ are in ps and cells are the count after the flow's synthesis. The flow time
 is the sum of the stage times on a machine shared with other jobs.
 
 The rows below are of the present RTL and constraints, with ``NUM_CORES`` of
-6.
+6 while the load average of the eight cores was about 15 to 23.
 
 ===================  ======  =========  =======  =========  =======  ===  ========  =========  ======
 Unit                 Cells   WC setup   WC hold  BC setup   BC hold  DRC  Unrouted  Flow time  Result
 ===================  ======  =========  =======  =========  =======  ===  ========  =========  ======
 vb_desc_admit        1,225   +706.0     +60.0    +1,019.9   +33.5    0    0         12 min     pass
+vb_dma_rd            10,561  +577.1     +79.2    +981.9     +10.5    0    0         56 min     pass
 ===================  ======  =========  =======  =========  =======  ===  ========  =========  ======
 
 The rows below are of the former constraints, which took the I/O delays from
 the clock port, set no driving cell and no load and lifted the limit of hold
 buffers to every instance, with ``NUM_CORES`` of 2 to 6. None of them is a
-sign-off of the present tree. The rows of vb_dma_rd and vb_dma_axi_wr are
-also of older RTL, and vb_err has gained one input since its run (the inline
-port's busy vector of the tenant reset). The other rows have not been
-compared with the present RTL.
+sign-off of the present tree. The row of vb_dma_axi_wr is also of older RTL,
+and vb_err has gained one input since its run (the inline port's busy vector
+of the tenant reset). The other rows have not been compared with the present
+RTL.
 
 ===================  ======  =========  =======  =========  =======  ===  ========  =========  ======
 Unit                 Cells   WC setup   WC hold  BC setup   BC hold  DRC  Unrouted  Flow time  Result
@@ -358,7 +360,6 @@ vb_dma_land_buf      6,300   +671.7     +77.8    +1,107.0   +51.5    0    0     
 vb_dma_wr_data       8,307   +478.0     +31.9    +984.9     +48.3    0    0         31 min     pass
 vb_mode_post         2,391   +929.7     +12.9    +1,076.3   +41.8    0    0         15 min     pass
 vb_dma_out_buf       4,192   +425.3     +85.6    +927.7     +41.1    0    0         25 min     pass
-vb_dma_rd            10,380  +404.0     +49.2    +967.7     +11.8    0    0         11 min     pass
 vb_desc_fetch        12,641  +351.7     +48.2    +765.7     +42.8    0    0         14 min     pass
 vb_desc_ctrl_rd      28,903  +65.2      +63.8    +809.3     +37.8    0    0         27 min     pass
 vb_desc_offer        14,359  +609.7     +55.6    +866.5     +48.9    0    0         11 min     pass
@@ -376,9 +377,9 @@ vb_inline, 140 by    23,265                                                     
 140 µm
 ===================  ======  =========  =======  =========  =======  ===  ========  =========  ======
 
-vb_dma_rd, vb_keystore at 64 slots and the six descriptor, mode and
-scheduler rows from vb_desc_fetch to vb_sched were run with the hold margin of
-20 ps, the last six with ``NUM_CORES`` of 6. The other passing runs of this
+vb_keystore at 64 slots and the six descriptor, mode and scheduler rows from
+vb_desc_fetch to vb_sched were run with the hold margin of 20 ps, the last six
+with ``NUM_CORES`` of 6. The other passing runs of this
 table were made without it.
 
 vb_keycache (4 cache entries) spent 62 minutes in global routing and was
