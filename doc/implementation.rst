@@ -331,22 +331,23 @@ are in ps and cells are the count after the flow's synthesis. The flow time
 is the sum of the stage times on a machine shared with other jobs.
 
 The rows below are of the present RTL and constraints, with ``NUM_CORES`` of
-6 while the load average of the eight cores was about 15 to 23.
+6 while the load average of the eight cores was about 4 to 23. vb_dma_axi_wr
+needed no hold buffer.
 
 ===================  ======  =========  =======  =========  =======  ===  ========  =========  ======
 Unit                 Cells   WC setup   WC hold  BC setup   BC hold  DRC  Unrouted  Flow time  Result
 ===================  ======  =========  =======  =========  =======  ===  ========  =========  ======
 vb_desc_admit        1,225   +706.0     +60.0    +1,019.9   +33.5    0    0         12 min     pass
 vb_dma_rd            10,561  +577.1     +79.2    +981.9     +10.5    0    0         56 min     pass
+vb_dma_axi_wr        5,001   +660.7     +104.0   +921.6     +48.2    0    0         13 min     pass
 ===================  ======  =========  =======  =========  =======  ===  ========  =========  ======
 
 The rows below are of the former constraints, which took the I/O delays from
 the clock port, set no driving cell and no load and lifted the limit of hold
 buffers to every instance, with ``NUM_CORES`` of 2 to 6. None of them is a
-sign-off of the present tree. The row of vb_dma_axi_wr is also of older RTL,
-and vb_err has gained one input since its run (the inline port's busy vector
-of the tenant reset). The other rows have not been compared with the present
-RTL.
+sign-off of the present tree. vb_err has gained one input since its run (the
+inline port's busy vector of the tenant reset). The other rows have not been
+compared with the present RTL.
 
 ===================  ======  =========  =======  =========  =======  ===  ========  =========  ======
 Unit                 Cells   WC setup   WC hold  BC setup   BC hold  DRC  Unrouted  Flow time  Result
@@ -355,7 +356,6 @@ vb_sm4_round         1,784   +475.2     +5.3     +1,045.2   +46.9    0    0     
 vb_sm4_iter          4,997   +584.9     +8.6     +1,242.8   +47.9    0    0         97 min     pass
 vb_err               6,956   +767.2     +21.7    +943.4     +47.7    0    0         43 min     pass
 vb_desc_store        3,093   +725.7     +14.6    +961.8     +16.4    0    0         129 min    pass
-vb_dma_axi_wr        4,748   +751.2     +33.8    +956.1     +48.8    0    0         33 min     pass
 vb_dma_land_buf      6,300   +671.7     +77.8    +1,107.0   +51.5    0    0         73 min     pass
 vb_dma_wr_data       8,307   +478.0     +31.9    +984.9     +48.3    0    0         31 min     pass
 vb_mode_post         2,391   +929.7     +12.9    +1,076.3   +41.8    0    0         15 min     pass
