@@ -374,10 +374,12 @@ SBY_FILES := $(sort $(shell find dv/formal -name '*.sby' 2>/dev/null))
 
 # A proof listed as formal:<folder>/<name> in the known issues is reported,
 # never passed. Each proof is stopped after FORMAL_TIMEOUT seconds and then
-# fails, which bounds the target's share of the CI time budget. A listed proof
-# has already failed or stayed undecided in longer runs (dv/known_issues.txt
-# gives them), so it is stopped after FORMAL_KNOWN_TIMEOUT seconds to spare
-# the CPU of a small machine.
+# fails, which bounds the target's share of the CI time budget. A proof listed
+# as stopped without a status has stayed undecided in longer runs
+# (dv/known_issues.txt gives them), so it is stopped after
+# FORMAL_KNOWN_TIMEOUT seconds to spare the CPU of a small machine. A listed
+# proof that ends in a status keeps the full limit, so that a slow machine
+# still reaches that status.
 FORMAL_TIMEOUT ?= 900
 FORMAL_KNOWN_TIMEOUT ?= 180
 
@@ -397,7 +399,7 @@ formal.%: FORCE
 	@sby_file=dv/formal/$(subst __,/,$*).sby; dir=$(BUILD)/formal/$*; \
 	rm -rf $$dir; mkdir -p $(BUILD)/formal; start=$$(date +%s); \
 	limit=$(FORMAL_TIMEOUT); \
-	grep -q "^formal:$(subst __,/,$*) " $(KNOWN_ISSUES) && limit=$(FORMAL_KNOWN_TIMEOUT); \
+	grep -q '^formal:$(subst __,/,$*) "no status" ' $(KNOWN_ISSUES) && limit=$(FORMAL_KNOWN_TIMEOUT); \
 	timeout -k 10 $$limit $(SBY) -f -d $$dir $$sby_file > $(BUILD)/formal/$*.log 2>&1 || true; \
 	seconds=$$(($$(date +%s) - start)); echo $$seconds > $(BUILD)/formal/$*.seconds; \
 	status=$$(awk '{print $$1}' $$dir/status 2>/dev/null || true); \
