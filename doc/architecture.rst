@@ -213,11 +213,22 @@ i_treset_done                vector     per tenant pulse, from vb_err
 i_queue_clear                vector     per queue pulse, from vb_err (SQ tail and CQ head to zero,
                                         enable cleared)
 i_log_valid, i_log           pulse      log_event_t into the error log
+i_log_drop_queues            vector     with a LOG_NONE event, the queues whose error events it
+                                        counts as lost
 ===========================  =========  ==========================================================
 
 A queue is enabled by writing its enable bit while it is disabled and idle.
 The rising edge of ``o_queue_cfg[q].enable`` tells vb_desc to zero its SQ head,
 CQ tail and error state and set the phase to one.
+
+The registers show a queue's error state (QUEUE_ERROR_LO, QUEUE_ERROR_HI and
+STATUS.ERROR) through a per-queue bit that is set when the queue's
+``DESC_READ`` or ``CMPL_WRITE`` event reaches the log, or a LOG_NONE event names
+the queue in ``i_log_drop_queues``, and cleared when ``i_queue_error`` falls.
+A queue's event can wait behind those of other queues in vb_desc and in the
+merge of vb_err, so the register view can follow ``i_queue_error`` by several
+cycles. The engine's own use of the error state (fetch stop, dropped
+completions) is not delayed.
 
 Configuration fields
 ~~~~~~~~~~~~~~~~~~~~
@@ -370,6 +381,8 @@ o_treset_done             per tenant pulse, when every busy vector bit of the te
 o_queue_clear             per queue pulse with o_treset_done, for every queue of the tenant
 o_tenant_clear            per tenant pulse with o_treset_done (scheduler deficits)
 o_log_valid, o_log        merged log events of vb_desc, vb_dma and vb_keystore
+o_log_drop_queues         with a drop count event (LOG_NONE), the queues whose DESC_READ or
+                          CMPL_WRITE events it counts
 ========================  ==========================================================================
 
 A unit's busy bit for tenant ``t`` is high while it holds anything of ``t``.

@@ -136,6 +136,9 @@ Events 1 and 2
 also set QUEUE_ERROR, events 3 and 4 set UNEXPECTED_ID and event 5 sets
 CFG_IGNORED. The log holds 16 entries. An event that finds it full is dropped
 and sets the overflow bit and LOG_OVERFLOW.
+A queue's error state appears in QUEUE_ERROR_LO, QUEUE_ERROR_HI, its
+STATUS.ERROR and IRQ_STATUS.QUEUE_ERROR only once the entry of the event that
+caused it is in the log or has been counted as an overflow.
 
 Queue registers
 ~~~~~~~~~~~~~~~

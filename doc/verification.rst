@@ -1474,7 +1474,7 @@ M007   vb_keystore.sv:337               admission check AND to OR       killed b
 M008   vb_keystore.sv:192               inline busy term dropped        killed by keystore_k16_s1
 M009   vb_csr_log.sv:45                 reset condition inverted        killed by csr_q64_s1
 M010   vb_csr_queue.sv:277              timer stop to start             killed by csr_q64_s1
-M011   vb_err.sv:197                    log valid OR to AND             killed by err_q64_s1
+M011   vb_err.sv:216                    log valid OR to AND             killed by err_q64_s1
 M012   vb_dma_free_list.sv:102          push count plus to minus        killed by dma_p2_mixed_s1
 M013   vb_dma_records.sv:93             oldest term dropped             killed by dma_p2_mixed_s1
 M014   vb_dma_ram_fifo.sv:68            in-flight test inverted         killed by dma_p2_mixed_s1
@@ -1502,7 +1502,7 @@ M038   vb_mode_tweak.sv:146             engine busy != to ==            killed b
 M039   vb_inline_land.sv:65             free part test inverted         killed by inline_s1
 M040   vb_inline.sv:202                 no-cap compare == to !=         killed by inline_s1
 M041   vb_inline.sv:199                 frame error != to ==            killed by inline_s1
-M042   vb_top.sv:706                    read owner inversion dropped    killed by tb_ecb_one_s1
+M042   vb_top.sv:707                    read owner inversion dropped    killed by tb_ecb_one_s1
 =====  ===============================  ==============================  ====================================
 
 ``M006.sby`` holds ``vb_keystore`` at 4 key slots and two pipes. Besides the

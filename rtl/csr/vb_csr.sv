@@ -30,16 +30,16 @@ module vb_csr
     output logic        [  LITE_DATA_W-1:0] o_host_rdata,
     output logic        [              1:0] o_host_rresp,
     // configuration out
-    output queue_cfg_t                      o_queue_cfg    [ NUM_QUEUES],
-    output tenant_cfg_t                     o_tenant_cfg   [NUM_TENANTS],
+    output queue_cfg_t                      o_queue_cfg      [ NUM_QUEUES],
+    output tenant_cfg_t                     o_tenant_cfg     [NUM_TENANTS],
     output logic                            o_engine_enable,
     output logic        [   NUM_QUEUES-1:0] o_abort_req,
     output logic        [  NUM_TENANTS-1:0] o_treset_start,
     output logic        [     WEIGHT_W-1:0] o_inline_weight,
     output tenant_t                         o_inline_tenant,
     // state in
-    input  ring_idx_t                       i_sq_head      [ NUM_QUEUES],
-    input  ring_idx_t                       i_cq_tail      [ NUM_QUEUES],
+    input  ring_idx_t                       i_sq_head        [ NUM_QUEUES],
+    input  ring_idx_t                       i_cq_tail        [ NUM_QUEUES],
     input  logic        [   NUM_QUEUES-1:0] i_queue_idle,
     input  logic                            i_inline_idle,
     input  logic        [   NUM_QUEUES-1:0] i_queue_error,
@@ -52,6 +52,7 @@ module vb_csr
     input  logic        [   NUM_QUEUES-1:0] i_queue_clear,
     input  logic                            i_log_valid,
     input  log_event_t                      i_log,
+    input  logic        [   NUM_QUEUES-1:0] i_log_drop_queues,
     // interrupts
     output logic        [   NUM_QUEUES-1:0] o_irq,
     output logic                            o_err_irq
@@ -104,6 +105,10 @@ module vb_csr
   logic                            overflow_r;
   logic                            overflow_nxt;
   logic        [QUEUE_ERROR_W-1:0] queue_error_bits;
+  logic        [   NUM_QUEUES-1:0] error_logged;
+  logic        [   NUM_QUEUES-1:0] error_logged_r;
+  logic        [   NUM_QUEUES-1:0] error_logged_nxt;
+  logic        [   NUM_QUEUES-1:0] error_view;
 
   // error log
   logic                            ignored_valid_r;
@@ -187,7 +192,7 @@ module vb_csr
         .i_rd_reg     (rd_decode.queue_reg),
         .o_rd_data    (queue_rd_data[q]),
         .i_idle       (i_queue_idle[q]),
-        .i_error      (i_queue_error[q]),
+        .i_error      (error_view[q]),
         .i_sq_head    (i_sq_head[q]),
         .i_cq_tail    (i_cq_tail[q]),
         .i_abort_done (i_abort_done[q]),
@@ -256,9 +261,38 @@ module vb_csr
       .o_count     (log_count)
   );
 
+  // The error state goes to the registers only once the log has taken the
+  // event that set it or counted it as lost, so software that sees the error
+  // finds its entry. The engine has stopped the queue already.
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      error_logged[q] = 1'b0;
+      if (i_log_valid && (i_log.code == LOG_DESC_READ || i_log.code == LOG_CMPL_WRITE)) begin
+        error_logged[q] = i_log.queue == queue_t'(q);
+      end
+      if (i_log_valid && (i_log.code == LOG_NONE)) begin
+        error_logged[q] = i_log_drop_queues[q];
+      end
+    end
+  end
+
+  assign error_logged_nxt = i_queue_error & (error_logged_r | error_logged);
+  assign error_view = i_queue_error & error_logged_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      error_logged_r <= '0;
+    end else begin
+      error_logged_r <= error_logged_nxt;
+    end
+  end
+
   // interrupt sources
   always_comb begin
     irq_set = '0;
+    if (i_log_valid && (i_log.code == LOG_NONE) && (i_log_drop_queues != '0)) begin
+      irq_set[IRQ_QUEUE_ERROR] = 1'b1;
+    end
     if (i_log_valid) begin
       unique case (i_log.code)
         LOG_DESC_READ, LOG_CMPL_WRITE: irq_set[IRQ_QUEUE_ERROR] = 1'b1;
@@ -347,7 +381,7 @@ module vb_csr
   assign o_err_irq = (irq_status_r & irq_enable_r) != '0;
 
   // global read view
-  assign queue_error_bits = QUEUE_ERROR_W'(i_queue_error);
+  assign queue_error_bits = QUEUE_ERROR_W'(error_view);
 
   always_comb begin
     for (int w = 0; w < GLOBAL_WORDS; w++) begin
@@ -416,6 +450,26 @@ module vb_csr
   a_post_queue_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cq_post_valid |-> 32'(i_cq_post_queue) < NUM_QUEUES && i_cq_post_count <= 5'd16);
+  // a queue error shows only with its entry in the log or counted as lost
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_error_view
+    logic queue_event;
+    logic queue_event_r;
+
+    assign queue_event = i_log_valid && ((i_log.code == LOG_NONE) ? i_log_drop_queues[q] :
+        (i_log.code == LOG_DESC_READ || i_log.code == LOG_CMPL_WRITE) &&
+        (i_log.queue == queue_t'(q)));
+
+    always_ff @(posedge i_clk) begin
+      queue_event_r <= queue_event;
+    end
+
+    a_error_view_after_log :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+        error_view[q]
+    ) |-> queue_event_r && irq_status_r[IRQ_QUEUE_ERROR] && (overflow_r || (log_count != '0)));
+  end
+  a_error_view_within_error :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (error_view & ~i_queue_error) == '0);
   a_inputs_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       {i_cq_post_valid, i_log_valid, i_treset_done, i_abort_done, i_queue_clear}

@@ -6,7 +6,7 @@ module vb_err
 ) (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
-    input  tenant_t                      i_queue_tenant  [NUM_QUEUES],
+    input  tenant_t                      i_queue_tenant   [NUM_QUEUES],
     input  logic       [ NUM_QUEUES-1:0] i_abort_req,
     input  logic       [NUM_TENANTS-1:0] i_treset_start,
     input  logic       [NUM_TENANTS-1:0] i_busy_desc,
@@ -14,7 +14,7 @@ module vb_err
     input  logic       [NUM_TENANTS-1:0] i_busy_keycache,
     input  logic       [NUM_TENANTS-1:0] i_busy_dma,
     input  logic       [NUM_TENANTS-1:0] i_busy_inline,
-    input  logic       [NUM_TENANTS-1:0] i_busy_mode     [ NUM_PIPES],
+    input  logic       [NUM_TENANTS-1:0] i_busy_mode      [ NUM_PIPES],
     output logic       [ NUM_QUEUES-1:0] o_queue_discard,
     output logic       [NUM_TENANTS-1:0] o_treset_active,
     output logic       [NUM_TENANTS-1:0] o_treset_done,
@@ -28,7 +28,8 @@ module vb_err
     input  logic                         i_key_log_valid,
     input  log_event_t                   i_key_log,
     output logic                         o_log_valid,
-    output log_event_t                   o_log
+    output log_event_t                   o_log,
+    output logic       [ NUM_QUEUES-1:0] o_log_drop_queues
 );
 
   localparam int unsigned QUIET_CYCLES = 4;
@@ -46,22 +47,22 @@ module vb_err
   logic       [NUM_TENANTS-1:0] active_nxt;
   logic       [NUM_TENANTS-1:0] done_r;
   logic       [NUM_TENANTS-1:0] done_nxt;
-  logic       [    QUIET_W-1:0] quiet_r         [NUM_TENANTS];
-  logic       [    QUIET_W-1:0] quiet_nxt       [NUM_TENANTS];
+  logic       [    QUIET_W-1:0] quiet_r           [NUM_TENANTS];
+  logic       [    QUIET_W-1:0] quiet_nxt         [NUM_TENANTS];
   logic       [ NUM_QUEUES-1:0] discard_r;
   logic       [ NUM_QUEUES-1:0] clear_r;
 
   // log merge
-  logic                         source_valid    [    SOURCES];
-  log_event_t                   source_event    [    SOURCES];
-  log_event_t                   entries_r       [MERGE_DEPTH];
+  logic                         source_valid      [    SOURCES];
+  log_event_t                   source_event      [    SOURCES];
+  log_event_t                   entries_r         [MERGE_DEPTH];
   logic       [  POINTER_W-1:0] write_pointer_r;
   logic       [  POINTER_W-1:0] read_pointer_r;
   logic       [    COUNT_W-1:0] count_r;
   logic       [    COUNT_W-1:0] count_nxt;
   logic       [    COUNT_W-1:0] space;
-  logic                         take            [    SOURCES];
-  logic       [  POINTER_W-1:0] slot            [    SOURCES];
+  logic                         take              [    SOURCES];
+  logic       [  POINTER_W-1:0] slot              [    SOURCES];
   logic       [    COUNT_W-1:0] taken;
   logic       [            1:0] dropped;
   logic       [     DROP_W-1:0] drop_count_r;
@@ -70,6 +71,10 @@ module vb_err
   logic                         pop;
   logic                         log_valid_r;
   log_event_t                   log_r;
+  logic       [ NUM_QUEUES-1:0] queue_drops;
+  logic       [ NUM_QUEUES-1:0] drop_queues_r;
+  logic       [ NUM_QUEUES-1:0] drop_queues_nxt;
+  logic       [ NUM_QUEUES-1:0] log_drop_queues_r;
 
   // a tenant is busy while any unit holds anything of it
   always_comb begin
@@ -156,6 +161,7 @@ module vb_err
     logic [COUNT_W-1:0] used;
     used = '0;
     dropped = '0;
+    queue_drops = '0;
     for (int s = 0; s < SOURCES; s++) begin
       slot[s] = write_pointer_r + POINTER_W'(used);
       take[s] = source_valid[s] && (used < space);
@@ -164,6 +170,12 @@ module vb_err
       end
       if (source_valid[s] && !take[s]) begin
         dropped = dropped + 1'b1;
+      end
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (source_valid[s] && !take[s] && source_event[s].queue == queue_t'(q) &&
+            (source_event[s].code == LOG_DESC_READ || source_event[s].code == LOG_CMPL_WRITE)) begin
+          queue_drops[q] = 1'b1;
+        end
       end
     end
     taken = used;
@@ -181,20 +193,28 @@ module vb_err
     drop_count_nxt = sum[DROP_W] ? '1 : sum[DROP_W-1:0];
   end
 
+  // The marker names the queues whose error events it counts, so the register
+  // block can show their error state.
+  assign drop_queues_nxt = (send_marker ? '0 : drop_queues_r) | queue_drops;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       write_pointer_r <= '0;
       read_pointer_r <= '0;
       count_r <= '0;
       drop_count_r <= '0;
+      drop_queues_r <= '0;
       log_valid_r <= 1'b0;
       log_r <= '0;
+      log_drop_queues_r <= '0;
     end else begin
       write_pointer_r <= write_pointer_r + POINTER_W'(taken);
       read_pointer_r <= read_pointer_r + POINTER_W'(pop);
       count_r <= count_nxt;
       drop_count_r <= drop_count_nxt;
+      drop_queues_r <= drop_queues_nxt;
       log_valid_r <= send_marker || pop;
+      log_drop_queues_r <= send_marker ? drop_queues_r : '0;
       if (send_marker) begin
         log_r <= '{code: LOG_NONE, queue: '0, detail: drop_count_r};
       end else if (pop) begin
@@ -213,6 +233,7 @@ module vb_err
 
   assign o_log_valid = log_valid_r && i_rst_n;
   assign o_log = log_r;
+  assign o_log_drop_queues = log_drop_queues_r;
 
 `ifndef SYNTHESIS
   // cycles since the reset, for the checks that look back
@@ -284,6 +305,11 @@ module vb_err
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       {i_treset_start, busy_any, i_abort_req, i_desc_log_valid, i_dma_log_valid, i_key_log_valid}
   ));
+  a_drop_queues_with_marker :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drop_queues_r != '0 |-> send_marker);
+  a_log_drop_queues_on_marker :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_log_drop_queues != '0 |-> o_log_valid && o_log.code == LOG_NONE);
   c_merge_overflow :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) dropped != '0);
 `endif

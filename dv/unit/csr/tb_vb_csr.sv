@@ -29,6 +29,8 @@ module tb_vb_csr #(
   localparam logic [15:0] G_IRQ_ENABLE = 16'h0014;
   localparam logic [15:0] G_LOG_STATUS = 16'h0018;
   localparam logic [15:0] G_LOG_POP = 16'h001C;
+  localparam logic [15:0] G_QUEUE_ERROR_LO = 16'h0020;
+  localparam logic [15:0] G_QUEUE_ERROR_HI = 16'h0024;
   localparam logic [15:0] G_TRESET_DONE = 16'h0028;
   localparam logic [15:0] G_INLINE_CFG = 16'h002C;
 
@@ -52,16 +54,16 @@ module tb_vb_csr #(
   logic                          rst_n;
 
   // engine side of the register block
-  queue_cfg_t                    queue_cfg     [ NUM_QUEUES];
-  tenant_cfg_t                   tenant_cfg    [NUM_TENANTS];
+  queue_cfg_t                    queue_cfg       [ NUM_QUEUES];
+  tenant_cfg_t                   tenant_cfg      [NUM_TENANTS];
   logic                          engine_enable;
   logic        [ NUM_QUEUES-1:0] abort_req;
   logic        [NUM_TENANTS-1:0] treset_start;
   logic        [   WEIGHT_W-1:0] inline_weight;
   tenant_t                       inline_tenant;
   logic                          inline_idle;
-  ring_idx_t                     sq_head       [ NUM_QUEUES];
-  ring_idx_t                     cq_tail       [ NUM_QUEUES];
+  ring_idx_t                     sq_head         [ NUM_QUEUES];
+  ring_idx_t                     cq_tail         [ NUM_QUEUES];
   logic        [ NUM_QUEUES-1:0] queue_idle;
   logic        [ NUM_QUEUES-1:0] queue_error;
   logic        [ NUM_QUEUES-1:0] abort_done;
@@ -73,6 +75,7 @@ module tb_vb_csr #(
   logic        [ NUM_QUEUES-1:0] queue_clear;
   logic                          log_valid;
   log_event_t                    log_in;
+  logic        [ NUM_QUEUES-1:0] log_drop_queues;
   logic        [ NUM_QUEUES-1:0] irq;
   logic                          err_irq;
 
@@ -90,50 +93,51 @@ module tb_vb_csr #(
       .NUM_JOBS     (NUM_JOBS),
       .CACHE_ENTRIES(CACHE_ENTRIES)
   ) u_dut (
-      .i_clk          (clk),
-      .i_rst_n        (rst_n),
-      .i_host_awvalid (host_bus.awvalid),
-      .o_host_awready (host_bus.awready),
-      .i_host_awaddr  (host_bus.awaddr),
-      .i_host_awprot  (host_bus.awprot),
-      .i_host_wvalid  (host_bus.wvalid),
-      .o_host_wready  (host_bus.wready),
-      .i_host_wdata   (host_bus.wdata),
-      .i_host_wstrb   (host_bus.wstrb),
-      .o_host_bvalid  (host_bus.bvalid),
-      .i_host_bready  (host_bus.bready),
-      .o_host_bresp   (host_bus.bresp),
-      .i_host_arvalid (host_bus.arvalid),
-      .o_host_arready (host_bus.arready),
-      .i_host_araddr  (host_bus.araddr),
-      .i_host_arprot  (host_bus.arprot),
-      .o_host_rvalid  (host_bus.rvalid),
-      .i_host_rready  (host_bus.rready),
-      .o_host_rdata   (host_bus.rdata),
-      .o_host_rresp   (host_bus.rresp),
-      .o_queue_cfg    (queue_cfg),
-      .o_tenant_cfg   (tenant_cfg),
-      .o_engine_enable(engine_enable),
-      .o_abort_req    (abort_req),
-      .o_treset_start (treset_start),
-      .o_inline_weight(inline_weight),
-      .o_inline_tenant(inline_tenant),
-      .i_sq_head      (sq_head),
-      .i_cq_tail      (cq_tail),
-      .i_queue_idle   (queue_idle),
-      .i_inline_idle  (inline_idle),
-      .i_queue_error  (queue_error),
-      .i_abort_done   (abort_done),
-      .i_cq_post_valid(cq_post_valid),
-      .i_cq_post_queue(cq_post_queue),
-      .i_cq_post_count(cq_post_count),
-      .i_treset_active(treset_active),
-      .i_treset_done  (treset_done),
-      .i_queue_clear  (queue_clear),
-      .i_log_valid    (log_valid),
-      .i_log          (log_in),
-      .o_irq          (irq),
-      .o_err_irq      (err_irq)
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_host_awvalid   (host_bus.awvalid),
+      .o_host_awready   (host_bus.awready),
+      .i_host_awaddr    (host_bus.awaddr),
+      .i_host_awprot    (host_bus.awprot),
+      .i_host_wvalid    (host_bus.wvalid),
+      .o_host_wready    (host_bus.wready),
+      .i_host_wdata     (host_bus.wdata),
+      .i_host_wstrb     (host_bus.wstrb),
+      .o_host_bvalid    (host_bus.bvalid),
+      .i_host_bready    (host_bus.bready),
+      .o_host_bresp     (host_bus.bresp),
+      .i_host_arvalid   (host_bus.arvalid),
+      .o_host_arready   (host_bus.arready),
+      .i_host_araddr    (host_bus.araddr),
+      .i_host_arprot    (host_bus.arprot),
+      .o_host_rvalid    (host_bus.rvalid),
+      .i_host_rready    (host_bus.rready),
+      .o_host_rdata     (host_bus.rdata),
+      .o_host_rresp     (host_bus.rresp),
+      .o_queue_cfg      (queue_cfg),
+      .o_tenant_cfg     (tenant_cfg),
+      .o_engine_enable  (engine_enable),
+      .o_abort_req      (abort_req),
+      .o_treset_start   (treset_start),
+      .o_inline_weight  (inline_weight),
+      .o_inline_tenant  (inline_tenant),
+      .i_sq_head        (sq_head),
+      .i_cq_tail        (cq_tail),
+      .i_queue_idle     (queue_idle),
+      .i_inline_idle    (inline_idle),
+      .i_queue_error    (queue_error),
+      .i_abort_done     (abort_done),
+      .i_cq_post_valid  (cq_post_valid),
+      .i_cq_post_queue  (cq_post_queue),
+      .i_cq_post_count  (cq_post_count),
+      .i_treset_active  (treset_active),
+      .i_treset_done    (treset_done),
+      .i_queue_clear    (queue_clear),
+      .i_log_valid      (log_valid),
+      .i_log            (log_in),
+      .i_log_drop_queues(log_drop_queues),
+      .o_irq            (irq),
+      .o_err_irq        (err_irq)
   );
 
   initial begin
@@ -172,50 +176,55 @@ module tb_vb_csr #(
     bit          start;
   } tenant_model_t;
 
-  queue_model_t         queues              [ MAX_QUEUES];
-  tenant_model_t        tenants             [NUM_TENANTS];
-  bit                   engine_enable_model;
-  logic          [ 4:0] irq_status_model;
-  logic          [ 4:0] irq_enable_model;
-  logic          [15:0] treset_done_model;
-  logic          [ 7:0] inline_weight_model;
-  logic          [ 3:0] inline_tenant_model;
-  bit                   overflow_model;
-  log_event_t           log_model           [          $];
-  bit                   ignored_pending;
-  log_event_t           ignored_event;
-  bit                   ignored_pending_now;
-  log_event_t           ignored_event_now;
-  bit                   start_next          [NUM_TENANTS];
+  queue_model_t                   queues              [ MAX_QUEUES];
+  tenant_model_t                  tenants             [NUM_TENANTS];
+  bit                             engine_enable_model;
+  logic          [           4:0] irq_status_model;
+  logic          [           4:0] irq_enable_model;
+  logic          [          15:0] treset_done_model;
+  logic          [           7:0] inline_weight_model;
+  logic          [           3:0] inline_tenant_model;
+  bit                             overflow_model;
+  log_event_t                     log_model           [          $];
+  bit                             ignored_pending;
+  log_event_t                     ignored_event;
+  bit                             ignored_pending_now;
+  log_event_t                     ignored_event_now;
+  bit                             start_next          [NUM_TENANTS];
+
+  // A queue's error state shows once the log has taken or counted the event
+  // that set it, and is forgotten when the error state ends.
+  logic          [NUM_QUEUES-1:0] error_logged_model;
 
   // stubs of the descriptor engine and the reset controller
-  int                   abort_countdown     [ NUM_QUEUES];
-  int                   reset_countdown     [NUM_TENANTS];
-  int                   idle_rate;
-  int                   post_rate;
-  int                   log_rate;
-  int                   abort_delay_min;
-  int                   abort_delay_max;
-  int                   reset_delay_max;
-  int                   cycle;
-  int                   reset_delay_min;
-  bit                   force_log_valid;
-  log_event_t           force_log;
-  bit                   force_post_valid;
-  queue_t               force_post_queue;
-  logic          [ 4:0] force_post_count;
+  int                             abort_countdown     [ NUM_QUEUES];
+  int                             reset_countdown     [NUM_TENANTS];
+  int                             idle_rate;
+  int                             post_rate;
+  int                             log_rate;
+  int                             abort_delay_min;
+  int                             abort_delay_max;
+  int                             reset_delay_max;
+  int                             cycle;
+  int                             reset_delay_min;
+  bit                             force_log_valid;
+  log_event_t                     force_log;
+  logic          [NUM_QUEUES-1:0] force_drop_queues;
+  bit                             force_post_valid;
+  queue_t                         force_post_queue;
+  logic          [           4:0] force_post_count;
 
   // statistics
-  int                   errors;
-  int                   ignored_seen;
-  int                   dropped_seen;
-  int                   pops_seen;
-  int                   count_fires;
-  int                   timer_fires;
-  int                   aborts_done;
-  int                   resets_done;
-  int                   resets;
-  int                   slverr_seen;
+  int                             errors;
+  int                             ignored_seen;
+  int                             dropped_seen;
+  int                             pops_seen;
+  int                             count_fires;
+  int                             timer_fires;
+  int                             aborts_done;
+  int                             resets_done;
+  int                             resets;
+  int                             slverr_seen;
 
   function automatic void fail(input string message);
     errors++;
@@ -275,6 +284,7 @@ module tb_vb_csr #(
     inline_weight_model = '0;
     inline_tenant_model = '0;
     overflow_model = 0;
+    error_logged_model = '0;
     log_model.delete();
     ignored_pending = 0;
     ignored_pending_now = 0;
@@ -308,6 +318,10 @@ module tb_vb_csr #(
     return 0;
   endfunction
 
+  function automatic bit error_view_model(input queue_t q);
+    return queue_error[int'(q)] && error_logged_model[int'(q)];
+  endfunction
+
   function automatic logic [31:0] queue_read(input queue_t q, input int offset);
     queue_model_t m;
     m = queues[q];
@@ -322,7 +336,7 @@ module tb_vb_csr #(
       'h1C: return {29'd0, m.abort, m.irq_enable, m.enable};
       'h20:
       return {
-        27'd0, treset_active[m.tenant], m.abort, queue_error[int'(q)], queue_idle[int'(q)], m.enable
+        27'd0, treset_active[m.tenant], m.abort, error_view_model(q), queue_idle[int'(q)], m.enable
       };
       'h24: return {16'd0, m.sq_tail};
       'h28: return {16'd0, sq_head[int'(q)]};
@@ -351,7 +365,7 @@ module tb_vb_csr #(
 
   function automatic logic [31:0] global_read(input int offset);
     logic [63:0] errors_all;
-    errors_all = 64'(queue_error);
+    errors_all = 64'(queue_error & error_logged_model);
     case (offset)
       'h00: return 32'h5642_0100;
       'h04: return {5'd0, 11'(NUM_KEY_SLOTS), 4'd0, 4'(NUM_PIPES), 8'(NUM_QUEUES)};
@@ -602,7 +616,10 @@ module tb_vb_csr #(
     end
     if (log_valid) begin
       case (log_in.code)
-        LOG_NONE: overflow_event = 1;
+        LOG_NONE: begin
+          overflow_event = 1;
+          if (log_drop_queues != '0) irq_set[0] = 1;
+        end
         LOG_DESC_READ, LOG_CMPL_WRITE: irq_set[0] = 1;
         LOG_UNEXPECTED_R, LOG_UNEXPECTED_B: irq_set[1] = 1;
         LOG_CFG_IGNORED: irq_set[2] = 1;
@@ -630,6 +647,13 @@ module tb_vb_csr #(
     ignored_pending_now = ignored_pending;
     ignored_event_now = ignored_event;
     ignored_pending = 0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      bit logged;
+      logged = log_valid && (log_in.code == LOG_DESC_READ || log_in.code == LOG_CMPL_WRITE) &&
+          int'(log_in.queue) == q;
+      logged = logged || (log_valid && log_in.code == LOG_NONE && log_drop_queues[q]);
+      error_logged_model[q] = queue_error[q] && (error_logged_model[q] || logged);
+    end
     if (treset_done != '0) irq_set[3] = 1;
     if (overflow_event) irq_set[4] = 1;
     if (status_read) overflow_model = 0;
@@ -689,7 +713,8 @@ module tb_vb_csr #(
   endtask
 
   // stubs of the descriptor engine and the reset controller, at the falling edge
-  int idle_force[NUM_QUEUES];
+  int idle_force [NUM_QUEUES];
+  int error_force[NUM_QUEUES];
 
   task automatic drive_stubs();
     if ($urandom_range(99) < idle_rate) inline_idle = ~inline_idle;
@@ -699,7 +724,11 @@ module tb_vb_csr #(
       end else if ($urandom_range(99) < idle_rate) begin
         queue_idle[q] = ~queue_idle[q];
       end
-      if ($urandom_range(999) == 0) queue_error[q] = ~queue_error[q];
+      if (error_force[q] >= 0) begin
+        queue_error[q] = error_force[q][0];
+      end else if ($urandom_range(999) == 0) begin
+        queue_error[q] = ~queue_error[q];
+      end
       if ($urandom_range(99) == 0) sq_head[q] = 16'($urandom);
       if ($urandom_range(99) == 0) cq_tail[q] = 16'($urandom);
 
@@ -746,9 +775,11 @@ module tb_vb_csr #(
       cq_post_queue = queue_t'($urandom_range(NUM_QUEUES - 1));
       cq_post_count = 5'($urandom_range(16));
     end
+    log_drop_queues = '0;
     if (force_log_valid) begin
       log_valid = 1'b1;
       log_in = force_log;
+      if (force_log.code == LOG_NONE) log_drop_queues = force_drop_queues;
     end else begin
       log_valid = ($urandom_range(99) < log_rate);
       log_in = '{
@@ -756,6 +787,9 @@ module tb_vb_csr #(
           queue: queue_t'($urandom),
           detail: 16'($urandom)
       };
+      if (log_valid && log_in.code == LOG_NONE && $urandom_range(1) == 1) begin
+        log_drop_queues = NUM_QUEUES'({$urandom, $urandom});
+      end
     end
   endtask
 
@@ -763,6 +797,7 @@ module tb_vb_csr #(
     for (int q = 0; q < NUM_QUEUES; q++) begin
       abort_countdown[q] = -1;
       idle_force[q] = -1;
+      error_force[q] = -1;
     end
     for (int t = 0; t < NUM_TENANTS; t++) reset_countdown[t] = -1;
     treset_active = '0;
@@ -828,6 +863,7 @@ module tb_vb_csr #(
     reset_delay_min = 1;
     reset_delay_max = 20;
     force_log_valid = 0;
+    force_drop_queues = '0;
     force_post_valid = 0;
   endtask
 
@@ -1055,6 +1091,91 @@ module tb_vb_csr #(
     host_write(G_IRQ_ENABLE, 32'h0000_0000);
   endtask
 
+  // A queue's error state stays hidden while its log event waits behind
+  // others, and shows with the entry in the log or counted as lost.
+  task automatic test_error_after_log();
+    int q;
+    int other;
+    bit found;
+    logic [15:0] error_reg;
+    q = sample_queue(6);
+    other = (q + 1) % NUM_QUEUES;
+    error_reg = (q < 32) ? G_QUEUE_ERROR_LO : G_QUEUE_ERROR_HI;
+    while (log_model.size() != 0) host_read(G_LOG_POP);
+    host_write(G_IRQ_STATUS, 32'h0000_001F);
+    force_cycle();
+    error_force[q] = 1;
+    error_force[other] = 1;
+    wait_cycles(3);
+
+    // events of other sources and queues first
+    for (int i = 0; i < 6; i++) begin
+      force_cycle();
+      force_log_valid = 1;
+      force_log = '{
+          code: (i % 2 == 0) ? LOG_CMPL_WRITE : LOG_UNEXPECTED_R,
+          queue: queue_t'(other),
+          detail: 16'(i)
+      };
+      force_cycle();
+      force_log_valid = 0;
+      host_read(error_reg);
+      if (read_data[q%32]) fail("queue error shown before its log entry");
+      host_read(queue_addr(q, Q_STATUS));
+      if (read_data[2]) fail("queue STATUS.ERROR shown before its log entry");
+    end
+    host_read(G_IRQ_STATUS);
+
+    // its own event, then the entry must be in the log
+    force_cycle();
+    force_log_valid = 1;
+    force_log = '{code: LOG_DESC_READ, queue: queue_t'(q), detail: 16'd0};
+    force_cycle();
+    force_log_valid = 0;
+    host_read(error_reg);
+    if (!read_data[q%32]) fail("queue error not shown after its log entry");
+    found = 0;
+    for (int i = 0; i < 17 && !found; i++) begin
+      host_read(G_LOG_POP);
+      if (read_data == '0) break;
+      found = (read_data[15:8] == 8'(q)) && (read_data[7:0] == 8'(LOG_DESC_READ));
+    end
+    if (!found) fail("queue error shown without its log entry");
+
+    // an error state that ends forgets its entry, a drop marker counts
+    force_cycle();
+    error_force[q] = 0;
+    wait_cycles(2);
+    force_cycle();
+    error_force[q] = 1;
+    wait_cycles(3);
+    host_read(error_reg);
+    if (read_data[q%32]) fail("queue error shown on an old log entry");
+    host_write(G_IRQ_STATUS, 32'h0000_001F);
+    force_cycle();
+    force_log_valid = 1;
+    force_log = '{code: LOG_NONE, queue: '0, detail: 16'd1};
+    force_drop_queues = '0;
+    force_drop_queues[q] = 1'b1;
+    force_cycle();
+    force_log_valid = 0;
+    host_read(error_reg);
+    if (!read_data[q%32]) fail("queue error not shown after its drop was counted");
+    host_read(G_IRQ_STATUS);
+    if (read_data[4:0] != 5'b1_0001) fail("drop marker with a queue error not in IRQ_STATUS");
+    host_read(G_LOG_STATUS);
+    if (!read_data[8]) fail("drop marker not counted as overflow");
+
+    force_cycle();
+    error_force[q] = 0;
+    error_force[other] = 0;
+    wait_cycles(2);
+    error_force[q] = -1;
+    error_force[other] = -1;
+    while (log_model.size() != 0) host_read(G_LOG_POP);
+    host_write(G_IRQ_STATUS, 32'h0000_001F);
+  endtask
+
   // completion counts and the timer raise PENDING
   task automatic test_coalescing();
     int q;
@@ -1216,6 +1337,7 @@ module tb_vb_csr #(
     cq_post_count = '0;
     log_valid = 1'b0;
     log_in = '0;
+    log_drop_queues = '0;
     rst_n = 1'b0;
     resets++;
     wait_cycles(3);
@@ -1227,6 +1349,7 @@ module tb_vb_csr #(
     test_strobes();
     test_config_dropped();
     test_log();
+    test_error_after_log();
     test_coalescing();
     test_abort();
     test_tenant_reset();

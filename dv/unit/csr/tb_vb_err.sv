@@ -11,7 +11,7 @@ module tb_vb_err #(
 
   logic                         clk;
   logic                         rst_n;
-  tenant_t                      queue_tenant  [NUM_QUEUES];
+  tenant_t                      queue_tenant    [NUM_QUEUES];
   logic       [ NUM_QUEUES-1:0] abort_req;
   logic       [NUM_TENANTS-1:0] treset_start;
   logic       [NUM_TENANTS-1:0] busy_desc;
@@ -19,45 +19,47 @@ module tb_vb_err #(
   logic       [NUM_TENANTS-1:0] busy_keycache;
   logic       [NUM_TENANTS-1:0] busy_dma;
   logic       [NUM_TENANTS-1:0] busy_inline;
-  logic       [NUM_TENANTS-1:0] busy_mode     [ NUM_PIPES];
+  logic       [NUM_TENANTS-1:0] busy_mode       [ NUM_PIPES];
   logic       [ NUM_QUEUES-1:0] queue_discard;
   logic       [NUM_TENANTS-1:0] treset_active;
   logic       [NUM_TENANTS-1:0] treset_done;
   logic       [ NUM_QUEUES-1:0] queue_clear;
   logic       [NUM_TENANTS-1:0] tenant_clear;
-  logic                         source_valid  [   SOURCES];
-  log_event_t                   source_event  [   SOURCES];
+  logic                         source_valid    [   SOURCES];
+  log_event_t                   source_event    [   SOURCES];
   logic                         log_valid;
   log_event_t                   log_event;
+  logic       [ NUM_QUEUES-1:0] log_drop_queues;
 
   vb_err #(
       .NUM_QUEUES(NUM_QUEUES),
       .NUM_PIPES (NUM_PIPES)
   ) u_dut (
-      .i_clk           (clk),
-      .i_rst_n         (rst_n),
-      .i_queue_tenant  (queue_tenant),
-      .i_abort_req     (abort_req),
-      .i_treset_start  (treset_start),
-      .i_busy_desc     (busy_desc),
-      .i_busy_sched    (busy_sched),
-      .i_busy_keycache (busy_keycache),
-      .i_busy_dma      (busy_dma),
-      .i_busy_inline   (busy_inline),
-      .i_busy_mode     (busy_mode),
-      .o_queue_discard (queue_discard),
-      .o_treset_active (treset_active),
-      .o_treset_done   (treset_done),
-      .o_queue_clear   (queue_clear),
-      .o_tenant_clear  (tenant_clear),
-      .i_desc_log_valid(source_valid[0]),
-      .i_desc_log      (source_event[0]),
-      .i_dma_log_valid (source_valid[1]),
-      .i_dma_log       (source_event[1]),
-      .i_key_log_valid (source_valid[2]),
-      .i_key_log       (source_event[2]),
-      .o_log_valid     (log_valid),
-      .o_log           (log_event)
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_queue_tenant   (queue_tenant),
+      .i_abort_req      (abort_req),
+      .i_treset_start   (treset_start),
+      .i_busy_desc      (busy_desc),
+      .i_busy_sched     (busy_sched),
+      .i_busy_keycache  (busy_keycache),
+      .i_busy_dma       (busy_dma),
+      .i_busy_inline    (busy_inline),
+      .i_busy_mode      (busy_mode),
+      .o_queue_discard  (queue_discard),
+      .o_treset_active  (treset_active),
+      .o_treset_done    (treset_done),
+      .o_queue_clear    (queue_clear),
+      .o_tenant_clear   (tenant_clear),
+      .i_desc_log_valid (source_valid[0]),
+      .i_desc_log       (source_event[0]),
+      .i_dma_log_valid  (source_valid[1]),
+      .i_dma_log        (source_event[1]),
+      .i_key_log_valid  (source_valid[2]),
+      .i_key_log        (source_event[2]),
+      .o_log_valid      (log_valid),
+      .o_log            (log_event),
+      .o_log_drop_queues(log_drop_queues)
   );
 
   initial begin
@@ -68,34 +70,49 @@ module tb_vb_err #(
   // reset model: a tenant is done once its busy bits were low in four
   // consecutive cycles counted from the start cycle, and the pulse follows
   // two cycles after the fourth
-  bit         active_model  [NUM_TENANTS];
-  int         quiet_model   [NUM_TENANTS];
-  int         done_due      [NUM_TENANTS];
-  int         start_cycle   [NUM_TENANTS];
-  bit         abort_prev    [ NUM_QUEUES];
-  tenant_t    tenant_prev   [ NUM_QUEUES];
+  bit                          active_model     [NUM_TENANTS];
+  int                          quiet_model      [NUM_TENANTS];
+  int                          done_due         [NUM_TENANTS];
+  int                          start_cycle      [NUM_TENANTS];
+  bit                          abort_prev       [ NUM_QUEUES];
+  tenant_t                     tenant_prev      [ NUM_QUEUES];
 
   // log model: inputs in order, outputs must follow in order, and every
   // missing event must be counted by a drop marker
-  log_event_t sent          [          $];
-  int         dropped_total;
-  int         marker_total;
-  int         delivered;
+  log_event_t                  sent             [          $];
+  int                          dropped_total;
+  int                          marker_total;
+  int                          delivered;
+
+  // queues of the dropped queue error events, and those the markers name
+  logic       [NUM_QUEUES-1:0] error_drops;
+  logic       [NUM_QUEUES-1:0] marked_queues;
+  int                          error_drops_seen;
 
   // stimulus controls
-  int         busy_rate;
-  int         start_rate;
-  int         log_rate;
-  int         abort_rate;
-  int         hold_unit;
-  int         hold_tenant;
-  int         cycle;
+  int                          busy_rate;
+  int                          start_rate;
+  int                          log_rate;
+  int                          abort_rate;
+  int                          hold_unit;
+  int                          hold_tenant;
+  int                          cycle;
 
   // statistics
-  int         errors;
-  int         resets_done;
-  int         markers;
-  int         held_resets;
+  int                          errors;
+  int                          resets_done;
+  int                          markers;
+  int                          held_resets;
+
+  function automatic logic [NUM_QUEUES-1:0] error_queue(input log_event_t event_in);
+    logic [NUM_QUEUES-1:0] result;
+    result = '0;
+    if ((event_in.code == LOG_DESC_READ || event_in.code == LOG_CMPL_WRITE) &&
+        int'(event_in.queue) < NUM_QUEUES) begin
+      result[event_in.queue] = 1'b1;
+    end
+    return result;
+  endfunction
 
   function automatic void fail(input string message);
     errors++;
@@ -133,7 +150,7 @@ module tb_vb_err #(
       busy_keycache[t] = bits[2];
       busy_dma[t] = bits[3];
       for (int p = 0; p < NUM_PIPES; p++) busy_mode[p][t] = bits[4+p];
-      busy_inline[t] = bits[4+NUM_PIPES];
+      busy_inline[t]  = bits[4+NUM_PIPES];
       treset_start[t] = ($urandom_range(999) < start_rate);
     end
     for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -213,6 +230,7 @@ module tb_vb_err #(
       if (log_event.code == LOG_NONE) begin
         markers++;
         marker_total += int'(log_event.detail);
+        marked_queues |= log_drop_queues;
       end else begin
         // events between the last delivered one and this one were dropped
         int index;
@@ -224,10 +242,14 @@ module tb_vb_err #(
           fail($sformatf("log event %p was never sent", log_event));
         end else begin
           dropped_total += index;
+          for (int i = 0; i < index; i++) error_drops |= error_queue(sent[i]);
           for (int i = 0; i <= index; i++) void'(sent.pop_front());
           delivered++;
         end
       end
+    end
+    if (log_drop_queues != '0 && !(log_valid && log_event.code == LOG_NONE)) begin
+      fail("drop queues outside a marker");
     end
     for (int s = 0; s < SOURCES; s++) begin
       if (source_valid[s]) sent.push_back(source_event[s]);
@@ -258,7 +280,14 @@ module tb_vb_err #(
     log_rate   = 0;
     wait_cycles(20);
     dropped_total += sent.size();
+    foreach (sent[i]) error_drops |= error_queue(sent[i]);
     sent.delete();
+    if (marked_queues !== error_drops) begin
+      fail($sformatf("markers name %h, dropped %h", marked_queues, error_drops));
+    end
+    error_drops_seen += $countones(error_drops);
+    error_drops = '0;
+    marked_queues = '0;
     log_rate = saved_rate;
   endtask
 
@@ -324,6 +353,9 @@ module tb_vb_err #(
     dropped_total = 0;
     marker_total = 0;
     delivered = 0;
+    error_drops = '0;
+    marked_queues = '0;
+    error_drops_seen = 0;
     busy_rate = 0;
     start_rate = 0;
     log_rate = 0;
@@ -348,7 +380,9 @@ module tb_vb_err #(
     end
     $display("tenant resets %0d, held %0d, log delivered %0d dropped %0d markers %0d", resets_done,
              held_resets, delivered, dropped_total, markers);
-    if (resets_done < 50 || held_resets < 4 + NUM_PIPES || markers < 5 || delivered < 1000) begin
+    $display("queues named by markers %0d", error_drops_seen);
+    if (resets_done < 50 || held_resets < 4 + NUM_PIPES || markers < 5 || delivered < 1000 ||
+        error_drops_seen < 1) begin
       fail("stimulus did not reach its targets");
     end
     if (errors == 0) begin
