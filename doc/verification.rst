@@ -141,6 +141,37 @@ rate       one-segment requests on all queues with every handshake ready
            must run at 0.95 requests and segments per cycle or more
 =========  ================================================================
 
+Completion writer testbench
+---------------------------
+
+``dv/unit/desc/tb_vb_desc_cmpl.sv`` drives one ``vb_desc_cmpl`` with 64
+queues. Stand-ins take the place of the job list, the descriptor store and the
+write channel, which answers each completion write after a latency set by the
+case. Every completion entry is compared with the testbench's own ring: its
+address must be the queue's next CQ index, written while the entry after it is
+not CQ_HEAD, with the job's cookie, status and SQ_HEAD, and a job is released
+only as its queue's head once it is done. A tag issued while in use, a W beat
+without a burst, and a write of a queue after its completions were dropped
+each fail the run.
+
+=========  ================================================================
+Case       Checks
+=========  ================================================================
+express    63 queues are kept at up to four jobs each, refilled one job a
+           cycle, and every 2,500 cycles the idle queue takes one job. Its
+           completion must be requested within 8 + 2R + L + 3 cycles of its
+           job being done (R = 110, completion writes answered after
+           L = 300 cycles, or after 20 in every other trial), in each of
+           eight trials
+drop       eight queues hold the tags with writes answered after 2,000
+           cycles while a dropping run is claimed and CTRL.ABORT is written
+           in its claim cycle; the run must issue no write without a free
+           tag and lose none of its completions. Then a tenant reset and
+           an error arrive while a writing run of another queue walks its
+           third entry, and that queue must drop all 15 of its completions
+           and keep its CQ tail
+=========  ================================================================
+
 Descriptor fetch testbench
 --------------------------
 
