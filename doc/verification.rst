@@ -330,7 +330,7 @@ Command                             Action
                                     B since its last W beat, and while it stays
                                     stalled it holds at most the larger of its count
                                     at the stall and S, plus C (all decimal)
-``cq_guard Q BASE ENTRIES``          the completion ring of queue Q at BASE with ENTRIES
+``cq_guard Q BASE ENTRIES``         the completion ring of queue Q at BASE with ENTRIES
                                     entries (Q and ENTRIES decimal). Each entry written
                                     to it must be the next one from zero, while the entry
                                     after it is not the CQ_HEAD last written by the
@@ -1054,48 +1054,48 @@ test`` at seeds 1 and 2, and ``treset_cq_full`` also at seed 3. Their scripts sh
 (``tb_case_script_of`` in ``dv/tb/test.mk``), and every expected value comes
 from the model.
 
-======================  ===========================================================
-Tests                   Checks
-======================  ===========================================================
-``cq_hold_treset``,     Queue B of tenant 5 holds CQ_HEAD at 0 while eight 16-byte
-``cq_hold_desc_error``, ECB jobs complete into a ring of four entries, so three are
-``cq_hold_cmpl_error``  written and five wait. Queue A of tenant 3 is then rung with
-                        six such jobs, and 20 to 200 cycles later, drawn per seed,
-                        tenant 3 is reset, or A's fourth descriptor read or one of
-                        its completion writes is answered SLVERR. Only then does B's
-                        software give back its entries, each time after the writes
-                        have landed. ``cq_guard`` checks every entry of B as its beat
-                        is taken, and at the end nothing outside a destination or a
-                        ring may have been written and every entry of B must match
-                        the model (``cq_hold.py``). After the read error, A's jobs
-                        rung after the failed descriptor may have been fetched, so
-                        their destinations may hold their output, while the failed
-                        descriptor's own destination must not be written
-``treset_cq_full``      Tenant 6 has three completions in a ring of four that software
-                        never reads and five done jobs waiting for room. Tenant 11
-                        then runs 40 jobs of 256 to 2,048 bytes, and 50 to 400 cycles
-                        later tenant 6 is reset, with the memory answering within 40
-                        cycles. RESET must read 0 within 3,000 cycles, and tenant 11's
-                        destinations and completions must match the model. Tenant
-                        11's CQ_TAIL poll has a budget of 20,000 cycles plus 8 per
-                        byte of the batch, because its jobs run as one stream and a
-                        CBC encryption issues one block per pass through the pipe
-                        (``treset_cq_full.py``)
-``cap_small_511``,      One queue of tenant 8 runs three jobs with CAP_BUF_BYTES at
-``cap_small_256``,      512. The cap is then written to 511, 256 or 1 while nothing is
-``cap_small_1``         held, and an XTS job of 544 bytes, a CTR job of 624 bytes and
-                        another XTS job of 544 bytes must complete within 10,000
-                        cycles and match the model (``cap_small.py``)
-``reset_one_cycle``     With assertions on, i_rst_n is low for exactly one rising edge
-                        while a queue has ten jobs of 512 bytes to 4 KiB in flight, the inline
-                        port holds three 4 KiB sectors and the command write of a key LOAD has just
-                        been answered. From the
-                        first cycle after it the global, queue and tenant registers
-                        must read their reset values, STATUS.IDLE must read 1 within
-                        100 cycles and every slot must read empty. The setup, ten new
-                        jobs and the same sectors then run and must match the model
-                        (``reset_one_cycle.py``)
-======================  ===========================================================
+=======================  ===========================================================
+Tests                    Checks
+=======================  ===========================================================
+``cq_hold_treset``,      Queue B of tenant 5 holds CQ_HEAD at 0 while eight 16-byte
+``cq_hold_desc_error``,  ECB jobs complete into a ring of four entries, so three are
+``cq_hold_cmpl_error``   written and five wait. Queue A of tenant 3 is then rung with
+                         six such jobs, and 20 to 200 cycles later, drawn per seed,
+                         tenant 3 is reset, or A's fourth descriptor read or one of
+                         its completion writes is answered SLVERR. Only then does B's
+                         software give back its entries, each time after the writes
+                         have landed. ``cq_guard`` checks every entry of B as its beat
+                         is taken, and at the end nothing outside a destination or a
+                         ring may have been written and every entry of B must match
+                         the model (``cq_hold.py``). After the read error, A's jobs
+                         rung after the failed descriptor may have been fetched, so
+                         their destinations may hold their output, while the failed
+                         descriptor's own destination must not be written
+``treset_cq_full``       Tenant 6 has three completions in a ring of four that software
+                         never reads and five done jobs waiting for room. Tenant 11
+                         then runs 40 jobs of 256 to 2,048 bytes, and 50 to 400 cycles
+                         later tenant 6 is reset, with the memory answering within 40
+                         cycles. RESET must read 0 within 3,000 cycles, and tenant 11's
+                         destinations and completions must match the model. Tenant
+                         11's CQ_TAIL poll has a budget of 20,000 cycles plus 8 per
+                         byte of the batch, because its jobs run as one stream and a
+                         CBC encryption issues one block per pass through the pipe
+                         (``treset_cq_full.py``)
+``cap_small_511``,       One queue of tenant 8 runs three jobs with CAP_BUF_BYTES at
+``cap_small_256``,       512. The cap is then written to 511, 256 or 1 while nothing is
+``cap_small_1``          held, and an XTS job of 544 bytes, a CTR job of 624 bytes and
+                         another XTS job of 544 bytes must complete within 10,000
+                         cycles and match the model (``cap_small.py``)
+``reset_one_cycle``      With assertions on, i_rst_n is low for exactly one rising
+                         edge while a queue has ten jobs of 512 bytes to 4 KiB in
+                         flight, the inline port holds three 4 KiB sectors and the
+                         command write of a key LOAD has just been answered. From the
+                         first cycle after it the global, queue and tenant registers
+                         must read their reset values, STATUS.IDLE must read 1 within
+                         100 cycles and every slot must read empty. The setup, ten new
+                         jobs and the same sectors then run and must match the model
+                         (``reset_one_cycle.py``)
+=======================  ===========================================================
 
 Status codes
 ~~~~~~~~~~~~
