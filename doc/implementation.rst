@@ -93,12 +93,18 @@ hierarchy kept                                                  ``PARAMS="NUM_ST
 vb_desc, hierarchy kept                        +146.0     yes   ``UNIT=vb_desc HIERARCHY=1``
 vb_desc_fetch, hierarchy kept                  +158.7     yes   ``UNIT=vb_desc_fetch HIERARCHY=1``
 vb_desc_ctrl_rd, hierarchy kept                +543.7     yes   ``UNIT=vb_desc_ctrl_rd HIERARCHY=1``
-vb_desc_dst, hierarchy kept          29,112   +322.0     yes   ``UNIT=vb_desc_dst HIERARCHY=1``
-vb_desc_cut, hierarchy kept          21,743   +554.4     yes   ``UNIT=vb_desc_cut HIERARCHY=1``
+vb_desc_dst, hierarchy kept           29,112   +322.0     yes   ``UNIT=vb_desc_dst HIERARCHY=1``
+vb_desc_cut, hierarchy kept           21,743   +554.4     yes   ``UNIT=vb_desc_cut HIERARCHY=1``
+vb_desc_cmpl, 64 queues, hierarchy    63,088   +194.8     yes   ``UNIT=vb_desc_cmpl HIERARCHY=1``
+kept
 vb_mode_chunks, 65 streams,                    +304.6     yes   ``UNIT=vb_mode_chunks HIERARCHY=1``
 hierarchy kept                                                  ``PARAMS="NUM_STREAMS=65"``
 ====================================  =======  =========  ====  ==============================================
 
+The rows of vb_csr and vb_err are of the RTL before the register view of a
+queue's error state waited for its log entry, which adds a flip-flop per queue
+to each, and the rows of vb_sched before a tenant that holds no buffer slot
+was given room under any cap, which adds a compare with zero per tenant count.
 The dispatcher was synthesized before its claim arbiter took the streams of
 discarded queues first, which adds a 2:1 select in front of an arbiter with
 +989 ps of slack, and vb_desc whole before the last change of the fetch
