@@ -103,7 +103,7 @@ hierarchy kept                                                  ``PARAMS="NUM_ST
 
 The rows of vb_csr and vb_err are of the RTL before the register view of a
 queue's error state waited for its log entry, which adds a flip-flop per queue
-to each, and the rows of vb_sched before a tenant that holds no buffer slot
+to vb_csr and the queues of dropped error events to vb_err, and the rows of vb_sched before a tenant that holds no buffer slot
 was given room under any cap, which adds a compare with zero per tenant count.
 The dispatcher was synthesized before its claim arbiter took the streams of
 discarded queues first, which adds a 2:1 select in front of an arbiter with
