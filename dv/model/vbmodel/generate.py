@@ -1494,8 +1494,8 @@ def generate(case, seed=None):
     return Generator(case, seed).run()
 
 
-def main(argv=None):
-    parser = argparse.ArgumentParser(description="Turn a case file into a top-level test program.")
+def main(argv=None, generator=Generator, description="Turn a case file into a top-level test program."):
+    parser = argparse.ArgumentParser(description=description)
     parser.add_argument("case")
     parser.add_argument("-o", "--output", default="-")
     parser.add_argument("--seed", type=int)
@@ -1503,7 +1503,7 @@ def main(argv=None):
     with open(args.case, "rb") as handle:
         case = tomllib.load(handle)
     try:
-        text = generate(case, args.seed)
+        text = generator(case, args.seed).run()
     except CaseError as error:
         print(f"{args.case}: {error}", file=sys.stderr)
         return 1

@@ -1,9 +1,7 @@
-import argparse
 import sys
-import tomllib
 
 from vbmodel import interface as regs
-from vbmodel.generate import CaseError, Generator
+from vbmodel.generate import Generator, main
 from vbmodel.interface import queue_register, tenant_register
 
 FIRST_JOBS = 3
@@ -41,26 +39,5 @@ class CapSmall(Generator):
         self.engine.quiesce()
 
 
-def main(argv=None):
-    parser = argparse.ArgumentParser(description="Write the program of a small buffer cap case.")
-    parser.add_argument("case")
-    parser.add_argument("-o", "--output", default="-")
-    parser.add_argument("--seed", type=int)
-    args = parser.parse_args(argv)
-    with open(args.case, "rb") as handle:
-        case = tomllib.load(handle)
-    try:
-        text = CapSmall(case, args.seed).run()
-    except CaseError as error:
-        print(f"{args.case}: {error}", file=sys.stderr)
-        return 1
-    if args.output == "-":
-        sys.stdout.write(text)
-    else:
-        with open(args.output, "w") as handle:
-            handle.write(text)
-    return 0
-
-
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(main(generator=CapSmall, description="Write the program of a small buffer cap case."))

@@ -1,9 +1,7 @@
-import argparse
 import sys
-import tomllib
 
 from vbmodel import interface as regs
-from vbmodel.generate import CaseError, Generator, pick_range
+from vbmodel.generate import CaseError, Generator, main, pick_range
 from vbmodel.interface import queue_register
 from vbmodel.memory import RESP_SLVERR
 
@@ -96,26 +94,5 @@ class CqHold(Generator):
         p.csr_w(queue_register(queue, regs.Q_CQ_HEAD), tail)
 
 
-def main(argv=None):
-    parser = argparse.ArgumentParser(description="Write the program of a held completion ring case.")
-    parser.add_argument("case")
-    parser.add_argument("-o", "--output", default="-")
-    parser.add_argument("--seed", type=int)
-    args = parser.parse_args(argv)
-    with open(args.case, "rb") as handle:
-        case = tomllib.load(handle)
-    try:
-        text = CqHold(case, args.seed).run()
-    except CaseError as error:
-        print(f"{args.case}: {error}", file=sys.stderr)
-        return 1
-    if args.output == "-":
-        sys.stdout.write(text)
-    else:
-        with open(args.output, "w") as handle:
-            handle.write(text)
-    return 0
-
-
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(main(generator=CqHold, description="Write the program of a held completion ring case."))

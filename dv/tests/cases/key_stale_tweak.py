@@ -1,9 +1,7 @@
-import argparse
 import sys
-import tomllib
 
 from vbmodel import interface as regs
-from vbmodel.generate import KEY_CYCLES, CaseError, Generator
+from vbmodel.generate import KEY_CYCLES, CaseError, Generator, main
 from vbmodel.generate_inline import CUT_WAIT, PAUSE_CYCLES
 from vbmodel.inline import Sector
 from vbmodel.interface import queue_register, tenant_register
@@ -181,26 +179,5 @@ class StaleTweak(Generator):
         return [job for job in self.engine.jobs if job.descriptor.cookie in cookies]
 
 
-def main(argv=None):
-    parser = argparse.ArgumentParser(description="Write the program of the stale tweak key case.")
-    parser.add_argument("case")
-    parser.add_argument("-o", "--output", default="-")
-    parser.add_argument("--seed", type=int)
-    args = parser.parse_args(argv)
-    with open(args.case, "rb") as handle:
-        case = tomllib.load(handle)
-    try:
-        text = StaleTweak(case, args.seed).run()
-    except CaseError as error:
-        print(f"{args.case}: {error}", file=sys.stderr)
-        return 1
-    if args.output == "-":
-        sys.stdout.write(text)
-    else:
-        with open(args.output, "w") as handle:
-            handle.write(text)
-    return 0
-
-
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(main(generator=StaleTweak, description="Write the program of the stale tweak key case."))

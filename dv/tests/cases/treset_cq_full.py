@@ -1,9 +1,7 @@
-import argparse
 import sys
-import tomllib
 
 from vbmodel import interface as regs
-from vbmodel.generate import CaseError, Generator
+from vbmodel.generate import CaseError, Generator, main
 from vbmodel.interface import queue_register
 
 HELD_JOBS = 8
@@ -48,26 +46,5 @@ class TresetCqFull(Generator):
         super().finish()
 
 
-def main(argv=None):
-    parser = argparse.ArgumentParser(description="Write the program of the full ring tenant reset case.")
-    parser.add_argument("case")
-    parser.add_argument("-o", "--output", default="-")
-    parser.add_argument("--seed", type=int)
-    args = parser.parse_args(argv)
-    with open(args.case, "rb") as handle:
-        case = tomllib.load(handle)
-    try:
-        text = TresetCqFull(case, args.seed).run()
-    except CaseError as error:
-        print(f"{args.case}: {error}", file=sys.stderr)
-        return 1
-    if args.output == "-":
-        sys.stdout.write(text)
-    else:
-        with open(args.output, "w") as handle:
-            handle.write(text)
-    return 0
-
-
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(main(generator=TresetCqFull, description="Write the program of the full ring tenant reset case."))
