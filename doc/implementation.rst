@@ -344,9 +344,14 @@ Each row is from ``make pnr-report`` after ``make pnr UNIT=<unit>``. Slacks
 are in ps and cells are the count after the flow's synthesis. The flow time
 is the sum of the stage times on a machine shared with other jobs.
 
-The rows below are of the present RTL and constraints, with ``NUM_CORES`` of
-6 while the load average of the eight cores was about 4 to 23. vb_dma_axi_wr
-needed no hold buffer.
+The rows below are of the present constraints, with ``NUM_CORES`` of 6 while
+the load average of the eight cores was about 4 to 23. vb_dma_axi_wr needed no
+hold buffer. vb_desc_cmpl was laid out on the present RTL. The other rows are
+of the RTL before the completion writer's express class, the destination hold
+and the register view of the error state. Of the units in them, only vb_err
+has changed since in its logic (the queues of dropped error events), and
+vb_dma_rd, vb_dma_axi_wr and vb_desc_admit only in assertions and in two
+package parameters that they do not read.
 
 ===================  ======  =========  =======  =========  =======  ===  ========  =========  ======
 Unit                 Cells   WC setup   WC hold  BC setup   BC hold  DRC  Unrouted  Flow time  Result
@@ -354,21 +359,22 @@ Unit                 Cells   WC setup   WC hold  BC setup   BC hold  DRC  Unrout
 vb_desc_admit        1,225   +706.0     +60.0    +1,019.9   +33.5    0    0         12 min     pass
 vb_dma_rd            10,561  +577.1     +79.2    +981.9     +10.5    0    0         56 min     pass
 vb_dma_axi_wr        5,001   +660.7     +104.0   +921.6     +48.2    0    0         13 min     pass
+vb_err               6,606   +783.4     +91.6    +944.1     +43.2    0    0         20 min     pass
+vb_desc_cmpl, 8      18,365  +120.3     +90.7    +751.2     +38.5    0    0         56 min     pass
+queues, 64 jobs
 ===================  ======  =========  =======  =========  =======  ===  ========  =========  ======
 
 The rows below are of the former constraints, which took the I/O delays from
 the clock port, set no driving cell and no load and lifted the limit of hold
 buffers to every instance, with ``NUM_CORES`` of 2 to 6. None of them is a
-sign-off of the present tree. vb_err has gained one input since its run (the
-inline port's busy vector of the tenant reset). The other rows have not been
-compared with the present RTL.
+sign-off of the present tree, and they have not been compared with the
+present RTL.
 
 ===================  ======  =========  =======  =========  =======  ===  ========  =========  ======
 Unit                 Cells   WC setup   WC hold  BC setup   BC hold  DRC  Unrouted  Flow time  Result
 ===================  ======  =========  =======  =========  =======  ===  ========  =========  ======
 vb_sm4_round         1,784   +475.2     +5.3     +1,045.2   +46.9    0    0         23 min     pass
 vb_sm4_iter          4,997   +584.9     +8.6     +1,242.8   +47.9    0    0         97 min     pass
-vb_err               6,956   +767.2     +21.7    +943.4     +47.7    0    0         43 min     pass
 vb_desc_store        3,093   +725.7     +14.6    +961.8     +16.4    0    0         129 min    pass
 vb_dma_land_buf      6,300   +671.7     +77.8    +1,107.0   +51.5    0    0         73 min     pass
 vb_dma_wr_data       8,307   +478.0     +31.9    +984.9     +48.3    0    0         31 min     pass
@@ -410,13 +416,14 @@ delays from the clock port nearly every such input bit took hold buffers.
 ``syn/pnr/unit/config.mk`` gives it a 200 by 200 µm die, on which it has not
 been run.
 
-Not laid out on the current RTL are vb_csr (on its 180 µm die),
-vb_inline (on its 200 µm die), vb_ghash, vb_desc_cmpl, vb_desc_dst,
-vb_desc_cut, vb_desc_jobs, vb_dma_wr_take, vb_dma_records, vb_mode_tweak,
-vb_mode_pre, vb_mode_gcm, the rest
-of vb_dma_wr_ctrl and the small whole build. The small build, at about
-690,000 cells, needs more memory than the machine had free beside the other
-runs.
+Not laid out with the present constraints are vb_csr (on its 180 µm die),
+vb_inline (on its 200 µm die), vb_ghash, vb_sched, vb_keycache, vb_keystore,
+vb_sm4_round, vb_sm4_iter, vb_desc_store, vb_desc_fetch, vb_desc_ctrl_rd,
+vb_desc_offer, vb_desc_dst, vb_desc_cut, vb_desc_jobs, vb_dma_out_buf,
+vb_dma_land_buf, vb_dma_wr_data, vb_dma_wr_take, vb_dma_records, the rest of
+vb_dma_wr_ctrl, every part of vb_mode and the small whole build. The small
+build, at about 690,000 cells, needs more memory than the machine had free
+beside the other runs.
 
 Gate-level checks
 -----------------
