@@ -127,7 +127,7 @@ is the test run of `make coverage` in the last `.ci/run` on the current RTL.
 | Result | Figure | Requirement | Measured by |
 |---|---|---|---|
 | SM4-XTS, 16 queues, 4 KiB sectors, 500 ns reads, 4 MiB | 133.3 Gb/s | 100 Gb/s | CI run, tb_measure_xts16 |
-| ECB, 16 queues of 4 KiB jobs, 500 ns reads, 1 MiB | 130.0 Gb/s | none | CI run, tb_measure_ecb16 |
+| ECB, 16 queues of 4 KiB jobs, 500 ns reads, 1 MiB | 130.2 Gb/s | none | CI run, tb_measure_ecb16 |
 | CBC encryption, 16 tenants of two queues of 4 KiB jobs, 500 ns reads, 1 MiB | 60.5 Gb/s | none | CI run, tb_measure_cbc32 |
 | Inline port alone, 4 KiB sectors, no output backpressure | 11.29 bytes per cycle (70.6% of pipe 0), 48.1 Gb/s | none | CI run, tb_measure_inline |
 | Payload read bandwidth, 500 ns reads, 16 reads per pipe | 27.8 bytes per cycle | 23.5 bytes per cycle for 100 Gb/s | `make test`, dma_p2_bw_read_s1 |
@@ -135,23 +135,26 @@ is the test run of `make coverage` in the last `.ci/run` on the current RTL.
 | XTS pipe occupancy, 16 streams of 4 KiB sectors on one pipe | 100.0% | none | `make test`, mode_xts_load_16_s1 |
 | CBC encryption pipe occupancy, 32 and 48 streams on one pipe | 91.3% and 99.1% | none | `make test`, mode_cbc_load_32_s1, mode_cbc_load_48_s1 |
 | GCM encryption pipe occupancy, 32 streams of 2 KiB jobs on one pipe | 97.5% payload blocks | none | `make test`, mode_gcm_load_s1 |
-| Tenant reset, min build | 354 cycles | 3,000 cycles | CI run, tb_treset_min |
-| Tenant reset, 32 queues of 16 tenants busy, 500 ns reads and writes | 352 cycles, other tenants' output unchanged | 3,000 cycles | CI run, tb_measure_treset |
-| Tenant reset, 64 queues of 16 tenants busy, W stalled in 30% of the cycles, writes answered after 250 cycles | 394 cycles, other tenants' output unchanged, the same with the tenant's queue written in the first cycle after the reset | 3,000 cycles | CI run, tb_treset_writes, tb_treset_writes_access |
-| The same with 500 ns writes and no W stall | 683 cycles, other tenants' output unchanged | 3,000 cycles | CI run, tb_treset_writes_500ns |
+| Tenant reset, min build | 357 cycles | 3,000 cycles | CI run, tb_treset_min |
+| Tenant reset, 32 queues of 16 tenants busy, 500 ns reads and writes | 355 cycles, other tenants' output unchanged | 3,000 cycles | CI run, tb_measure_treset |
+| Tenant reset, 64 queues of 16 tenants busy, W stalled in 30% of the cycles, writes answered after 250 cycles | 410 cycles, other tenants' output unchanged, the same with the tenant's queue written in the first cycle after the reset | 3,000 cycles | CI run, tb_treset_writes, tb_treset_writes_access |
+| The same with 500 ns writes and no W stall | 665 cycles, other tenants' output unchanged | 3,000 cycles | CI run, tb_treset_writes_500ns |
 | Tenant reset requested 3,000 to 4,000 cycles into traffic of 16 queues of 8 tenants, W stalled, first host access right after the reset | 511 cycles, other tenants' output unchanged | 3,000 cycles | CI run, tb_treset_stages |
-| Bytes per tenant over the span, weights 1:2:4:8, 16-byte jobs at weight 1 | weight 1 -36.8% (-41.8% to -32.3% in the windows), weight 2 +7.8%, weight 4 +7.5%, weight 8 -1.1%, missed | within 5% of the share in every 256 KiB window | CI run, tb_measure_fair |
-| The same with the 16-byte jobs at weight 8 | weight 8 -87.9%, weight 1 +178.2%, weight 2 +178.2%, weight 4 +42.3%, missed | within 5% in every window | CI run, tb_measure_fair_w8 |
-| Bytes written per tenant, weights 1:2:4:8, 4 KiB jobs, W stalled in 30% of the cycles | 13,447 windows, weight 8 -47.7% over the span (-54.6% to -37.4% in the windows), weight 1 +113.0%, weight 2 +99.3%, weight 4 +17.4%, missed | within 5% in every window | CI run, tb_measure_fair_writes |
+| Tenant reset of a tenant whose 4-entry completion ring is full with five done jobs waiting, beside a tenant of 40 jobs, default and min builds, seeds 1 to 3 | 23 to 27 cycles, the other tenant's output unchanged | 3,000 cycles | CI run, tb_treset_cq_full, _min |
+| Bytes per tenant over the span, weights 1:2:4:8, 16-byte jobs at weight 1, two queues per tenant | weight 1 -40.1% (-45.1% to -35.1% in the windows), weight 2 +6.3%, weight 4 +5.9%, weight 8 +0.5%, missed | within 5% of the share in every 256 KiB window | CI run, tb_measure_fair |
+| The same with the 16-byte jobs at weight 8 | weight 8 -87.4%, weight 1 +169.1%, weight 2 +169.1%, weight 4 +47.9%, missed | within 5% in every window | CI run, tb_measure_fair_w8 |
+| The same weights with one queue per tenant, 16-byte jobs at weight 1, reads after 267 cycles | default build: weight 1 -58.2%, weight 2 +43.6%, weight 4 +29.1%, weight 8 -18.2%; one pipe and 4 queues: -33.8%, +31.6%, +31.6%, -19.5%, missed | within 5% in every window | CI run, tb_measure_fair_one_queue, _min |
+| Bytes written per tenant, weights 1:2:4:8, 4 KiB jobs, W stalled in 30% of the cycles | 12,894 windows, weight 8 -48.7% over the span (-54.8% to -38.1% in the windows), weight 1 +129.4%, weight 2 +116.0%, weight 4 +7.1%, missed | within 5% in every window | CI run, tb_measure_fair_writes |
 | Inline port at weight 4 beside four tenants weighted 1, 2, 4 and 8 | port -41.6% over the span and -48.1% to -34.7% in the windows, weight 1 +136.9%, weight 2 +123.9%, weight 4 +30.7%, weight 8 -42.7%, missed | within 5% in every window | CI run, tb_measure_inline_fair |
-| 64-byte GCM encryption from an idle queue, 63 queues of ECB and CTR | 1,018 cycles at seed 1, 1,063 at seed 4 | 1,500 cycles | CI run, tb_measure_isolation_gcm |
-| The same beside 63 queues of XTS, of GCM and of CBC encryption | XTS 1,018 and 1,063 (seeds 1 and 4), GCM 1,111 and 1,068 (seeds 1 and 6), CBC 1,052 and 1,037 (seeds 1 and 2) | 1,500 cycles | CI run, tb_measure_isolation_gcm_xts, _gcm_gcm, _gcm_cbc |
-| 64-byte ECB job, then 64-byte CTR job, from an idle queue, 63 queues of ECB and CTR | 1,004 and 1,001 cycles at seed 1, 1,022 and 1,035 at seed 4 | 1,500 cycles (for GCM) | CI run, tb_measure_isolation_ecb |
-| The same beside 63 queues of CBC encryption | 1,000 and 989 cycles at seed 1, 966 and 959 at seed 2 | 1,500 cycles (for GCM) | CI run, tb_measure_isolation_cbc |
-| Every isolation case above at seeds 1 to 8 | 959 to 1,132 cycles, the longest beside GCM load | 1,500 cycles | `make sweep` (isolation cases) with the CI run |
-| 64-byte ECB job, then 64-byte CTR job, idle engine | 924 and 924 cycles | none | CI run, tb_measure_latency_idle |
-| Six tenants beside a tenant whose destination SGL tables answer after 5 us | throughput -1.2%, mean completion latency +1.6% | -10% and +20% | CI run, tb_measure_slow_sgl |
-| Six tenants beside a tenant whose writes are answered after 5 us | throughput -3.6%, mean completion latency +6.8% | -10% and +20% | CI run, tb_measure_slow_write |
+| 64-byte GCM encryption from an idle queue, 63 queues of ECB and CTR | 1,026 cycles at seed 1, 1,063 at seed 4 | 1,500 cycles | CI run, tb_measure_isolation_gcm |
+| The same beside 63 queues of XTS, of GCM and of CBC encryption | XTS 1,026 and 1,063 (seeds 1 and 4), GCM 1,111 and 1,068 (seeds 1 and 6), CBC 1,052 and 1,045 (seeds 1 and 2) | 1,500 cycles | CI run, tb_measure_isolation_gcm_xts, _gcm_gcm, _gcm_cbc |
+| 64-byte ECB job, then 64-byte CTR job, from an idle queue, 63 queues of ECB and CTR | 1,004 and 1,018 cycles at seed 1, 1,022 and 1,039 at seed 4 | 1,500 cycles (for GCM) | CI run, tb_measure_isolation_ecb |
+| The same beside 63 queues of CBC encryption | 1,008 and 989 cycles at seed 1, 968 and 959 at seed 2 | 1,500 cycles (for GCM) | CI run, tb_measure_isolation_cbc |
+| The same beside 63 queues of 16 tenants kept full of 256-byte ECB and CTR jobs, writes answered after 267 cycles, after 100 cycles, and with 4 KiB jobs | 1,014, 1,072 and 1,066 cycles | 1,500 cycles | CI run, tb_measure_isolation_full_256, _full_256_w100, _full_4k |
+| 64-byte ECB job, then 64-byte CTR job, idle engine | 926 and 926 cycles | none | CI run, tb_measure_latency_idle |
+| Six tenants beside a tenant whose destination SGL tables answer after 5 us | throughput +19.8%, mean completion latency -4.5% | -10% and +20% | CI run, tb_measure_slow_sgl |
+| Six tenants beside a tenant whose writes are answered after 5 us | throughput +4.7%, mean completion latency +2.2% | -10% and +20% | CI run, tb_measure_slow_write |
+| Jobs a tenant of 1 KiB CTR jobs completes in 6,000 cycles beside a tenant whose writes are answered after 5 us into 16 to 48-byte destination elements, against alone | 121 of 122 (99.2%) | at least 50%, the case's limit for no tenant slowing another past its share | CI run, tb_measure_slow_write_sgl |
 | RTL lines and branch arms hit, 261 tests with coverage data | 99.7% of lines, 99.6% of branch arms | 90% each | CI run |
 | Covergroup bins hit | 178 of 178 | every bin | CI run |
 | Proofs | keystore (abc pdr, unbounded), ownership at 2, 4 and 8 cache entries (k-induction, depth 3), sched_safety (k-induction, depth 4), sched (bmc, 60 cycles), sched_share (bmc, 40 cycles), order_jobs over whole jobs of all five modes (bmc, 20 steps), order_jobs_output (bmc, 23 steps) and order_jobs_cover pass; the induction of order fails in its step and sched_bound is undecided, both listed | every proof passes | `make formal` in `.ci/run` |
@@ -159,18 +162,20 @@ is the test run of `make coverage` in the last `.ci/run` on the current RTL.
 | CI times on 8 cores | lint 57 s, elab 1 min 15 s, coverage 20 min 12 s, formal 3 min 0 s, mutants 4 min 34 s, 29 min 59 s in all, 137 CPU minutes, `make test` alone not timed | lint, elab and test in 10 min, all six in 30 min | `.ci/run` |
 | CI times on 2 cores (`taskset -c 0,1`) | lint 1 min 15 s, elab 1 min 17 s, coverage 43 min 12 s, formal 3 min 36 s, mutants 9 min 38 s, 59 min 1 s in all, 116 CPU minutes | 110 minutes, about 180 CPU minutes | `.ci/run` |
 | SM4 pipe, slow corner | +447 ps, 46,916 cells | 1,875 ps | `make synth UNIT=vb_sm4_pipe` |
-| Scheduler, dispatcher and descriptor engine alone at the default size, hierarchy kept | vb_sched +147.6 ps (91,958 cells), vb_mode_dispatch +115.5 ps, vb_desc +146.0 ps (fetch +158.7, control reads +543.7, destination mapper +324.5, cutter +493.9) | 1,875 ps | `make synth UNIT=<unit> HIERARCHY=1` |
+| Scheduler, dispatcher and descriptor engine alone at the default size, hierarchy kept | vb_sched +147.6 ps (91,958 cells), vb_mode_dispatch +115.5 ps, vb_desc +146.0 ps (fetch +158.7, control reads +543.7, destination mapper +322.0, cutter +554.4, completion writer +194.8) | 1,875 ps | `make synth UNIT=<unit> HIERARCHY=1` |
 | Data mover, key cache, register block, inline port, key store and error log alone at the default size, hierarchy kept | vb_dma +188.7 ps (215,752 cells, its take alone +251.2 ps), vb_keycache +288.0 ps, vb_csr +363.8 ps, vb_inline +488.0 ps, vb_keystore +704.7 ps, vb_err +1,043.4 ps | 1,875 ps | `make synth UNIT=<unit> HIERARCHY=1` (vb_csr with `PARAMS="NUM_QUEUES=64"`) |
 | Default whole build, hierarchy kept | 1,644,367 cells, -264.2 ps on 2,769 endpoints (vb_mode of pipe 0 -264.2, vb_keycache -193.9, vb_dma -166.6, vb_sched -66.0), missed | 1,875 ps | `make synth UNIT=vb_top HIERARCHY=1` |
 | Small whole build, hierarchy kept | 682,922 cells, -61.4 ps on 278 of 108,523 endpoints, missed | 1,875 ps | `make synth UNIT=vb_top HIERARCHY=1 SYNTH_NAME=vb_top_small PARAMS=...` |
-| Layout, 18 units and parts | no negative slack at either corner, no DRC violation, no unrouted net | no violation | `make pnr UNIT=...`, `make pnr-report` |
+| Layout with the present constraints, LAYOUT_UNITS | no negative slack at either corner, no DRC violation, no unrouted net | no violation | `make pnr UNIT=...`, `make pnr-report` |
 | Small whole build as gates | `smoke_regs_small` passes in Verilator, all 26 control outputs known after reset from X and from random starts (seeds 1 to 8), 1,010 reset bits of the take proved | every control output known | `make gls` |
 
-Not measured on the current RTL: the synthesis of the small whole build, the
-gate-level checks, the layout of vb_csr, vb_inline, vb_ghash, the remaining
-parts of vb_desc, vb_dma and vb_mode and of the small whole build, and the
-seeds of `make sweep` other than those of the isolation cases. The
-small-build synthesis and gate-level rows are of an earlier tree.
+Not measured on the current RTL: the synthesis of the small and the default
+whole build, the gate-level checks, the layout of every unit and part other
+than those named above, and the seeds of `make sweep`. The synthesis rows of
+vb_sched, vb_csr, vb_err, vb_dma and of vb_desc as a whole, the whole-build
+rows and the gate-level row are of earlier trees, and `doc/implementation.rst`
+says what has changed since. The layouts made with the former constraints are
+listed there apart.
 
 ## Known issues
 
@@ -179,13 +184,14 @@ Each line is explained in `dv/known_issues.txt`, `doc/verification.rst` or
 
 | Issue | Listed as |
 |---|---|
-| The tenant of 16-byte jobs gets less than its weighted share, 36.8% less at weight 1, where the read tags are not handed out in the scheduler's order, and 87.9% less at weight 8, where the job cap and the limit of 12 descriptor reads sit below its need. | tb_measure_fair, tb_measure_fair_w8 |
+| The tenant of 16-byte jobs gets less than its weighted share, 40.1% less at weight 1, where the read tags are not handed out in the scheduler's order, and 87.4% less at weight 8, where the job cap and the limit of 12 descriptor reads sit below its need. With one queue per tenant the shares miss by up to 58.2% in the default build and 33.8% with one pipe. | tb_measure_fair, tb_measure_fair_w8, tb_measure_fair_one_queue, _min |
 | Payload writes are not shared by weight when they are the bottleneck. | tb_measure_fair_writes |
 | The inline port gets 41.6% less than its share beside four weighted tenants, because each pipe serves its landed chunks round robin by stream. | tb_measure_inline_fair |
 | A queue refused only by its pipe's room does not keep the pipe's next slot. | sched_q64_hold, sched_q8p1_hold |
 | The order proof's induction step fails on a state not known to be reachable. The bounded proof of whole jobs in all five modes reaches 20 steps, which holds one whole job per queue but not two. | formal:order/order |
 | The scheduler's unbounded wait proof is undecided within its time limit. | formal:sched/sched_bound |
-| The default whole build misses the clock by 264.2 ps in two runs, on the path from the inline port through the chunk head lookup into the dispatcher of pipe 0, and by up to 193.9 ps in vb_keycache, vb_dma and vb_sched. The small build missed it by 61.4 ps on an earlier tree. | `doc/implementation.rst` |
-| A segment held at its tenant's write tag limit plus the carry of 8 also holds the segments of other tenants behind it, because the destination segments come in one stream. A tenant with small destination elements and 5 us write responses can hold the others for about 2,665 cycles by reasoning, and no test measures it. | `doc/architecture.rst` |
-| `make pnr` has laid out 18 units and parts. vb_keycache, vb_keystore at 1,024 slots and vb_inline on a 140 µm die were stopped, and the other units and the small whole build have not been run. | `doc/implementation.rst` |
+| The default whole build misses the clock by 264.2 ps in two runs, on the path from the inline port through the chunk head lookup into the dispatcher of pipe 0, and by up to 193.9 ps in vb_keycache, vb_dma and vb_sched. Both runs and the small build's miss of 61.4 ps are of earlier trees. | `doc/implementation.rst` |
+| Two tenants whose writes are answered slowly can take all 64 payload write IDs before either is marked stalled, and three stalled tenants' ceilings add up to 72, so the segments of every other tenant can wait at the segment skid for a free ID for up to one write latency. No test measures it. | `doc/design_review.rst`, H2 |
+| One queue whose completion writes are answered slowly can hold seven of the eight completion write IDs, so the completions of other queues outside the express class wait for its responses. No test measures it. | `doc/design_review.rst`, C3 |
+| `make pnr` with the present constraints has laid out LAYOUT_COUNT. The other units and parts and the small whole build have not been laid out with them, and vb_keycache, vb_keystore at 1,024 slots and vb_inline on a 140 µm die were stopped under the former constraints. | `doc/implementation.rst` |
 | Caps left at their reset values keep a quarter of each pool from any one tenant. Software writes 0 to a cap to lift it. | `doc/interface.rst` |
