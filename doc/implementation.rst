@@ -346,7 +346,7 @@ is the sum of the stage times on a machine shared with other jobs.
 
 The rows below are of the present constraints, with ``NUM_CORES`` of 6 while
 the load average of the eight cores was about 4 to 23. vb_dma_axi_wr needed no
-hold buffer. vb_desc_cmpl was laid out on the present RTL. The other rows are
+hold buffer. vb_desc_cmpl and vb_sched were laid out on the present RTL. The other rows are
 of the RTL before the completion writer's express class, the destination hold
 and the register view of the error state. Of the units in them, only vb_err
 has changed since in its logic (the queues of dropped error events), and
@@ -362,6 +362,8 @@ vb_dma_axi_wr        5,001   +660.7     +104.0   +921.6     +48.2    0    0     
 vb_err               6,606   +783.4     +91.6    +944.1     +43.2    0    0         20 min     pass
 vb_desc_cmpl, 8      18,365  +120.3     +90.7    +751.2     +38.5    0    0         56 min     pass
 queues, 64 jobs
+vb_sched, 8 queues,  23,809  +168.9     +82.5    +683.2     +37.2    0    0         52 min     pass
+one pipe
 ===================  ======  =========  =======  =========  =======  ===  ========  =========  ======
 
 The rows below are of the former constraints, which took the I/O delays from
@@ -385,8 +387,6 @@ vb_desc_ctrl_rd      28,903  +65.2      +63.8    +809.3     +37.8    0    0     
 vb_desc_offer        14,359  +609.7     +55.6    +866.5     +48.9    0    0         11 min     pass
 vb_mode_dispatch     13,845  +322.3     +47.5    +810.4     +43.5    0    0         16 min     pass
 vb_mode_chunks       20,078  +45.5      +71.2    +634.0     +51.5    0    0         20 min     pass
-vb_sched, 8 queues,  23,380  +3.5       +69.4    +627.8     +40.0    0    0         28 min     pass
-one pipe
 vb_keycache          28,765                                                         3 h 13     stopped
                                                                                     min
 vb_keystore, 1,024   67,569                                                         30 min     stopped
@@ -417,7 +417,7 @@ delays from the clock port nearly every such input bit took hold buffers.
 been run.
 
 Not laid out with the present constraints are vb_csr (on its 180 µm die),
-vb_inline (on its 200 µm die), vb_ghash, vb_sched, vb_keycache, vb_keystore,
+vb_inline (on its 200 µm die), vb_ghash, vb_keycache, vb_keystore,
 vb_sm4_round, vb_sm4_iter, vb_desc_store, vb_desc_fetch, vb_desc_ctrl_rd,
 vb_desc_offer, vb_desc_dst, vb_desc_cut, vb_desc_jobs, vb_dma_out_buf,
 vb_dma_land_buf, vb_dma_wr_data, vb_dma_wr_take, vb_dma_records, the rest of
