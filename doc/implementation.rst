@@ -346,8 +346,8 @@ is the sum of the stage times on a machine shared with other jobs.
 
 The rows below are of the present constraints, with ``NUM_CORES`` of 6 while
 the load average of the eight cores was about 4 to 23. vb_dma_axi_wr needed no
-hold buffer. vb_desc_cmpl and vb_sched were laid out on the present RTL. The other rows are
-of the RTL before the completion writer's express class, the destination hold
+hold buffer. vb_desc_cmpl and vb_sched were laid out on the present RTL. The
+other rows are of the RTL before the completion writer's express class, the destination hold
 and the register view of the error state. Of the units in them, only vb_err
 has changed since in its logic (the queues of dropped error events), and
 vb_dma_rd, vb_dma_axi_wr and vb_desc_admit only in assertions and in two
@@ -397,8 +397,8 @@ vb_inline, 140 by    23,265                                                     
 140 µm
 ===================  ======  =========  =======  =========  =======  ===  ========  =========  ======
 
-vb_keystore at 64 slots and the six descriptor, mode and scheduler rows from
-vb_desc_fetch to vb_sched were run with the hold margin of 20 ps, the last six
+vb_keystore at 64 slots and the five descriptor and mode rows from
+vb_desc_fetch to vb_mode_chunks were run with the hold margin of 20 ps, the last five
 with ``NUM_CORES`` of 6. The other passing runs of this
 table were made without it.
 
