@@ -122,6 +122,7 @@ module vb_dma_wr_ctrl
   logic         [              NUM_TENANTS-1:0] tenant_stalled_nxt;
   logic         [              NUM_TENANTS-1:0] tenant_stalled_r;
   logic         [              NUM_TENANTS-1:0] tenant_stall_soon;
+  logic         [              NUM_TENANTS-1:0] tenant_resp;
 
   // destination hold
   logic                                         seg_in;
@@ -423,14 +424,21 @@ module vb_dma_wr_ctrl
     end
   end
 
-  // a tenant with a late response is stalled
+  // A tenant with a late response is stalled, and one with a tag a step
+  // short of it can be stalled from the next cycle.
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
       tenant_stalled_nxt[t] = 1'b0;
+      tenant_stall_soon[t]  = 1'b0;
       for (int k = 0; k < DATA_WRITE_TAGS; k++) begin
-        tenant_stalled_nxt[t] = tenant_stalled_nxt[t] || (tag_sent_r[k] &&
-            (32'(tag_age_r[k]) == WRITE_STALL_TICKS) && (tag_tenant_r[k] == tenant_t'(t)));
+        if (tag_sent_r[k] && (tag_tenant_r[k] == tenant_t'(t))) begin
+          tenant_stalled_nxt[t] = tenant_stalled_nxt[t] || (32'(tag_age_r[k]) == WRITE_STALL_TICKS);
+          tenant_stall_soon[t] = tenant_stall_soon[t] ||
+              (32'(tag_age_r[k]) == WRITE_STALL_TICKS - 1);
+        end
       end
+      tenant_stall_soon[t] = tenant_stall_soon[t] && (age_tick_r == '1);
+      tenant_resp[t] = resp_data_hit && (tag_tenant_r[resp_tag] == tenant_t'(t));
     end
   end
 
@@ -443,21 +451,9 @@ module vb_dma_wr_ctrl
     for (int t = 0; t < NUM_TENANTS; t++) begin
       tenant_tags_nxt[t] = tenant_tags_r[t] +
           TAG_COUNT_W'(seg_go && seg_burst && (seg_wait.tenant == tenant_t'(t))) -
-          TAG_COUNT_W'(resp_data_hit && (tag_tenant_r[resp_tag] == tenant_t'(t)));
+          TAG_COUNT_W'(tenant_resp[t]);
       tenant_full_nxt[t] = (32'(tenant_tags_nxt[t]) >= TENANT_WRITE_TAGS) ||
           (tenant_stalled_r[t] && (32'(tenant_tags_nxt[t]) >= STALLED_WRITE_TAGS));
-    end
-  end
-
-  // tenants whose next stall flag can rise in the next cycle
-  always_comb begin
-    for (int t = 0; t < NUM_TENANTS; t++) begin
-      tenant_stall_soon[t] = 1'b0;
-      for (int k = 0; k < DATA_WRITE_TAGS; k++) begin
-        tenant_stall_soon[t] = tenant_stall_soon[t] || (tag_sent_r[k] &&
-            (32'(tag_age_r[k]) == WRITE_STALL_TICKS - 1) && (tag_tenant_r[k] == tenant_t'(t)));
-      end
-      tenant_stall_soon[t] = tenant_stall_soon[t] && (age_tick_r == '1);
     end
   end
 
@@ -473,7 +469,7 @@ module vb_dma_wr_ctrl
     for (int t = 0; t < NUM_TENANTS; t++) begin
       int unsigned ceiling;
       issued_nxt[t] = issued_r[t] + TAG_COUNT_W'(seg_in && (seg_in_tenant == tenant_t'(t))) -
-          TAG_COUNT_W'(resp_data_hit && (tag_tenant_r[resp_tag] == tenant_t'(t)));
+          TAG_COUNT_W'(tenant_resp[t]);
       ceiling = tenant_stalled_nxt[t] ? STALLED_WRITE_TAGS + WRITE_TAG_CARRY :
           TENANT_WRITE_TAGS + WRITE_TAG_CARRY;
       hold_state_nxt[t] = (32'(issued_nxt[t]) >= ceiling - 1) ||
