@@ -1517,7 +1517,7 @@ M012   vb_dma_free_list.sv:102          push count plus to minus        killed b
 M013   vb_dma_records.sv:89             oldest term dropped             killed by dma_p2_mixed_s1
 M014   vb_dma_ram_fifo.sv:68            in-flight test inverted         killed by dma_p2_mixed_s1
 M015   vb_dma_free_list.sv:77           base offset plus to minus       equivalent, ``M015.eqy``
-M016   vb_dma_wr_ctrl.sv:525            response hit AND to OR          killed by dma_p2_mixed_s1
+M016   vb_dma_wr_ctrl.sv:524            response hit AND to OR          killed by dma_p2_mixed_s1
 M017   vb_mode_post.sv:119              write valid cleared to set      killed by mode_mixed_s1
 M018   vb_mode.sv:387                   tenant compare == to !=         killed by mode_mixed_s1
 M021   vb_mode_dispatch_issue.sv:104    slot merge OR to AND            killed by mode_mixed_s1
@@ -1568,9 +1568,7 @@ are equal in both copies and that the bypass valids differ only while
 run on a fault that is not equivalent (the bypass valid set in every cycle)
 and its induction step failed.
 
-M019, M020 and M037 left the table because their lines are gone, and M013
-was drawn again on the record table of the data mover when the reorder buffer
-it sat on was removed. The top level and the inline unit offered no control
+The numbers M019, M020 and M037 are not used. The top level and the inline unit offered no control
 line that was not taken, so their rows are datapath rows. The table holds 39
 rows, 19 control and 20 datapath. M042 names tb_ecb_one_s1, a host job on the
 min build, because a test without host jobs never reads a landing slot
