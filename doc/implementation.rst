@@ -149,42 +149,43 @@ Synthesis of the small whole build
 The small build is synthesized with its hierarchy kept by
 ``make synth UNIT=vb_top HIERARCHY=1 SYNTH_NAME=vb_top_small
 PARAMS="NUM_QUEUES=8 NUM_KEY_SLOTS=64 NUM_PIPES=1 NUM_JOBS=64
-CACHE_ENTRIES=4"``, which ``make gls`` also runs. It took 30 minutes with a
-peak of 2.1 GB. The netlist has 682,922 cells (102,325 flip-flops, 460 clock
-gates and 58 RAM macros) and a worst setup slack of -61.4 ps, and 278 of its
-108,523 endpoints fail. vb_desc_fetch and vb_desc_ctrl_rd in this netlist are
-those before their last change (the fetch claim), and vb_keystore and
-vb_keycache those before their split into several modules of the same
-behaviour. The small build has not been synthesized again since.
+CACHE_ENTRIES=4"``, which ``make gls`` also runs. On the present RTL it took
+14 minutes of CPU with a peak of 1.6 GB. The netlist has 700,266 cells
+(104,463 flip-flops, 460 clock gates and 58 RAM macros) and a worst setup
+slack of -16.8 ps, and 40 of its 110,660 endpoints fail, all in the
+dispatcher.
 
 =========================================  ====================  ==================
 Unit in the small build                    Worst setup slack,    Failing endpoints
                                            ps
 =========================================  ====================  ==================
-vb_desc destination mapper (fetch FIFO)    -61.4                 6 of 5,724
-vb_desc control reads                      -32.7                 262 of 4,918
-vb_mode dispatcher                         -5.4                  10 of 1,669
-vb_desc fetch, cutter, jobs, completions   +61.4, +156.4,        0
-                                           +337.7, +700.2
-vb_sched                                   +63.5                 0
-vb_dma (take +391.1)                       +146.4                0
-vb_keycache                                +331.8                0
-vb_inline                                  +372.9                0
-vb_mode chunks                             +482.2                0
+vb_mode dispatcher                         -16.8                 40 of 1,687
+vb_keycache                                +215.2                0
+vb_sched                                   +221.3                0
+vb_dma (take)                              +277.6                0
+vb_desc control reads, mapper, fetch       +333.2, +349.4,       0
+                                           +392.1
+vb_inline                                  +354.4                0
+vb_desc jobs, admission, offer, cutter,    +415.8, +460.3,       0
+store, completions                         +568.4, +575.3,
+                                           +616.8, +671.6
+vb_mode chunks, tweak, pre, GCM, post      +664.8, +686.1,       0
+                                           +881.1, +902.3,
+                                           +986.0
 vb_sm4_pipe                                +736.8                0
-vb_err                                     +887.9                0
-vb_csr                                     +896.5                0
-vb_keystore                                +1,079.2              0
+vb_err                                     +870.4                0
+vb_csr                                     +1,001.9              0
+vb_keystore                                +1,002.0              0
 =========================================  ====================  ==================
 
-The failing path into the destination mapper and the dispatcher starts at a
-register of vb_inline and runs through the head chunk lookup of
-vb_mode_chunks and the dispatcher's issue pick, then out through the pop of
-the picked head into the fetch FIFO of vb_desc_dst, so it crosses four units
-in one cycle. The path into the control reads starts at the SQ tail register
-of vb_csr and runs through the ring compare and the priority fetch pick of
-vb_desc_fetch into the prediction registers of vb_desc_ctrl_rd. Both need a
-register on a unit boundary, which moves when a pop or a doorbell is seen.
+The failing path starts at the chunk valid register of vb_inline and runs
+through the chunk mux of pipe 0 in vb_top, the head chunk lookup of
+vb_mode_chunks and the dispatcher's issue pick into its plan register. The
+mux's AO21x1 drives 24 loads with a slew of 616 ps and takes 296 ps of the
+path, because it is mapped in vb_top apart from its loads in vb_mode. The
+path needs a register at the chunk input of vb_mode, or buffering of that
+net across the unit boundary, which synthesis with the hierarchy kept does
+not do.
 
 Synthesis of the default whole build
 ------------------------------------
@@ -293,7 +294,8 @@ Sizes
 A unit of up to 40,000 cells is laid out whole at its default size. The
 larger units are laid out at the sizes of the small whole build or by their
 parts at those sizes. The small-build counts are from ``make synth`` with the
-hierarchy kept, which are above those of a flat synthesis.
+hierarchy kept, which are above those of a flat synthesis. The unit counts
+are of an earlier tree and the vb_top count is of the present one.
 
 =============  ======================  ==============================  =================
 Unit           Cells at the default    Laid out as                     Cells in the
@@ -313,7 +315,7 @@ vb_sm4_pipe    46,916                  its round stage vb_sm4_round,   49,175
                                        of which the pipe holds 32
 vb_keystore    67,569 (flow            NUM_KEY_SLOTS 64                7,844 (flow
                synthesis)                                              synthesis)
-vb_top         not measured            small build                     682,922
+vb_top         not measured            small build                     700,266
 =============  ======================  ==============================  =================
 
 ================================================  ================================
