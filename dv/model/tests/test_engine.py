@@ -468,6 +468,51 @@ def test_key_port_results():
     assert engine.read_key(0x34) == 64
 
 
+def test_key_port_map_and_strobes():
+    engine = Engine(num_queues=8, num_key_slots=64)
+    for address in (0x38, 0x3C, 0x68, 0xFC):
+        assert engine.key_response(address) == RESP_SLVERR
+    assert engine.key_response(0x34) == RESP_OKAY
+    key = bytes(range(16))
+    for i in range(4):
+        engine.write_key(4 * i, int.from_bytes(key[4 * i : 4 * i + 4], "big"))
+    engine.write_key(0x20, 7)
+    # a write outside the map changes nothing, also where its low bits name a register
+    assert engine.write_key(0x68, 1) == RESP_SLVERR
+    assert engine.write_key(0x60, 9) == RESP_SLVERR
+    assert engine.read_key(0x20) == 7 and engine.read_key(0x30) == 0
+    # byte strobes merge into the staging words and KEY_SLOT
+    engine.write_key(0x00, 0xAABBCCDD, strobe=0x5)
+    engine.write_key(0x20, 0xFFFF, strobe=0x2)
+    assert engine.read_key(0x20) == 0x307
+    engine.write_key(0x20, 0x0009, strobe=0x3)
+    engine.write_key(0x28, 1)
+    assert engine.read_key(0x2C) == 0 and engine.read_key(0x30) == 1
+    assert engine.slots[9].data_key == bytes([0x00, 0xBB, 0x02, 0xDD]) + key[4:]
+    with pytest.raises(NotModelled):
+        engine.write_key(0x28, 0x100, strobe=0x2)
+
+
+def test_every_command_clears_the_staging_words():
+    engine = Engine(num_queues=8, num_key_slots=64)
+    assert load_key(engine, 3, 1, bytes(range(16)), bytes(range(16, 32))) == 0
+    # refused commands clear the staged key as well
+    for command, result in ((1, 2), (0, 5), (3, 5)):
+        for i in range(8):
+            engine.write_key(4 * i, 0x11111111 * (i + 1))
+        engine.write_key(0x28, command)
+        assert engine.read_key(0x2C) >> 8 == result
+    engine.write_key(0x20, 4)
+    engine.write_key(0x28, 1)
+    assert engine.read_key(0x2C) == 0
+    assert engine.slots[4].data_key == bytes(16) and engine.slots[4].tweak_key == bytes(16)
+    assert engine.slots[4].owner == 1
+    # the reserved bits of KEY_CMD are not part of the command
+    engine.write_key(0x20, 5)
+    engine.write_key(0x28, 0xFFFFFFFD)
+    assert engine.read_key(0x2C) == 0 and engine.read_key(0x30) == 1 | 1 << 4
+
+
 def test_free_waits_for_jobs_in_the_table():
     engine, _, _, _ = new_engine(18)
     engine.write_host(queue_reg(0, 0x1C), 0)
@@ -496,6 +541,25 @@ def test_interrupt_coalescing():
     assert engine.queue_irq(0) is True
     engine.write_host(queue_reg(0, 0x38), 1)
     assert engine.queue_irq(0) is False
+
+
+def test_interrupt_timer_on_the_callers_word():
+    engine, _, _, _ = new_engine(20)
+    engine.write_host(queue_reg(0, 0x34), 4 | 300 << 16)
+    engine.write_host(queue_reg(0, 0x1C), 3)
+    submit(engine, [descriptor(ECB, 5, 0, SRC_BASE, DST_BASE, 16)])
+    assert engine.queue_irq(0) is None
+    engine.settle_irq_timer(0, expired=False)
+    assert engine.queue_irq(0) is False
+    engine.settle_irq_timer(0, expired=True)
+    assert engine.queue_irq(0) is True
+    engine.write_host(queue_reg(0, 0x38), 1)
+    # the timer restarted with the count, so four more completions set PENDING by count alone
+    submit(engine, [descriptor(ECB, 5, 1 + i, SRC_BASE, DST_BASE + 16 * i, 16) for i in range(3)], first=1)
+    engine.settle_irq_timer(0, expired=False)
+    assert engine.queue_irq(0) is False
+    submit(engine, [descriptor(ECB, 5, 4, SRC_BASE, DST_BASE + 48, 16)], first=4)
+    assert engine.queue_irq(0) is True and engine.read_host(queue_reg(0, 0x38))[1] == 0xFFFFFFFF
 
 
 def test_hazards():
@@ -621,6 +685,22 @@ def test_load_while_a_held_free_runs():
     assert engine.read_key(0x30) == 0 and engine.read_key(0x2C) & 1 == 0
     assert engine.read_key_known(0x2C) & 0xF01 == 0x901
     assert load_key(engine, 5, 3, bytes(range(16))) == 0
+    assert engine.read_key(0x30) == 1 | 3 << 4
+
+
+def test_busy_refusal_stays_the_last_result_after_the_free():
+    engine, _, _, _ = new_engine(26, tenant=3)
+    assert load_key(engine, 6, 3, bytes(range(16))) == 0
+    submit(engine, [descriptor(ECB, 5, 0, SRC_BASE, DST_BASE, 16)])
+    engine.mark_admitted()
+    engine.write_key(0x20, 5)
+    engine.write_key(0x28, 2)
+    engine.hold_free(5)
+    engine.write_key(0x20, 6)
+    engine.write_key(0x28, 2)
+    assert engine.read_key(0x2C) == 4 << 8 | 1 and engine.read_key_known(0x2C) == 0xFFFFFFFF
+    engine.settle_key()
+    assert engine.read_key(0x2C) == 4 << 8 and engine.read_key_known(0x2C) == 0xFFFFFFFF
     assert engine.read_key(0x30) == 1 | 3 << 4
 
 

@@ -153,7 +153,6 @@ class Engine:
         self.treset_done = 0
         self.key_result_choices = None
         self._frees = {}
-        self._refused_during_free = False
         self._unadmitted = []
 
     # memory
@@ -200,7 +199,6 @@ class Engine:
         self.treset_done = 0
         self.key_result_choices = None
         self._frees = {}
-        self._refused_during_free = False
         self._unadmitted = []
 
     def _tenant_reset_values(self):
@@ -257,6 +255,17 @@ class Engine:
             state.irq_count = 0
         elif state.irq_coal >> 16:
             state.irq_uncertain = True
+
+    def settle_irq_timer(self, queue, expired):
+        """The caller's word on the coalescing timer of a queue that no abort or tenant reset touched:
+        whether IRQ_COAL[31:16] cycles have run since its first uncounted completion."""
+        state = self.queues[queue]
+        if not state.irq_coal >> 16 or not state.irq_count:
+            return
+        if expired:
+            state.irq_pending = True
+            state.irq_count = 0
+        state.irq_uncertain = False
 
     # host port
 
@@ -510,16 +519,33 @@ class Engine:
 
     # key port
 
-    def write_key(self, address, data):
-        if regs.KEY_DATA <= address < regs.KEY_SLOT and not address & 3:
-            self.key_staging[address // 4] = data & 0xFFFFFFFF
+    def write_key(self, address, data, strobe=0xF):
+        """Write a key port register with byte strobes. Returns the AXI response."""
+        if self.key_response(address) != RESP_OKAY:
+            return RESP_SLVERR
+        mask = 0
+        for byte in range(4):
+            if strobe >> byte & 1:
+                mask |= 0xFF << (8 * byte)
+        data &= mask
+        if regs.KEY_DATA <= address < regs.KEY_SLOT:
+            index = address // 4
+            self.key_staging[index] = (self.key_staging[index] & ~mask | data) & 0xFFFFFFFF
         elif address == regs.KEY_SLOT:
-            self.key_slot = data & 0x3FF
+            self.key_slot = (self.key_slot & ~mask | data) & 0x3FF
         elif address == regs.KEY_OWNER:
-            self.key_owner = data & 0xF
+            self.key_owner = (self.key_owner & ~mask | data) & 0xF
         elif address == regs.KEY_CMD:
+            if not strobe & 1:
+                raise NotModelled("a KEY_CMD write without the byte of its command field")
             self._key_command(data & 0x3)
             self.key_staging = [0] * 8
+        return RESP_OKAY
+
+    def key_response(self, address):
+        """AXI response of a key port access, SLVERR outside the map."""
+        if address & 3 or address > regs.KEY_PARAMS:
+            return RESP_SLVERR
         return RESP_OKAY
 
     def read_key(self, address):
@@ -573,10 +599,6 @@ class Engine:
         for free in self._frees.values():
             free["held"] = False
         self._finish_frees()
-        if self._refused_during_free:
-            # the FREE may write its own result when it completes
-            self.key_result_choices = (self.key_result_choices or {self.key_result}) | {KeyResult.OK}
-            self._refused_during_free = False
         self._frees = {
             number: free for number, free in self._frees.items() if self.slots[number].state == SlotState.FREEING
         }
@@ -592,7 +614,7 @@ class Engine:
         if self._key_busy():
             self.key_result = KeyResult.BUSY
             if self._frees:
-                self._refused_during_free = True
+                # a command refused with BUSY is the last command, also once the FREE completes
                 freeing = self.key_slot < self.num_key_slots and self.slots[self.key_slot].state == SlotState.FREEING
                 if command == KeyCommand.LOAD and freeing:
                     self.key_result_choices = {KeyResult.BUSY, KeyResult.OCCUPIED}

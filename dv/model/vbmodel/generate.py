@@ -132,6 +132,28 @@ class Program:
             raise CaseError(f"the model cannot tell the value of key register {address:#x} to poll for")
         self.emit("key_poll", f"{address:x}", f"{value & mask:x}", f"{mask:x}", cycles)
 
+    def csr_w_resp(self, address, data, strobe=0xF):
+        response = self.engine.write_host(address, data, strobe)
+        self.emit("csr_w_resp", f"{address:x}", f"{data:x}", f"{strobe:x}", response)
+        return response
+
+    def csr_r_resp(self, address, mask=0xFFFFFFFF):
+        value, known, response = self.engine.read_host(address)
+        self.emit("csr_r_resp", f"{address:x}", f"{value & known & mask:x}", f"{known & mask:x}", response)
+        return value
+
+    def key_w_resp(self, address, data, strobe=0xF):
+        response = self.engine.write_key(address, data, strobe)
+        self.emit("key_w_resp", f"{address:x}", f"{data:x}", f"{strobe:x}", response)
+        return response
+
+    def key_r_resp(self, address, mask=0xFFFFFFFF):
+        response = self.engine.key_response(address)
+        value = self.engine.read_key(address) if response == 0 else 0
+        mask &= self.engine.read_key_known(address)
+        self.emit("key_r_resp", f"{address:x}", f"{value & mask:x}", f"{mask:x}", response)
+        return value
+
     def expect_memory(self, memory, address, length):
         for start, defined, count in memory.defined_runs(address, length):
             if not defined:
