@@ -172,6 +172,19 @@ $(foreach c,511 256 1,\
 $(eval $(call tb_case_script_of,reset_one_cycle,reset_one_cycle,default,1 2))
 $(eval $(call tb_case_script_of,reset_one_cycle_min,reset_one_cycle,min,1 2))
 
+# key port map, byte strobes and staging words, slot numbers past NUM_KEY_SLOTS, owners at
+# admission and a FREE held by a full completion ring
+$(eval $(call tb_case_script_of,keys_port,keys_port,default,1 2))
+$(eval $(call tb_case_script_of,keys_port_min,keys_port,min,1 2))
+$(eval $(call tb_case_script_of,keys_slots,keys_slots,default,1 2))
+$(eval $(call tb_case_script_of,keys_slots_min,keys_slots,min,1 2))
+
+# host register map, strobes, holes and aliases, and interrupt coalescing by count and timer
+$(eval $(call tb_case_script_of,regs_map,regs_map,default,1 2))
+$(eval $(call tb_case_script_of,regs_map_min,regs_map,min,1 2))
+$(eval $(call tb_case_script_of,irq_coal,irq_coal,default,1 2))
+$(eval $(call tb_case_script_of,irq_coal_min,irq_coal,min,1 2))
+
 # port rules counted at the AXI port in every cycle: completion after the payload writes, payload
 # read beats in flight, read tags, write IDs and job entries per tenant
 $(eval $(call tb_generated,cmpl_after_writes,default,1))
