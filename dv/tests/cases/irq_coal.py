@@ -175,10 +175,14 @@ class IrqCoal(Generator):
         for _ in range(regs.LOG_ENTRIES):
             p.csr_r(regs.REG_LOG_POP)
         p.csr_r(regs.REG_LOG_STATUS)
-        p.comment(f"QUEUE_ERROR from a descriptor read error on queue {error_queue}")
+        p.comment(f"QUEUE_ERROR from a descriptor read error on queue {error_queue} while the log is full")
         config = self.queue_config[error_queue]
         if self.engine.queues[error_queue].sq_tail:
             raise CaseError(f"queue {error_queue} must not have run jobs")
+        for _ in range(regs.LOG_ENTRIES):
+            p.csr_w(queue_register(queue, regs.Q_SQ_BASE_HI), 0)
+        p.emit("wait", WRITE_WAIT)
+        p.csr_r(regs.REG_LOG_STATUS)
         job = self.make_job(SMALL_JOBS, error_queue)
         p.err(config["sq_base"], config["sq_base"] + 64, 2)
         self.ring_doorbells({error_queue: [job]})
@@ -186,8 +190,12 @@ class IrqCoal(Generator):
         self.engine.quiesce()
         p.csr_r(regs.REG_QUEUE_ERROR_LO)
         p.csr_r(regs.REG_QUEUE_ERROR_HI)
+        p.csr_r(regs.REG_IRQ_STATUS)
+        p.csr_w(regs.REG_IRQ_STATUS, regs.IRQ_CFG_IGNORED | regs.IRQ_LOG_OVERFLOW)
         self.bit_checks(regs.IRQ_QUEUE_ERROR)
-        p.csr_r(regs.REG_LOG_POP)
+        p.csr_r(regs.REG_LOG_STATUS)
+        for _ in range(regs.LOG_ENTRIES + 1):
+            p.csr_r(regs.REG_LOG_POP)
         p.csr_w(regs.REG_IRQ_ENABLE, self.case.get("irq_enable", 0x1F))
         p.emit("irq", 64, int(self.engine.err_irq()))
 

@@ -209,6 +209,7 @@ class RegsMap(Generator):
         p.emit("wait", 2000)
         p.csr_w(queue_register(ring_queue, regs.Q_CTRL), 0)
         p.csr_r(queue_register(ring_queue, regs.Q_STATUS))
+        p.csr_r(regs.REG_STATUS)
         p.comment("RW* writes and an enable are dropped and logged while the queue is not idle")
         values = {offset: self.engine.read_host(queue_register(ring_queue, offset))[0] for offset in RW_STAR}
         for offset in RW_STAR:
