@@ -6,6 +6,7 @@ from vbmodel.interface import queue_register, tenant_register
 
 JOB_CYCLES = 20000
 SMALL_JOBS = {"modes": ["ecb", "ctr"], "length": [16, 64]}
+FAILING_JOBS = dict(SMALL_JOBS, errors={"bad_descriptor": 0.2, "key_error": 0.2, "write_error": 0.1})
 # Reads of the interrupt come this many cycles before and after the coalescing timer runs out,
 # counted from the poll that saw CQ_TAIL advance. The completion write is answered within 12
 # cycles, so the engine counts the completion between its issue and a few cycles after that.
@@ -74,12 +75,12 @@ class IrqCoal(Generator):
         self.run_jobs(queue, 1)
         self.check_irq([queue])
         self.clear(queue)
-        p.comment("a count of 200 needs all 200 completions")
+        p.comment("a count of 200 needs all 200 completions, those of failed jobs among them")
         p.csr_w(queue_register(queue, regs.Q_IRQ_COAL), 200)
         room = self.queue_config[queue]["cq_size"] - 1
         left = 199
         while left:
-            self.run_jobs(queue, min(room, left))
+            self.run_jobs(queue, min(room, left), FAILING_JOBS)
             left -= min(room, left)
         self.check_irq([queue])
         self.run_jobs(queue, 1)
@@ -217,9 +218,9 @@ class IrqCoal(Generator):
 
     # helpers
 
-    def run_jobs(self, queue, count):
+    def run_jobs(self, queue, count, group=SMALL_JOBS):
         p = self.program
-        self.ring_doorbells({queue: [self.make_job(SMALL_JOBS, queue) for _ in range(count)]})
+        self.ring_doorbells({queue: [self.make_job(group, queue) for _ in range(count)]})
         tail = p.csr_poll(queue_register(queue, regs.Q_CQ_TAIL), 0xFFFF, JOB_CYCLES)
         p.csr_w(queue_register(queue, regs.Q_CQ_HEAD), tail)
         p.emit("wait", WRITE_WAIT)
