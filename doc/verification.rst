@@ -1097,6 +1097,67 @@ Tests                    Checks
                          (``reset_one_cycle.py``)
 =======================  ===========================================================
 
+Key port, register map and interrupts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cases below run like those above, on both builds at seeds 1 and 2 in
+``make test``, with their sequences in scripts of their own name. Every
+expected value comes from the model, which takes the caller's word on whether
+a coalescing timer has run out (``settle_irq_timer``).
+
+==============  ===============================================================
+Tests           Checks
+==============  ===============================================================
+``keys_port``   Key port reads and writes at 15 addresses outside the map,
+                several equal to a register in their low six bits, answer
+                SLVERR with data zero and change nothing. Writes to
+                KEY_STATUS, SLOT_STATE and KEY_PARAMS are ignored, staging
+                words read as zero, and byte strobes merge into the staging
+                words, KEY_SLOT and KEY_OWNER. A LOAD with the reserved bits of
+                KEY_CMD set is written while XTS jobs run, and every LOAD must
+                read BUSY low within a poll of 40 cycles. A refused LOAD, an
+                unknown command, a FREE of an empty slot and, on the smallest
+                build, a command to a slot above NUM_KEY_SLOTS each clear the
+                staging words, so the next LOAD takes a zero or partly staged
+                key. ECB, CTR and XTS jobs on every loaded slot check its data
+                and tweak keys
+``keys_slots``  Descriptor slots at or above NUM_KEY_SLOTS whose low 4 or 10
+                bits name a valid slot of the queue's tenant, and on the
+                smallest build inline sectors with such slots, fail with
+                KEY_ERROR. A queue moved to another tenant and back runs only
+                the slots of its tenant of the moment. A cached slot freed and
+                loaded with the same key for another tenant fails the old
+                owner's jobs, and loaded again with a new key serves its owner
+                with it. A FREE must still read BUSY 3,000 cycles after its
+                write while a done job of the slot waits for completion ring
+                space, a FREE of another
+                slot written then must read BUSY and stay the last result once
+                the first FREE completes, and its clearing of the staging words
+                gives the next LOAD a zero key
+``regs_map``    Every tenant register reads its reset value before setup.
+                Offsets without a register and writes outside the map whose low
+                bits name a register answer SLVERR and change nothing. Writes
+                to read-only registers are ignored, neither pop the log nor
+                clear its overflow bit, and RW and RW1C registers honour byte
+                strobes. Each RW* register and an enable written to an enabled
+                queue, or to a disabled queue whose done job waits for ring
+                space, is dropped and logged with its offset
+``irq_coal``    PENDING sets at each count of IRQ_COAL[7:0] since it was last
+                set, with 0 counting as 1 and a count of 200, completions of
+                failed jobs counting and those written after the queue is
+                disabled not counting. Timers of 400 and 8,448 cycles (33,024 on
+                the smallest build) must not have set PENDING 100 cycles before
+                they run out and must have set it 100 cycles after, counted from
+                the first uncounted completion, and a count reached first
+                restarts the timer. ``o_irq`` follows PENDING and CTRL.IRQ_ENABLE
+                on two queues, and ``o_err_irq`` follows each IRQ_STATUS bit
+                under IRQ_ENABLE, including a queue error whose log entry is lost
+                to a full log
+==============  ===============================================================
+
+All sixteen runs pass (``make test``). The longest is ``tb_irq_coal`` on the
+default build, at about 70 s of CPU.
+
 Status codes
 ~~~~~~~~~~~~
 
@@ -1112,10 +1173,11 @@ inline statuses 0, 2, 8 and 9            ``inline_errors``, ``inline_back_to_bac
                                          ``inline_treset``
 key results OK, RANGE, OCCUPIED, EMPTY,  ``smoke_regs``, ``smoke_regs_min``,
 BAD_CMD                                  ``smoke_regs_small``, ``key_rewrite``
-key result BUSY                          ``key_busy``
+key result BUSY                          ``key_busy``, ``keys_slots``
 log codes 1, 2 and 5                     ``queue_errors``, ``queue_completions``,
-                                         ``smoke_regs``
-host SLVERR outside the map              ``smoke_regs``
+                                         ``smoke_regs``, ``regs_map``
+host SLVERR outside the map              ``smoke_regs``, ``regs_map``
+key port SLVERR outside the map          ``keys_port``
 =======================================  ===================================================
 
 Log codes 3 and 4 (``UNEXPECTED_R`` and ``UNEXPECTED_B``) need an R or B beat
