@@ -1156,7 +1156,7 @@ Tests           Checks
 ==============  ===============================================================
 
 All sixteen runs pass (``make test``). The longest is ``tb_irq_coal`` on the
-default build, at about 70 s of CPU.
+default build, at up to 79 s of CPU.
 
 Status codes
 ~~~~~~~~~~~~
