@@ -7,7 +7,8 @@ import pytest
 from cryptography.hazmat.primitives.ciphers import Cipher, algorithms, modes
 
 from independent import libcrypto_sm4_xts, sm4_ecb
-from vbmodel.generate import CaseError, generate
+from vbmodel.generate import CaseError, Generator, generate
+from vbmodel.interface import Status
 
 CASES = sorted((pathlib.Path(__file__).resolve().parents[2] / "tests" / "cases").glob("*.toml"))
 # cases of the inline port alone have no completion to check here, test_inline.py checks their sectors
@@ -775,3 +776,26 @@ def test_completion_data_matches_the_final_expectations(case):
     for address, data in checked:
         for offset, value in enumerate(data):
             assert expected.get(address + offset) == value, hex(address + offset)
+
+
+def test_new_job_keys_fill_fields_order_checks_and_take_ivs():
+    iv = "ffffffffffffffff0000000000000000"
+    case = {
+        "key": [{"slot": 3, "owner": 1}, {"slot": 4, "owner": 2}],
+        "queue": [{"id": 0, "tenant": 1, "sq_log2": 5, "cq_log2": 5}],
+        "jobs": [
+            {"queue": 0, "count": 6, "modes": ["ecb", "ctr"], "length": [16, 64], "unused_fields": 1.0, "ivs": [iv]},
+            {"queue": 0, "count": 6, "modes": ["ctr"], "length": [0, 0], "empty_tables": 1.0},
+            {"queue": 0, "count": 6, "modes": ["ecb"], "length": [16, 64], "errors": {"bad_descriptor": 1.0},
+             "bad_rules": ["length"], "bad_key": 1.0, "key_errors": ["other"]},
+        ],
+    }
+    generator = Generator(case)
+    generator.run()
+    jobs = generator.engine.jobs
+    filled, empty, broken = jobs[:6], jobs[6:12], jobs[12:]
+    assert all(job.descriptor.iv == bytes.fromhex(iv) and job.statuses == {Status.OK} for job in filled)
+    assert all(job.descriptor.cookie in generator.reserved for job in filled)
+    assert all(job.descriptor.src_sgl and job.descriptor.dst_sgl and not job.descriptor.src_count for job in empty)
+    assert all(job.statuses == {Status.OK} for job in empty)
+    assert all(job.descriptor.key_slot == 4 and job.statuses == {Status.BAD_DESCRIPTOR} for job in broken)

@@ -273,3 +273,18 @@ def test_error_order_case_has_sectors_with_both_errors():
             assert status == FRAME_ERROR
             both += 1
     assert both >= 10
+
+
+def test_sector_keys_place_the_early_and_late_tlast():
+    table = {
+        "inline": {"tenant": 1},
+        "key": [{"slot": 2, "owner": 1}],
+        "sectors": [
+            {"count": 2, "sizes": [4096], "errors": {"early_last": 1.0}, "early_beats": [1, 16]},
+            {"count": 2, "sizes": [512], "errors": {"late_last": 1.0}, "late_beats": [112, 1]},
+        ],
+    }
+    replay = InlineReplay(1024)
+    replay.run(generate(table))
+    assert [len(sector[3]) // 32 for sector, *_ in replay.pairs] == [1, 16, 128, 17]
+    assert all(status == FRAME_ERROR for _, status, *_ in replay.pairs)

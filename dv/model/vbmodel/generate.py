@@ -260,6 +260,7 @@ class Generator:
         self.checks = case.get("checks", {})
         self.read_caps = {}
         self.job_caps = {}
+        self.reserved = {}
         self.inline = InlineStimulus(self)
 
     # setup
@@ -581,7 +582,7 @@ class Generator:
             tail = state.sq_tail
             entry = state.cq_tail
             for job in jobs:
-                p.mem(config["sq_base"] + 64 * tail, job.encode())
+                p.mem(config["sq_base"] + 64 * tail, self.encoded(job))
                 tail = (tail + 1) % config["sq_size"]
             self.track_jobs(queue, jobs)
             # the model runs the jobs at the doorbell, and their checks go in ahead of it
@@ -1117,16 +1118,58 @@ class Generator:
             descriptor.length = 16
         if error == "bad_descriptor":
             self.break_descriptor(descriptor, group)
+            if "bad_key" in group and rng.random() < group["bad_key"]:
+                # the descriptor check comes first, so the job still completes with BAD_DESCRIPTOR
+                descriptor.key_slot = self.bad_slot(tenant, group)
         elif error == "key_error":
             descriptor.key_slot = self.bad_slot(tenant, group)
         source = self.make_source(descriptor, error == "auth_fail")
         in_place = rng.random() < group.get("in_place", 0.0) and error is None
         self.place_streams(descriptor, group, source, in_place, error)
+        if "empty_tables" in group and not descriptor.length and not in_place and error is None:
+            self.empty_tables(descriptor, group["empty_tables"])
+        if "unused_fields" in group and rng.random() < group["unused_fields"]:
+            self.fill_unused(descriptor)
         if error in ("read_error", "write_error"):
             self.inject_bus_error(descriptor, error, group)
         elif error == "sgl_read_error":
             self.inject_table_error(descriptor, group)
         return descriptor
+
+    def empty_tables(self, descriptor, probability):
+        """An SGL bit with a count of zero on a side of a job of zero LENGTH. The side's stream may still
+        hold GCM additional data or a tag."""
+        for side in ("src", "dst"):
+            if getattr(descriptor, f"{side}_sgl") or self.rng.random() >= probability:
+                continue
+            setattr(descriptor, f"{side}_sgl", True)
+            setattr(descriptor, f"{side}_count", 0)
+            setattr(descriptor, side, self.allocator.take(16, align=16))
+
+    def fill_unused(self, descriptor):
+        """Random values in the descriptor fields that the job's mode does not use and in its reserved
+        bytes, which the engine must ignore."""
+        rng = self.rng
+        if descriptor.mode != Mode.GCM:
+            descriptor.tag_length = rng.randint(0, 31)
+        if descriptor.mode != Mode.XTS:
+            descriptor.data_unit = rng.randint(0, 3)
+        if not descriptor.src_sgl:
+            descriptor.src_count = rng.randint(0, 0xFFFF)
+        if not descriptor.dst_sgl:
+            descriptor.dst_count = rng.randint(0, 0xFFFF)
+        for side in ("src", "dst"):
+            if getattr(descriptor, f"{side}_sgl"):
+                table = getattr(descriptor, side)
+                for entry in range(getattr(descriptor, f"{side}_count")):
+                    self.program.mem(table + 16 * entry + 12, rng.randbytes(4))
+        self.reserved[descriptor.cookie] = {0x06: rng.randbytes(2), 0x2C: rng.randbytes(4)}
+
+    def encoded(self, descriptor):
+        data = bytearray(descriptor.encode())
+        for offset, value in self.reserved.get(descriptor.cookie, {}).items():
+            data[offset : offset + len(value)] = value
+        return bytes(data)
 
     def in_turn(self, group, name):
         """The next value of a list of the group, taken in order and repeated."""
@@ -1153,6 +1196,11 @@ class Generator:
 
     def make_iv(self, mode, group, length):
         rng = self.rng
+        if "ivs" in group:
+            iv = bytes.fromhex(self.in_turn(group, "ivs"))
+            if len(iv) != 16:
+                raise CaseError(f"IV {iv.hex()} is not 16 bytes")
+            return iv
         if mode == Mode.CTR and "wrap_blocks" in group:
             wrap_block = self.in_turn(group, "wrap_blocks")
             if not 1 <= wrap_block < (length + 15) // 16:
@@ -1220,6 +1268,11 @@ class Generator:
             descriptor.length = rng.randint(0, 15)
         elif rule == "xts_unit":
             descriptor.data_unit = 3
+        elif rule == "xts_tail" and "bad_lengths" in group:
+            size = regs.XTS_DATA_UNIT_BYTES[descriptor.data_unit]
+            descriptor.length = self.in_turn(group, "bad_lengths")
+            if not size or not 1 <= descriptor.length % size <= 15:
+                raise CaseError(f"bad length {descriptor.length} leaves no unit of 1 to 15 bytes")
         elif rule == "xts_tail":
             descriptor.data_unit = rng.choice((1, 2))
             size = regs.XTS_DATA_UNIT_BYTES[descriptor.data_unit]

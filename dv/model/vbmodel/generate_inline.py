@@ -120,8 +120,18 @@ class InlineStimulus:
         else:
             slot = rng.choice(slots)
         data_length = size
-        if error in ("early_last", "key_early_last"):
+        if error in ("early_last", "key_early_last") and "early_beats" in group:
+            beats = self.in_turn(group, "early_beats", group["early_beats"])
+            if not 1 <= beats < size // BEAT_BYTES:
+                refuse(f"an early TLAST on beat {beats} does not end a sector of {size} bytes early")
+            data_length = BEAT_BYTES * beats
+        elif error in ("early_last", "key_early_last"):
             data_length = BEAT_BYTES * rng.randint(1, size // BEAT_BYTES - 1)
+        elif error in ("late_last", "key_late_last") and "late_beats" in group:
+            beats = self.in_turn(group, "late_beats", group["late_beats"])
+            if beats < 1:
+                refuse("a late TLAST comes one beat or more past the sector")
+            data_length = size + BEAT_BYTES * beats
         elif error in ("late_last", "key_late_last"):
             data_length = size + BEAT_BYTES * rng.randint(1, 4)
         sector = Sector(slot, self.pick_lba(group), decrypt, size == 4096, rng.randbytes(data_length))
