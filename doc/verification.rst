@@ -1450,6 +1450,52 @@ BAD_DESCRIPTOR and write nothing, and the others must match the model. The
 gives. A coverage build of ``tb_mode_lengths_s1`` hits all ten of these bins
 of ``cg_job.x_mode_length``.
 
+The cases below run on the default build and, where a ``_min`` file exists, on
+the build with 4 queues, 16 key slots and one pipe, each at seeds 1 and 2 in
+``make test``. Every expected value comes from the model.
+
+==========================  ============================================================
+Tests                       Checks
+==========================  ============================================================
+``modes_gcm_edges``,        GCM jobs whose additional data and payload end 1 byte
+``modes_gcm_edges_min``     before, on and 1 byte after the 256-byte chunk edges of the
+                            source stream and inside a block, additional data of up to
+                            513 bytes with no payload, and decryption tags that end on,
+                            start on or straddle a chunk edge, once with the right tag
+                            and once with one bit flipped (AUTH_FAIL), flat and over SGL
+                            elements of 1 to 15 and 17 to 47 bytes at any address
+``modes_xts_edges``,        XTS jobs whose stolen block pair straddles a chunk edge at
+``modes_xts_edges_min``     every tail length from 1 to 15 in both directions, last
+                            data units of 16, 17 to 31 and 100 bytes, tweak values next
+                            to the 64-bit carry and the 128-bit wrap across 512-byte and
+                            4 KiB units, odd SGL elements, and the refused data unit
+                            size 3, unit tails of 1 and 15 bytes, LENGTH below 16 and
+                            additional data (BAD_DESCRIPTOR, nothing written)
+``modes_fields``            Jobs of every mode whose unused fields (tag length outside
+                            GCM, data unit size outside XTS, SGL counts without the SGL
+                            bit) and reserved descriptor and SGL entry bytes hold random
+                            values, zero-length jobs with an SGL bit and a count of zero
+                            on either side, which complete OK unless GCM additional data
+                            or a tag is on that side, and broken descriptors that also
+                            name a slot of another tenant, an empty slot or one out of
+                            range, which must complete with BAD_DESCRIPTOR
+``modes_sgl_odd_min``       ECB, CBC and CTR in both directions over source and
+                            destination SGL elements of 1 to 15 and 17 to 33 bytes at
+                            any address and across pages on the one-pipe build, CTR
+                            counters that wrap inside the job and lengths that end
+                            inside a block, beside XTS jobs of the same tenant
+``inline_x_frames``,        Inline sectors with TLAST on the first beat, 4 KiB sectors
+``inline_x_frames_min``     ending on beat 16 or 127, 512-byte sectors running 1, 112 or
+                            113 beats long, 4 KiB sectors running 1 or 128 beats long,
+                            and the same with a key error, each followed at once by good
+                            sectors. Every sector must leave with the beat count of its
+                            size, FRAME_ERROR and zero data where its framing is wrong
+==========================  ============================================================
+
+The testbench drives ``i_in_tuser`` as zero on every beat but the first of a
+sector and its reserved bits [79:76] as zero, so no case checks that the port
+ignores them.
+
 Mutants
 -------
 

@@ -778,6 +778,109 @@ def test_completion_data_matches_the_final_expectations(case):
             assert expected.get(address + offset) == value, hex(address + offset)
 
 
+def status_of(checker, job):
+    return struct.unpack("<H", checker.expected_bytes(job["entry"] + 8, 2))[0]
+
+
+def refused_descriptor(job):
+    """Rule 1 of the descriptor checks of the interface, read from the descriptor alone."""
+    mode, length, unit = job["mode"], job["length"], {0: 0, 1: 512, 2: 4096, 3: None}[job["unit"]]
+    if mode > 4 or mode in (0, 1) and length % 16 or job["aad"] and mode != 3:
+        return True
+    if mode == 3 and not 4 <= job["tag"] <= 16:
+        return True
+    if mode == 4 and (length < 16 or unit is None or unit and 1 <= length % unit <= 15):
+        return True
+    src_length = length + (job["aad"] + (job["tag"] if job["decrypt"] else 0) if mode == 3 else 0)
+    dst_length = length + (job["tag"] if mode == 3 and not job["decrypt"] else 0)
+    for (_, sgl, count), stream in ((job["src"], src_length), (job["dst"], dst_length)):
+        if sgl and not count and stream:
+            return True
+    return False
+
+
+def test_modes_fields_case_fills_unused_fields_and_orders_the_checks():
+    checker = Checker()
+    checker.run(case_text("modes_fields"))
+    jobs = [job for job, _ in final_completions(checker).values()]
+    ok = [job for job in jobs if status_of(checker, job) == 0]
+    # unused fields of passing jobs hold values their own modes would refuse
+    assert any(job["mode"] != 3 and not 4 <= job["tag"] <= 16 for job in ok)
+    assert any(job["mode"] != 4 and job["unit"] == 3 for job in ok)
+    assert any(not job["src"][1] and job["src"][2] for job in ok)
+    # an SGL bit with a count of zero passes only on a side whose stream is empty
+    empty_ok = [job for job in ok if job["src"][1] and not job["src"][2] or job["dst"][1] and not job["dst"][2]]
+    assert any(job["mode"] == 3 and job["decrypt"] and job["dst"][1] for job in empty_ok)
+    assert any(job["mode"] == 3 and not job["decrypt"] and job["src"][1] for job in empty_ok)
+    both = 0
+    for job in jobs:
+        assert (status_of(checker, job) == 1) == refused_descriptor(job) or status_of(checker, job) == 2
+        bad_key = job["key"] is None or job["key"][1] != 14
+        if refused_descriptor(job) and bad_key:
+            assert status_of(checker, job) == 1
+            both += 1
+    assert both >= 15
+
+
+def test_modes_fields_case_writes_reserved_bytes():
+    case = tomllib.loads(next(path for path in CASES if path.stem == "modes_fields").read_text())
+    generator = Generator(case)
+    generator.run()
+    memory = generator.engine.memory
+    # only the last descriptor written to each ring entry is still in memory
+    last = {job.descriptor_range[0]: job for job in generator.engine.jobs}
+    filled = [job for job in last.values() if job.descriptor.cookie in generator.reserved]
+    assert len(filled) >= 10
+    assert any(job.statuses == {Status.OK} for job in filled)
+    for job in filled:
+        address = job.descriptor_range[0]
+        values = generator.reserved[job.descriptor.cookie]
+        assert memory.read(address + 0x06, 2) == values[0x06] and memory.read(address + 0x2C, 4) == values[0x2C]
+    tables = [job for job in filled if job.descriptor.src_sgl and job.descriptor.src_count]
+    assert any(memory.read(job.descriptor.src + 12, 4) != bytes(4) for job in tables)
+
+
+def test_modes_xts_edges_case_steals_across_chunk_edges_and_refuses_unit_tails():
+    checker = Checker()
+    checker.run(case_text("modes_xts_edges"))
+    straddle = set()
+    ivs = set()
+    jobs = [job for job, _ in final_completions(checker).values()]
+    for job in jobs:
+        status = status_of(checker, job)
+        assert status == (1 if refused_descriptor(job) else 0)
+        if status:
+            continue
+        unit = {0: job["length"], 1: 512, 2: 4096}[job["unit"]]
+        last = job["length"] % unit or unit
+        start = job["length"] - last
+        pair = start + last - last % 16 - 16
+        if last % 16 and pair // 256 != (job["length"] - 1) // 256:
+            straddle.add((job["unit"], job["decrypt"], last % 16))
+        ivs.add(int.from_bytes(job["iv"], "little"))
+    assert {(0, decrypt, tail) for decrypt in (False, True) for tail in range(1, 16)} <= straddle
+    assert (1 << 128) - 1 in ivs and (1 << 64) - 1 in ivs
+    refused = {(job["unit"], job["length"] % 4096) for job in jobs if status_of(checker, job) == 1}
+    assert {(1, 513 % 4096), (1, 527), (2, 1), (2, 15)} <= refused
+    assert any(unit == 3 for unit, _ in refused)
+
+
+def test_modes_gcm_edges_case_puts_tags_across_chunk_edges():
+    checker = Checker()
+    checker.run(case_text("modes_gcm_edges"))
+    jobs = [job for job, _ in final_completions(checker).values()]
+    across = set()
+    for job in jobs:
+        assert job["mode"] == 3 and status_of(checker, job) in (0, 7)
+        if job["decrypt"]:
+            start = job["aad"] + job["length"]
+            if start // 256 != (start + job["tag"] - 1) // 256:
+                across.add(status_of(checker, job))
+    assert across == {0, 7}
+    sources = {(job["aad"] + job["length"]) % 256 for job in jobs}
+    assert {0, 1, 255} <= sources
+
+
 def test_new_job_keys_fill_fields_order_checks_and_take_ivs():
     iv = "ffffffffffffffff0000000000000000"
     case = {

@@ -275,6 +275,22 @@ def test_error_order_case_has_sectors_with_both_errors():
     assert both >= 10
 
 
+@pytest.mark.parametrize("name", ["inline_x_frames", "inline_x_frames_min"])
+def test_frames_case_ends_sectors_at_the_edges_of_both_sizes(name):
+    case = next(path for path in INLINE_CASES if path.stem == name)
+    table = tomllib.loads(case.read_text())
+    replay = InlineReplay(table["build"]["key_slots"])
+    replay.run(generate(table))
+    framings = set()
+    for (_, _, flags, data, _), status, output, _, _ in replay.pairs:
+        size = 4096 if flags & 2 else 512
+        assert len(output) == size
+        if len(data) != size:
+            assert status == FRAME_ERROR and output == bytes(size)
+            framings.add((size, len(data) // 32))
+    assert {(512, 1), (4096, 1), (4096, 16), (4096, 127), (512, 17), (512, 128), (4096, 129), (4096, 256)} <= framings
+
+
 def test_sector_keys_place_the_early_and_late_tlast():
     table = {
         "inline": {"tenant": 1},
