@@ -727,3 +727,24 @@ def test_reset_returns_registers_and_slots_and_cuts_running_jobs():
         assert engine.read_host(queue_reg(0, offset))[0] == 0
     engine.write_key(0x20, 5)
     assert engine.read_key(0x30) == 0
+
+
+def test_unexpected_responses_log_their_id_and_set_unexpected_id():
+    engine = Engine(4, 16, 1)
+    engine.write_host(0x0014, 1 << 1)
+    engine.unexpected_response(False, 0x40)
+    engine.unexpected_response(True, 0x7F)
+    assert engine.read_host(0x0010)[0] == 1 << 1
+    assert engine.err_irq()
+    assert engine.read_host(0x0018)[0] == 2
+    assert engine.read_host(0x001C)[:2] == (3 | 0x40 << 16, 0xFFFF00FF)
+    assert engine.read_host(0x001C)[:2] == (4 | 0x7F << 16, 0xFFFF00FF)
+    assert engine.read_host(0x001C)[:2] == (0, 0xFFFFFFFF)
+    engine.write_host(0x0010, 1 << 1)
+    assert engine.read_host(0x0010)[0] == 0 and not engine.err_irq()
+    for axi_id in range(17):
+        engine.unexpected_response(True, axi_id)
+    assert engine.read_host(0x0010)[0] == 1 << 1 | 1 << 4
+    assert engine.read_host(0x0018)[0] == 16 | 1 << 8
+    assert engine.read_host(0x0018)[0] == 16
+    assert engine.read_host(0x001C)[0] == 4

@@ -234,6 +234,12 @@ class Engine:
             return
         self.log.append((code, queue, detail))
 
+    def unexpected_response(self, write, axi_id):
+        """An R beat (or with write a B response) whose ID has nothing outstanding. The entry
+        gives no queue, so the queue field of LOG_POP is not compared."""
+        self.irq_status |= regs.IRQ_UNEXPECTED_ID
+        self._log_event(LogCode.UNEXPECTED_B if write else LogCode.UNEXPECTED_R, None, axi_id)
+
     def err_irq(self):
         return bool(self.irq_status & self.irq_enable)
 
@@ -309,6 +315,8 @@ class Engine:
             code, queue, detail = self.log.pop(0)
             if detail is None:
                 value, mask = code | queue << 8, 0xFFFF
+            if queue is None:
+                mask &= ~0xFF00
         return value, mask, RESP_OKAY
 
     def _decode_host(self, address):
@@ -358,7 +366,7 @@ class Engine:
             if not self.log:
                 return 0
             code, queue, detail = self.log[0]
-            return code | queue << 8 | (detail or 0) << 16
+            return code | (queue or 0) << 8 | (detail or 0) << 16
         if offset in (regs.REG_QUEUE_ERROR_LO, regs.REG_QUEUE_ERROR_HI):
             first = 0 if offset == regs.REG_QUEUE_ERROR_LO else 32
             value = 0
