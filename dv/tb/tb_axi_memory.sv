@@ -72,6 +72,16 @@ module tb_axi_memory
   int unsigned tenant_job_peak    [int unsigned];
   bit          trace_control;
 
+  // stray beat, an R or B with an ID that has nothing outstanding
+  bit          stray_armed;
+  bit          stray_write;
+  int          stray_id;
+  int unsigned stray_response;
+  bit          stray_after_end;
+  bit          stray_r_out;
+  bit          stray_b_out;
+  int unsigned strays_sent;
+
   function automatic address_t beat_base(input address_t address);
     return address & ~64'h1F;
   endfunction
@@ -87,6 +97,9 @@ module tb_axi_memory
     stalled.delete();
     tenant_jobs.delete();
     read_current = -1;
+    stray_armed  = 1'b0;
+    stray_r_out  = 1'b0;
+    stray_b_out  = 1'b0;
     r_txn        = null;
     b_txn        = null;
     o_awready    = 1'b0;
@@ -614,6 +627,28 @@ module tb_axi_memory
     return candidates[$urandom_range(candidates.size()-1)];
   endfunction
 
+  // With after_end the beat waits for the end of the next transaction with the ID.
+  function automatic void arm_stray(input bit is_write, input int id, input logic [1:0] response,
+                                    input bit after_end);
+    stray_armed     = 1'b1;
+    stray_write     = is_write;
+    stray_id        = id;
+    stray_response  = int'(response);
+    stray_after_end = after_end;
+  endfunction
+
+  // Nothing is outstanding on the ID and no request with it is offered in this
+  // cycle, so the beat cannot be taken for the answer to a request.
+  function automatic bit stray_ready(input bit is_write);
+    if (!stray_armed || stray_write != is_write || stray_after_end) return 1'b0;
+    if (!is_write)
+      return read_queue[stray_id].size() == 0 && !(i_arvalid && int'(i_arid) == stray_id);
+    foreach (write_pairing[i]) begin
+      if (write_pairing[i].has_address && int'(write_pairing[i].id) == stray_id) return 1'b0;
+    end
+    return write_queue[stray_id].size() == 0 && !(i_awvalid && int'(i_awid) == stray_id);
+  endfunction
+
   function automatic void present_read();
     int id;
     address_t address;
@@ -656,14 +691,30 @@ module tb_axi_memory
         o_arready = !chance(stall_ar);
         o_awready = !chance(stall_aw);
         o_wready  = !chance(stall_w);
-        if (r_txn == null) begin
+        if (r_txn == null && !stray_r_out) begin
           o_rvalid = 1'b0;
           o_rlast  = 1'b0;
-          present_read();
+          if (stray_ready(1'b0)) begin
+            o_rvalid    = 1'b1;
+            o_rid       = AXI_ID_W'(stray_id);
+            o_rdata     = {(MEMORY_BEAT_BYTES / 4) {32'h5A5A_C3C3}};
+            o_rresp     = stray_response[1:0];
+            o_rlast     = 1'b1;
+            stray_r_out = 1'b1;
+          end else begin
+            present_read();
+          end
         end
-        if (b_txn == null) begin
+        if (b_txn == null && !stray_b_out) begin
           o_bvalid = 1'b0;
-          present_write_response();
+          if (stray_ready(1'b1)) begin
+            o_bvalid    = 1'b1;
+            o_bid       = AXI_ID_W'(stray_id);
+            o_bresp     = stray_response[1:0];
+            stray_b_out = 1'b1;
+          end else begin
+            present_write_response();
+          end
         end
       end
       #1;
@@ -674,7 +725,12 @@ module tb_axi_memory
         if (i_arvalid && o_arready) accept_read();
         if (i_awvalid && o_awready) accept_write_address();
         if (i_wvalid && o_wready) accept_write_beat();
-        if (o_rvalid && i_rready) begin
+        if (o_rvalid && i_rready && stray_r_out) begin
+          stray_r_out = 1'b0;
+          stray_armed = 1'b0;
+          strays_sent++;
+          $display("STRAY cycle %0d r id %0h response %0d", cycle + 1, stray_id, stray_response);
+        end else if (o_rvalid && i_rready) begin
           if (int'(r_txn.id) >= CONTROL_ID_LOW) begin
             collector.control_read_beat(beat_base(r_txn.address
                                         ) + 64'(MEMORY_BEAT_BYTES * r_txn.next_beat), o_rdata);
@@ -683,15 +739,24 @@ module tb_axi_memory
           if (int'(r_txn.id) < PAYLOAD_READ_IDS) begin
             count_read_beat(r_txn, r_txn.next_beat == r_txn.beats);
           end
-          if (r_txn.next_beat == r_txn.beats) void'(read_queue[int'(r_txn.id)].pop_front());
+          if (r_txn.next_beat == r_txn.beats) begin
+            void'(read_queue[int'(r_txn.id)].pop_front());
+            if (stray_armed && !stray_write && stray_id == int'(r_txn.id)) stray_after_end = 1'b0;
+          end
           r_txn = null;
         end
-        if (o_bvalid && i_bready) begin
+        if (o_bvalid && i_bready && stray_b_out) begin
+          stray_b_out = 1'b0;
+          stray_armed = 1'b0;
+          strays_sent++;
+          $display("STRAY cycle %0d b id %0h response %0d", cycle + 1, stray_id, stray_response);
+        end else if (o_bvalid && i_bready) begin
           apply_write(b_txn);
           if (int'(b_txn.id) < PAYLOAD_WRITE_IDS && b_txn.tenant >= 0) begin
             tenant_writes[b_txn.tenant]--;
           end
           void'(write_queue[int'(b_txn.id)].pop_front());
+          if (stray_armed && stray_write && stray_id == int'(b_txn.id)) stray_after_end = 1'b0;
           b_txn = null;
         end
         if (write_ids_checked) check_write_ids();

@@ -619,6 +619,7 @@ module tb_top
       "measure": return arguments == 3 || arguments == 4;
       "lat", "inline_in", "csr_w_resp", "key_w_resp", "csr_r_resp", "key_r_resp", "csr_poll", "key_poll":
       return arguments == 4;
+      "stray", "stray_after": return arguments == 4;
       "bp": return arguments == 5;
       "lat_range": return arguments == 6;
       "compare": return arguments == 4;
@@ -761,6 +762,31 @@ module tb_top
         repeat (values[0] == 0 ? 1 : int'(values[0])) @(negedge clk);
         rst_n = 1'b1;
         tb_coverage_pkg::collector.reset();
+      end
+      "stray", "stray_after": begin
+        int unsigned sent = u_memory.strays_sent;
+        longint unsigned start = cycle;
+        if (words[1] != "r" && words[1] != "b") begin
+          fail($sformatf("line %0d: stray channel %s is neither r nor b", command_line, words[1]));
+          return;
+        end
+        if (!operands(words, "-hhd", values)) return;
+        if (values[1] >= 64'(AXI_IDS) || values[2] > 3) begin
+          fail($sformatf(
+               "line %0d: no stray id %0h with response %0d", command_line, values[1], values[2]));
+          return;
+        end
+        u_memory.arm_stray(words[1] == "b", int'(values[1]), values[2][1:0], name == "stray_after");
+        while (u_memory.strays_sent == sent && cycle - start < values[3]) @(negedge clk);
+        if (u_memory.strays_sent == sent) begin
+          fail($sformatf(
+               "line %0d: stray %s id %0h was not sent within %0d cycles",
+               command_line,
+               words[1],
+               values[1],
+               values[3]
+               ));
+        end
       end
       "irq": begin
         logic level;
