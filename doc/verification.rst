@@ -268,6 +268,14 @@ Command                             Action
                                     tenant 16 with WEIGHT (decimal)
 ``wait N``                          N idle cycles (decimal)
 ``reset N``                         holds i_rst_n low for N cycles (decimal)
+``stray CH ID RESP CYCLES``         the memory sends one R beat (CH ``r``, RLAST high)
+                                    or B response (CH ``b``) with ID and RESP in the
+                                    first cycle in which ID has nothing outstanding on
+                                    that channel and is not offered on AR or AW. Fails
+                                    when it is not sent within CYCLES (decimal)
+``stray_after CH ID RESP CYCLES``   as ``stray``, once the next transaction with ID on
+                                    that channel has had its last R beat or its B
+                                    response
 ``irq Q LEVEL``                     o_irq[Q] must be LEVEL now (Q decimal, 64 is
                                     o_err_irq)
 ``expect ADDR BYTES``               at the end, memory at ADDR must hold BYTES
@@ -1176,14 +1184,17 @@ BAD_CMD                                  ``smoke_regs_small``, ``key_rewrite``
 key result BUSY                          ``key_busy``, ``keys_slots``
 log codes 1, 2 and 5                     ``queue_errors``, ``queue_completions``,
                                          ``smoke_regs``, ``regs_map``
+log codes 3 and 4                        ``stray_idle``, ``stray_idle_min``,
+                                         ``stray_traffic``, ``stray_traffic_min``
 host SLVERR outside the map              ``smoke_regs``, ``regs_map``
 key port SLVERR outside the map          ``keys_port``
 =======================================  ===================================================
 
-Log codes 3 and 4 (``UNEXPECTED_R`` and ``UNEXPECTED_B``) need an R or B beat
-with an ID that has nothing outstanding, which the testbench memory never
-sends, so no test produces them. Code 6 (``KEY_REFUSED``) cannot be reached
-through the ports and is checked by ``tb_vb_keystore``.
+Log codes 3 and 4 (``UNEXPECTED_R`` and ``UNEXPECTED_B``) come from R and B
+beats whose ID has nothing outstanding, which the ``stray`` and
+``stray_after`` commands make the testbench memory send. Code 6
+(``KEY_REFUSED``) cannot be reached through the ports and is checked by
+``tb_vb_keystore``.
 
 Queue progress
 ~~~~~~~~~~~~~~
@@ -2310,11 +2321,10 @@ In the CI run ``make coverage`` ran all 280 tests and hit 99.8% of the RTL's
 lines and 99.7% of its branch arms, against 90% each, and all 176 cover points.
 ``uncovered.txt`` lists every missed line and branch arm.
 
-Some behaviour cannot be produced by the testbench. An R or B beat whose ID
-has nothing outstanding, with its ``UNEXPECTED_R`` or ``UNEXPECTED_B`` log
-entry, needs a memory that answers an ID it was never given. A read is at most
-8 beats (256 bytes), so the burst covergroup has a bin of 9 or more beats for
-writes only. Because Verilator ignores ``binsof``, read and write burst
+The ``stray_*`` cases, whose R and B beats have an ID with nothing
+outstanding, are not part of that run. Some behaviour cannot be produced by
+the testbench. A read is at most 8 beats (256 bytes), so the burst covergroup
+has a bin of 9 or more beats for writes only. Because Verilator ignores ``binsof``, read and write burst
 lengths are counted in two coverpoints instead of a cross of length and
 direction.
 

@@ -185,6 +185,13 @@ $(eval $(call tb_case_script_of,regs_map_min,regs_map,min,1 2))
 $(eval $(call tb_case_script_of,irq_coal,irq_coal,default,1 2))
 $(eval $(call tb_case_script_of,irq_coal_min,irq_coal,min,1 2))
 
+# R beats and B responses whose ID has nothing outstanding, with the engine idle and between the
+# requests of running jobs
+$(eval $(call tb_case_script_of,stray_idle,stray,default,1 2))
+$(eval $(call tb_case_script_of,stray_idle_min,stray,min,1 2))
+$(eval $(call tb_case_script_of,stray_traffic,stray,default,1 2))
+$(eval $(call tb_case_script_of,stray_traffic_min,stray,min,1 2))
+
 # port rules counted at the AXI port in every cycle: completion after the payload writes, payload
 # read beats in flight, read tags, write IDs and job entries per tenant
 $(eval $(call tb_generated,cmpl_after_writes,default,1))
