@@ -347,13 +347,12 @@ are in ps and cells are the count after the flow's synthesis. The flow time
 is the sum of the stage times on a machine shared with other jobs.
 
 The rows below are of the present constraints, with ``NUM_CORES`` of 6 while
-the load average of the eight cores was about 4 to 23. vb_dma_axi_wr needed no
-hold buffer. vb_desc_cmpl and vb_sched were laid out on the present RTL. The
-other rows are of the RTL before the completion writer's express class, the destination hold
-and the register view of the error state. Of the units in them, only vb_err
-has changed since in its logic (the queues of dropped error events), and
-vb_dma_rd, vb_dma_axi_wr and vb_desc_admit only in assertions and in two
-package parameters that they do not read.
+the load average of the eight cores was about 4 to 29. vb_dma_axi_wr needed no
+hold buffer. vb_err, vb_desc_fetch, vb_desc_offer, vb_mode_post,
+vb_desc_cmpl and vb_sched were laid out on the present RTL. vb_desc_admit,
+vb_dma_rd and vb_dma_axi_wr were laid out on the RTL before the completion
+writer's express class and the destination hold, and have changed since only
+in assertions and in two package parameters that they do not read.
 
 ===================  ======  =========  =======  =========  =======  ===  ========  =========  ======
 Unit                 Cells   WC setup   WC hold  BC setup   BC hold  DRC  Unrouted  Flow time  Result
@@ -361,7 +360,10 @@ Unit                 Cells   WC setup   WC hold  BC setup   BC hold  DRC  Unrout
 vb_desc_admit        1,225   +706.0     +60.0    +1,019.9   +33.5    0    0         12 min     pass
 vb_dma_rd            10,561  +577.1     +79.2    +981.9     +10.5    0    0         56 min     pass
 vb_dma_axi_wr        5,001   +660.7     +104.0   +921.6     +48.2    0    0         13 min     pass
-vb_err               6,606   +783.4     +91.6    +944.1     +43.2    0    0         20 min     pass
+vb_err               7,861   +723.9     +85.2    +943.1     +41.8    0    0         69 min     pass
+vb_desc_fetch        12,641  +246.3     +73.7    +757.5     +38.4    0    0         48 min     pass
+vb_desc_offer        14,359  +468.1     +102.7   +843.7     +50.8    0    0         21 min     pass
+vb_mode_post         2,391   +775.4     +81.3    +1,083.6   +38.8    0    0         6 min      pass
 vb_desc_cmpl, 8      18,365  +120.3     +90.7    +751.2     +38.5    0    0         56 min     pass
 queues, 64 jobs
 vb_sched, 8 queues,  23,809  +168.9     +82.5    +683.2     +37.2    0    0         52 min     pass
@@ -382,11 +384,8 @@ vb_sm4_iter          4,997   +584.9     +8.6     +1,242.8   +47.9    0    0     
 vb_desc_store        3,093   +725.7     +14.6    +961.8     +16.4    0    0         129 min    pass
 vb_dma_land_buf      6,300   +671.7     +77.8    +1,107.0   +51.5    0    0         73 min     pass
 vb_dma_wr_data       8,307   +478.0     +31.9    +984.9     +48.3    0    0         31 min     pass
-vb_mode_post         2,391   +929.7     +12.9    +1,076.3   +41.8    0    0         15 min     pass
 vb_dma_out_buf       4,192   +425.3     +85.6    +927.7     +41.1    0    0         25 min     pass
-vb_desc_fetch        12,641  +351.7     +48.2    +765.7     +42.8    0    0         14 min     pass
 vb_desc_ctrl_rd      28,903  +65.2      +63.8    +809.3     +37.8    0    0         27 min     pass
-vb_desc_offer        14,359  +609.7     +55.6    +866.5     +48.9    0    0         11 min     pass
 vb_mode_dispatch     13,845  +322.3     +47.5    +810.4     +43.5    0    0         16 min     pass
 vb_mode_chunks       20,078  +45.5      +71.2    +634.0     +51.5    0    0         20 min     pass
 vb_keycache          28,765                                                         3 h 13     stopped
