@@ -419,12 +419,12 @@ been run.
 
 Not laid out with the present constraints are vb_csr (on its 180 µm die),
 vb_inline (on its 200 µm die), vb_ghash, vb_keycache, vb_keystore,
-vb_sm4_round, vb_sm4_iter, vb_desc_store, vb_desc_ctrl_rd, vb_desc_dst, vb_desc_cut, vb_desc_jobs, vb_dma_out_buf,
-vb_dma_land_buf, vb_dma_wr_data, vb_dma_wr_take, vb_dma_records, the rest of
-vb_dma_wr_ctrl, every part of vb_mode but vb_mode_post, and the small whole
-build. The small
-build, at about 700,000 cells, needs more memory than the machine had free
-beside the other runs.
+vb_sm4_round, vb_sm4_iter, vb_desc_store, vb_desc_ctrl_rd, vb_desc_dst,
+vb_desc_cut, vb_desc_jobs, vb_dma_out_buf, vb_dma_land_buf, vb_dma_wr_data,
+vb_dma_wr_take, vb_dma_records, the rest of vb_dma_wr_ctrl, every part of
+vb_mode but vb_mode_post, and the small whole build. The small build, at about
+700,000 cells, needs more memory than the machine had free beside the other
+runs.
 
 Gate-level checks
 -----------------
