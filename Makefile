@@ -21,7 +21,7 @@ CONFIG_small := NUM_QUEUES=8 NUM_KEY_SLOTS=64 NUM_PIPES=1
 
 # units, their top modules and the units they build on
 UNITS := common csr desc sched keystore keycache sm4 mode ghash dma inline err
-UNIT_TOPS_common := vb_ram_1rw vb_ram_1r1w vb_fifo vb_skid vb_clkgate vb_rr_arb vb_axil_slave
+UNIT_TOPS_common := vb_ram_1rw vb_ram_1r1w vb_fifo vb_skid vb_clkgate vb_rr_arb vb_up_cycles vb_axil_slave
 UNIT_TOPS_sm4 := vb_sm4_pipe vb_sm4_iter
 UNIT_DEPS_keycache := common sm4
 UNIT_DEPS_mode := common ghash sm4
@@ -72,7 +72,7 @@ $(foreach u,$(filter-out top,$(PRESENT_UNITS)),$(foreach t,$(call unit_tops,$(u)
 
 # common modules at shapes their defaults do not reach
 COMMON_SHAPES := vb_ram_1rw:rows:DEPTH=1024,WIDTH=256 vb_ram_1r1w:rows:DEPTH=256,WIDTH=150 \
-  vb_fifo:odd:DEPTH=5 vb_rr_arb:one:N=1 vb_rr_arb:wide:N=65
+  vb_fifo:odd:DEPTH=5 vb_rr_arb:one:N=1 vb_rr_arb:wide:N=65 vb_up_cycles:deep:LOOK_BACK=5
 $(foreach j,$(COMMON_SHAPES),$(eval $(call static_job,common_$(word 1,$(subst :, ,$(j)))_$(word 2,$(subst :, ,$(j))),\
   rtl/common/common.f,$(word 1,$(subst :, ,$(j))),$(subst $(comma), ,$(word 3,$(subst :, ,$(j)))))))
 

@@ -1985,11 +1985,13 @@ before the reset and ends after it is dropped. A check that reads an earlier
 cycle's value in its first cycle (``$past``, ``$stable``, ``$changed``, or a
 register of the assertion section that copies a signal without a reset) runs
 only once the reset has been high for as many cycles as it looks back. Each
-module with such a check counts the cycles since the reset in
-``up_cycles_r``, saturating at the deepest look-back of the module, and the
-check requires the count to reach its own depth. Outside those first cycles
-after a reset the checks are unchanged. The checks that look back from an
-output valid of a pipeline to its input (``a_no_spurious_output`` of
+module with such a check counts the cycles since the reset in an instance of
+``vb_up_cycles`` (``vb_sched`` in its own register ``up_cycles_r``),
+saturating at the deepest look-back of the module, and the check requires the
+count to reach its own depth. The counter is instantiated only in the
+assertion section and is absent from the synthesized design. Outside those
+first cycles after a reset the checks are unchanged. The checks that look
+back from an output valid of a pipeline to its input (``a_no_spurious_output`` of
 ``vb_sm4_pipe``, ``a_tag_expected`` and ``a_lane_not_in_flight`` of
 ``vb_ghash`` and ``a_product_expected`` of ``vb_ghash_mul``) need no count,
 because the reset clears every valid of the pipeline, so the output valid

@@ -6,5 +6,6 @@ rtl/common/vb_fifo.sv
 rtl/common/vb_skid.sv
 rtl/common/vb_clkgate.sv
 rtl/common/vb_rr_arb.sv
+rtl/common/vb_up_cycles.sv
 rtl/common/vb_axil_pkg.sv
 rtl/common/vb_axil_slave.sv

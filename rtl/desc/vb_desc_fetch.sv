@@ -601,16 +601,15 @@ module vb_desc_fetch
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_claim_valid |-> live[pick_index] && (take_prio || ahead_ok_r[pick_index]));
   // cycles since the reset, for the checks that look back
-  localparam int unsigned LOOK_BACK = 2;
-  logic [$clog2(LOOK_BACK + 1)-1:0] up_cycles_r;
+  int unsigned up_cycles;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      up_cycles_r <= '0;
-    end else if (32'(up_cycles_r) < LOOK_BACK) begin
-      up_cycles_r <= up_cycles_r + 1'b1;
-    end
-  end
+  vb_up_cycles #(
+      .LOOK_BACK(2)
+  ) u_up_cycles (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .o_up_cycles(up_cycles)
+  );
 
   // flags the winners were picked from
   logic [NUM_QUEUES-1:0] prio_req_d;
@@ -625,12 +624,12 @@ module vb_desc_fetch
 
   a_claim_flagged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(up_cycles_r) >= 1 && o_claim_valid |-> (take_prio && prio_req_d[pick_index]) ||
+      up_cycles >= 1 && o_claim_valid |-> (take_prio && prio_req_d[pick_index]) ||
       (take_low && low_req_d[pick_index])
       || (take_norm && norm_req_d[pick_index]));
   a_claim_after_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(up_cycles_r) >= 2 && o_claim_valid |-> !($past(
+      up_cycles >= 2 && o_claim_valid |-> !($past(
       req_fire
   ) && ($past(
       req_index

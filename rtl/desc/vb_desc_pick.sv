@@ -81,24 +81,22 @@ module vb_desc_pick #(
 
 `ifndef SYNTHESIS
   // cycles since the reset, for the checks that look back
-  localparam int unsigned LOOK_BACK = 1;
-  logic [$clog2(LOOK_BACK + 1)-1:0] up_cycles_r;
+  int unsigned up_cycles;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      up_cycles_r <= '0;
-    end else if (32'(up_cycles_r) < LOOK_BACK) begin
-      up_cycles_r <= up_cycles_r + 1'b1;
-    end
-  end
+  vb_up_cycles #(
+      .LOOK_BACK(1)
+  ) u_up_cycles (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .o_up_cycles(up_cycles)
+  );
 
   a_inputs_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_req, i_take, i_kill}));
   a_take_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> valid_r);
   a_winner_requested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(up_cycles_r) >= 1 && valid_r |-> (($past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) up_cycles >= 1 && valid_r |-> (($past(
       i_req
   ) & grant_r) != '0) && $onehot(
       grant_r
@@ -108,14 +106,13 @@ module vb_desc_pick #(
       grant_r
   ) << 1));
   a_winner_not_killed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(up_cycles_r) >= 1 && valid_r |-> ($past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) up_cycles >= 1 && valid_r |-> ($past(
       i_kill
   ) & grant_r) == '0);
   a_mask_thermometer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mask_r == fill_up(mask_r));
   a_mask_moves_on_take :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(up_cycles_r) >= 1 && !$past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) up_cycles >= 1 && !$past(
       i_take
   ) |-> $stable(
       mask_r

@@ -319,16 +319,15 @@ module vb_dma
 
 `ifndef SYNTHESIS
     // cycles since the reset, for the checks that look back
-    localparam int unsigned LOOK_BACK = 1;
-    logic [$clog2(LOOK_BACK + 1)-1:0] up_cycles_r;
+    int unsigned up_cycles;
 
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        up_cycles_r <= '0;
-      end else if (32'(up_cycles_r) < LOOK_BACK) begin
-        up_cycles_r <= up_cycles_r + 1'b1;
-      end
-    end
+    vb_up_cycles #(
+        .LOOK_BACK(1)
+    ) u_up_cycles (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .o_up_cycles(up_cycles)
+    );
 
     a_tag_avail_count :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -341,12 +340,12 @@ module vb_dma
         o_out_avail[p] == (out_free_count != '0));
     a_tag_avail_next :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        32'(up_cycles_r) >= 1 |-> o_tag_avail[p] == $past(
+        up_cycles >= 1 |-> o_tag_avail[p] == $past(
         i_alloc_has_tag[p] ? o_tag_avail_pop[p] : o_tag_avail_keep[p]
     ));
     a_land_avail_next :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        32'(up_cycles_r) >= 1 |-> o_land_avail[p] == $past(
+        up_cycles >= 1 |-> o_land_avail[p] == $past(
         i_alloc[p] ? o_land_avail_pop[p] : o_land_avail_keep[p]
     ));
 `endif

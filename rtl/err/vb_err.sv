@@ -237,31 +237,30 @@ module vb_err
 
 `ifndef SYNTHESIS
   // cycles since the reset, for the checks that look back
-  localparam int unsigned LOOK_BACK = 5;
-  logic [$clog2(LOOK_BACK + 1)-1:0] up_cycles_r;
+  int unsigned up_cycles;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      up_cycles_r <= '0;
-    end else if (32'(up_cycles_r) < LOOK_BACK) begin
-      up_cycles_r <= up_cycles_r + 1'b1;
-    end
-  end
+  vb_up_cycles #(
+      .LOOK_BACK(5)
+  ) u_up_cycles (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .o_up_cycles(up_cycles)
+  );
 
   a_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(up_cycles_r) >= 1 |-> (o_treset_done & $past(
+      up_cycles >= 1 |-> (o_treset_done & $past(
       o_treset_done
   )) == '0);
   a_done_after_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(up_cycles_r) >= 1 |-> (o_treset_done & ~$past(
+      up_cycles >= 1 |-> (o_treset_done & ~$past(
       o_treset_active
   )) == '0);
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_quiet
     a_done_quiet :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        32'(up_cycles_r) >= 5 && o_treset_done[t] |-> !$past(
+        up_cycles >= 5 && o_treset_done[t] |-> !$past(
         busy_any[t], 2
     ) && !$past(
         busy_any[t], 3

@@ -624,16 +624,15 @@ module vb_inline
 
 `ifndef SYNTHESIS
   // cycles since the reset, for the checks that look back
-  localparam int unsigned LOOK_BACK = 1;
-  logic [$clog2(LOOK_BACK + 1)-1:0] up_cycles_r;
+  int unsigned up_cycles;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      up_cycles_r <= '0;
-    end else if (32'(up_cycles_r) < LOOK_BACK) begin
-      up_cycles_r <= up_cycles_r + 1'b1;
-    end
-  end
+  vb_up_cycles #(
+      .LOOK_BACK(1)
+  ) u_up_cycles (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .o_up_cycles(up_cycles)
+  );
 
   ring_t ring_head_r;
 
@@ -695,7 +694,7 @@ module vb_inline
       rec_key_live[entry_head.record]);
   a_pin_as_offered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(up_cycles_r) >= 1 && i_grant_valid |-> $past(
+      up_cycles >= 1 && i_grant_valid |-> $past(
       o_offer_valid
   ) && $past(
       o_offer_slot

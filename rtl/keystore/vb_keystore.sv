@@ -461,16 +461,15 @@ module vb_keystore
 
 `ifndef SYNTHESIS
   // cycles since the reset, for the checks that look back
-  localparam int unsigned LOOK_BACK = (KEY_READ_LATENCY > 2) ? KEY_READ_LATENCY : 2;
-  logic [$clog2(LOOK_BACK + 1)-1:0] up_cycles_r;
+  int unsigned up_cycles;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      up_cycles_r <= '0;
-    end else if (32'(up_cycles_r) < LOOK_BACK) begin
-      up_cycles_r <= up_cycles_r + 1'b1;
-    end
-  end
+  vb_up_cycles #(
+      .LOOK_BACK((KEY_READ_LATENCY > 2) ? KEY_READ_LATENCY : 2)
+  ) u_up_cycles (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .o_up_cycles(up_cycles)
+  );
 
   logic load_write;
   logic zero_write;
@@ -490,7 +489,7 @@ module vb_keystore
       !o_inline_adm_rsp_ok);
   a_adm_response_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(up_cycles_r) >= 2 && o_adm_rsp_valid |-> $past(
+      up_cycles >= 2 && o_adm_rsp_valid |-> $past(
       i_adm_valid, 2
   ));
   a_adm_ok_with_valid :
@@ -504,7 +503,7 @@ module vb_keystore
   ) && check_in_range);
   a_settle_after_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(up_cycles_r) >= 2 && free_state_r == FREE_SETTLE && $past(
+      up_cycles >= 2 && free_state_r == FREE_SETTLE && $past(
       free_state_r != FREE_SETTLE
   ) |-> $past(
       free_state_r == FREE_QUERY && !free_busy
@@ -512,8 +511,7 @@ module vb_keystore
       free_state_r == FREE_QUERY && !free_busy, 2
   ));
   a_zero_after_settle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(up_cycles_r) >= 1 && zero_write |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) up_cycles >= 1 && zero_write |-> $past(
       free_state_r == FREE_SETTLE && settled
   ) && sram_wr_slot == free_slot);
   a_zero_no_admission :
@@ -537,7 +535,7 @@ module vb_keystore
   for (genvar k = 0; k < READERS; k++) begin : g_read_checks
     a_read_owned :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        32'(up_cycles_r) >= KEY_READ_LATENCY && sram_rd_data_valid[k] && !sram_rd_error |-> $past(
+        up_cycles >= KEY_READ_LATENCY && sram_rd_data_valid[k] && !sram_rd_error |-> $past(
         sram_rd_valid[k] && sram_rd_ready[k] && read_owned(READER_W'(k)), KEY_READ_LATENCY
     ));
   end

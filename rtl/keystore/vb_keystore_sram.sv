@@ -128,16 +128,15 @@ module vb_keystore_sram
 
 `ifndef SYNTHESIS
   // cycles since the reset, for the checks that look back
-  localparam int unsigned LOOK_BACK = KEY_READ_LATENCY;
-  logic [$clog2(LOOK_BACK + 1)-1:0] up_cycles_r;
+  int unsigned up_cycles;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      up_cycles_r <= '0;
-    end else if (32'(up_cycles_r) < LOOK_BACK) begin
-      up_cycles_r <= up_cycles_r + 1'b1;
-    end
-  end
+  vb_up_cycles #(
+      .LOOK_BACK(KEY_READ_LATENCY)
+  ) u_up_cycles (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .o_up_cycles(up_cycles)
+  );
 
   a_write_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -152,7 +151,7 @@ module vb_keystore_sram
         i_rd_valid[k] && o_rd_ready[k] |-> ##KEY_READ_LATENCY o_rd_data_valid[k]);
     a_data_only_after_read :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        32'(up_cycles_r) >= KEY_READ_LATENCY && o_rd_data_valid[k] |-> $past(
+        up_cycles >= KEY_READ_LATENCY && o_rd_data_valid[k] |-> $past(
         i_rd_valid[k] && o_rd_ready[k], KEY_READ_LATENCY
     ));
   end
