@@ -1508,7 +1508,7 @@ M003   vb_keycache.sv:227               victim check AND to OR          killed b
 M004   vb_keycache.sv:263               unpin match AND to OR           killed by sm4_pipe2_s1
 M005   vb_keycache.sv:298               fill flag cleared to set        killed by sm4_pipe2_s1
 M006   vb_keystore.sv:247               drain count step 1 to 0         equivalent, ``M006.sby``
-M007   vb_keystore.sv:337               admission check AND to OR       killed by keystore_k16_s1
+M007   vb_keystore.sv:334               slot valid check AND to OR      killed by keystore_k16_s1
 M008   vb_keystore.sv:192               inline busy term dropped        killed by keystore_k16_s1
 M009   vb_csr_log.sv:45                 reset condition inverted        killed by csr_q64_s1
 M010   vb_csr_queue.sv:277              timer stop to start             killed by csr_q64_s1

@@ -330,14 +330,22 @@ module vb_keystore
     end
   end
 
+  function automatic logic slot_is_valid(input key_slot_t slot);
+    return (32'(slot) < NUM_KEY_SLOTS) && slot_valid_r[INDEX_W'(slot)];
+  endfunction
+
+  function automatic logic slot_owned(input key_slot_t slot, input tenant_t tenant);
+    return slot_is_valid(slot) && (slot_owner_r[INDEX_W'(slot)] == tenant);
+  endfunction
+
+  // a slot being freed is refused to both admission ports
+  function automatic logic admitted(input key_slot_t slot, input tenant_t tenant);
+    return slot_owned(slot, tenant) && !(free_active && free_slot == slot);
+  endfunction
+
   // admission, looked up one cycle after the request
   always_comb begin
-    logic    valid;
-    tenant_t owner;
-    valid = (32'(adm_stage_slot_r) < NUM_KEY_SLOTS) && slot_valid_r[INDEX_W'(adm_stage_slot_r)];
-    owner = slot_owner_r[INDEX_W'(adm_stage_slot_r)];
-    adm_ok = valid && (owner == adm_stage_tenant_r) &&
-        !(free_active && free_slot == adm_stage_slot_r);
+    adm_ok = admitted(adm_stage_slot_r, adm_stage_tenant_r);
   end
 
   always_ff @(posedge i_clk) begin
@@ -364,13 +372,7 @@ module vb_keystore
 
   // inline sector key check, the same lookup on a second port
   always_comb begin
-    logic    valid;
-    tenant_t owner;
-    valid = (32'(inline_stage_slot_r) < NUM_KEY_SLOTS) &&
-        slot_valid_r[INDEX_W'(inline_stage_slot_r)];
-    owner = slot_owner_r[INDEX_W'(inline_stage_slot_r)];
-    inline_ok = valid && (owner == inline_stage_tenant_r) &&
-        !(free_active && free_slot == inline_stage_slot_r);
+    inline_ok = admitted(inline_stage_slot_r, inline_stage_tenant_r);
   end
 
   always_ff @(posedge i_clk) begin
@@ -449,13 +451,8 @@ module vb_keystore
     o_log.detail[15-:TENANT_W] = refused_tenant;
   end
 
-  function automatic logic slot_is_valid(input key_slot_t slot);
-    return (32'(slot) < NUM_KEY_SLOTS) && slot_valid_r[INDEX_W'(slot)];
-  endfunction
-
   function automatic logic read_owned(input logic [READER_W-1:0] reader);
-    return slot_is_valid(sram_rd_slot[reader]) &&
-        (slot_owner_r[INDEX_W'(sram_rd_slot[reader])] == sram_rd_tenant[reader]) &&
+    return slot_owned(sram_rd_slot[reader], sram_rd_tenant[reader]) &&
         !(scrub_valid && free_slot == sram_rd_slot[reader]);
   endfunction
 
