@@ -330,14 +330,22 @@ module vb_keystore
     end
   end
 
+  function automatic logic slot_is_valid(input key_slot_t slot);
+    return (32'(slot) < NUM_KEY_SLOTS) && slot_valid_r[INDEX_W'(slot)];
+  endfunction
+
+  function automatic logic slot_owned(input key_slot_t slot, input tenant_t tenant);
+    return slot_is_valid(slot) && (slot_owner_r[INDEX_W'(slot)] == tenant);
+  endfunction
+
+  // a slot being freed is refused to both admission ports
+  function automatic logic admitted(input key_slot_t slot, input tenant_t tenant);
+    return slot_owned(slot, tenant) && !(free_active && free_slot == slot);
+  endfunction
+
   // admission, looked up one cycle after the request
   always_comb begin
-    logic    valid;
-    tenant_t owner;
-    valid = (32'(adm_stage_slot_r) < NUM_KEY_SLOTS) && slot_valid_r[INDEX_W'(adm_stage_slot_r)];
-    owner = slot_owner_r[INDEX_W'(adm_stage_slot_r)];
-    adm_ok = valid && (owner == adm_stage_tenant_r) &&
-        !(free_active && free_slot == adm_stage_slot_r);
+    adm_ok = admitted(adm_stage_slot_r, adm_stage_tenant_r);
   end
 
   always_ff @(posedge i_clk) begin
@@ -364,13 +372,7 @@ module vb_keystore
 
   // inline sector key check, the same lookup on a second port
   always_comb begin
-    logic    valid;
-    tenant_t owner;
-    valid = (32'(inline_stage_slot_r) < NUM_KEY_SLOTS) &&
-        slot_valid_r[INDEX_W'(inline_stage_slot_r)];
-    owner = slot_owner_r[INDEX_W'(inline_stage_slot_r)];
-    inline_ok = valid && (owner == inline_stage_tenant_r) &&
-        !(free_active && free_slot == inline_stage_slot_r);
+    inline_ok = admitted(inline_stage_slot_r, inline_stage_tenant_r);
   end
 
   always_ff @(posedge i_clk) begin
@@ -449,28 +451,22 @@ module vb_keystore
     o_log.detail[15-:TENANT_W] = refused_tenant;
   end
 
-  function automatic logic slot_is_valid(input key_slot_t slot);
-    return (32'(slot) < NUM_KEY_SLOTS) && slot_valid_r[INDEX_W'(slot)];
-  endfunction
-
   function automatic logic read_owned(input logic [READER_W-1:0] reader);
-    return slot_is_valid(sram_rd_slot[reader]) &&
-        (slot_owner_r[INDEX_W'(sram_rd_slot[reader])] == sram_rd_tenant[reader]) &&
+    return slot_owned(sram_rd_slot[reader], sram_rd_tenant[reader]) &&
         !(scrub_valid && free_slot == sram_rd_slot[reader]);
   endfunction
 
 `ifndef SYNTHESIS
   // cycles since the reset, for the checks that look back
-  localparam int unsigned LOOK_BACK = (KEY_READ_LATENCY > 2) ? KEY_READ_LATENCY : 2;
-  logic [$clog2(LOOK_BACK + 1)-1:0] up_cycles_r;
+  int unsigned up_cycles;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      up_cycles_r <= '0;
-    end else if (32'(up_cycles_r) < LOOK_BACK) begin
-      up_cycles_r <= up_cycles_r + 1'b1;
-    end
-  end
+  vb_up_cycles #(
+      .LOOK_BACK((KEY_READ_LATENCY > 2) ? KEY_READ_LATENCY : 2)
+  ) u_up_cycles (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .o_up_cycles(up_cycles)
+  );
 
   logic load_write;
   logic zero_write;
@@ -490,7 +486,7 @@ module vb_keystore
       !o_inline_adm_rsp_ok);
   a_adm_response_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(up_cycles_r) >= 2 && o_adm_rsp_valid |-> $past(
+      up_cycles >= 2 && o_adm_rsp_valid |-> $past(
       i_adm_valid, 2
   ));
   a_adm_ok_with_valid :
@@ -504,7 +500,7 @@ module vb_keystore
   ) && check_in_range);
   a_settle_after_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(up_cycles_r) >= 2 && free_state_r == FREE_SETTLE && $past(
+      up_cycles >= 2 && free_state_r == FREE_SETTLE && $past(
       free_state_r != FREE_SETTLE
   ) |-> $past(
       free_state_r == FREE_QUERY && !free_busy
@@ -512,8 +508,7 @@ module vb_keystore
       free_state_r == FREE_QUERY && !free_busy, 2
   ));
   a_zero_after_settle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(up_cycles_r) >= 1 && zero_write |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) up_cycles >= 1 && zero_write |-> $past(
       free_state_r == FREE_SETTLE && settled
   ) && sram_wr_slot == free_slot);
   a_zero_no_admission :
@@ -537,7 +532,7 @@ module vb_keystore
   for (genvar k = 0; k < READERS; k++) begin : g_read_checks
     a_read_owned :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        32'(up_cycles_r) >= KEY_READ_LATENCY && sram_rd_data_valid[k] && !sram_rd_error |-> $past(
+        up_cycles >= KEY_READ_LATENCY && sram_rd_data_valid[k] && !sram_rd_error |-> $past(
         sram_rd_valid[k] && sram_rd_ready[k] && read_owned(READER_W'(k)), KEY_READ_LATENCY
     ));
   end
