@@ -1621,17 +1621,17 @@ never reaches, which eqy cannot rule out.
 =====  ===============================  ==============================  ====================================
 Row    Line                             Fault                           Target and outcome
 =====  ===============================  ==============================  ====================================
-M001   vb_sm4_pipe.sv:62                reset condition inverted        killed by sm4_pipe2_s1
-M002   vb_sm4_iter.sv:46                step compare inverted           killed by sm4_pipe2_s1
-M003   vb_keycache.sv:227               victim check AND to OR          killed by sm4_pipe2_s1
-M004   vb_keycache.sv:263               unpin match AND to OR           killed by sm4_pipe2_s1
-M005   vb_keycache.sv:298               fill flag cleared to set        killed by sm4_pipe2_s1
+M001   vb_sm4_pipe.sv:62                reset condition inverted        killed by sm4_pipe1_s1
+M002   vb_sm4_iter.sv:46                step compare inverted           killed by sm4_pipe1_s1
+M003   vb_keycache.sv:227               victim check AND to OR          killed by sm4_pipe1_s1
+M004   vb_keycache.sv:263               unpin match AND to OR           killed by sm4_pipe1_s1
+M005   vb_keycache.sv:298               fill flag cleared to set        killed by sm4_pipe1_s1
 M006   vb_keystore.sv:247               drain count step 1 to 0         equivalent, ``M006.sby``
 M007   vb_keystore.sv:334               slot valid check AND to OR      killed by keystore_k16_s1
 M008   vb_keystore.sv:192               inline busy term dropped        killed by keystore_k16_s1
-M009   vb_csr_log.sv:45                 reset condition inverted        killed by csr_q64_s1
-M010   vb_csr_queue.sv:277              timer stop to start             killed by csr_q64_s1
-M011   vb_err.sv:216                    log valid OR to AND             killed by err_q64_s1
+M009   vb_csr_log.sv:45                 reset condition inverted        killed by csr_q4_s1
+M010   vb_csr_queue.sv:277              timer stop to start             killed by csr_q4_s1
+M011   vb_err.sv:216                    log valid OR to AND             killed by err_q4p1_s1
 M012   vb_dma_free_list.sv:102          push count plus to minus        killed by dma_p2_mixed_s1
 M013   vb_dma_records.sv:89             oldest term dropped             killed by dma_p2_mixed_s1
 M014   vb_dma_ram_fifo.sv:68            in-flight test inverted         killed by dma_p2_mixed_s1
@@ -1642,11 +1642,11 @@ M018   vb_mode.sv:387                   tenant compare == to !=         killed b
 M021   vb_mode_dispatch_issue.sv:104    slot merge OR to AND            killed by mode_mixed_s1
 M022   vb_desc_jobs.sv:251              release test inverted           killed by desc_smoke_s1
 M023   vb_desc.sv:272                   discard settle test inverted    killed by desc_smoke_s1
-M024   vb_sched_credit.sv:134           ample flag on clear 0 to 1      killed by sched_q64_legal_s1
+M024   vb_sched_credit.sv:134           ample flag on clear 0 to 1      killed by sched_q4p1_legal_s1
 M025   vb_desc_admit.sv:73              GCM compare == to !=            killed by desc_smoke_s1
-M026   vb_desc_fetch.sv:333             normal claim term dropped       killed by desc_smoke_s1
-M027   vb_desc_fetch.sv:210             no-cap compare == to !=         killed by desc_smoke_s1
-M028   vb_desc_ctrl_rd.sv:302           retire compare != to ==         killed by desc_smoke_s1
+M026   vb_desc_fetch.sv:333             normal claim term dropped       killed by desc_fetch_s1
+M027   vb_desc_fetch.sv:210             no-cap compare == to !=         killed by desc_fetch_s1
+M028   vb_desc_ctrl_rd.sv:302           retire compare != to ==         killed by desc_fetch_s1
 M029   vb_desc_store.sv:51              free half inversion dropped     killed by desc_smoke_s1
 M030   vb_desc_jobs.sv:184              push select reset 0 to 1        killed by desc_smoke_s1
 M031   vb_mode_dispatch_slots.sv:33     slot count AND to OR            killed by mode_mixed_s1
