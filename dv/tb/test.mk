@@ -230,3 +230,10 @@ SWEEP_ONLY += tb_smoke_regs_s2 tb_reset_traffic_s2 tb_smoke_s2 tb_ecb_one_s2 tb_
   tb_key_stale_tweak_s2 tb_key_stale_tweak_s3 tb_queue_disable_s2 tb_queue_error_disable_s2 \
   tb_stress_events_s2 tb_reset_first_s2 tb_treset_stages_s2 tb_inline_basic_s2 tb_inline_errors_s2 \
   tb_inline_reset_s2 tb_stress_mix_s1 tb_stress_bursts_s1
+
+# faults and their reporting: the error log, descriptor fields, bus errors at chosen points of a job,
+# and a disable, an abort or a tenant reset that lands while a queue error is on its way
+$(foreach c,err_log_order err_desc_fields err_bus_points err_stop_midway,\
+  $(eval $(call tb_case_script_of,$(c),$(c),default,1 2))\
+  $(eval $(call tb_case_script_of,$(c)_min,$(c),min,1 2)))
+SWEEP_ONLY += $(foreach c,err_log_order err_desc_fields err_bus_points err_stop_midway,tb_$(c)_s2 tb_$(c)_min_s2)
