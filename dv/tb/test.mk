@@ -233,7 +233,9 @@ SWEEP_ONLY += tb_smoke_regs_s2 tb_reset_traffic_s2 tb_smoke_s2 tb_ecb_one_s2 tb_
 
 # faults and their reporting: the error log, descriptor fields, bus errors at chosen points of a job,
 # and a disable, an abort or a tenant reset that lands while a queue error is on its way
-$(foreach c,err_log_order err_desc_fields err_bus_points err_stop_midway,\
+$(foreach c,err_log_order err_desc_fields err_bus_points err_stop_midway err_ring_wrap,\
   $(eval $(call tb_case_script_of,$(c),$(c),default,1 2))\
   $(eval $(call tb_case_script_of,$(c)_min,$(c),min,1 2)))
-SWEEP_ONLY += $(foreach c,err_log_order err_desc_fields err_bus_points err_stop_midway,tb_$(c)_s2 tb_$(c)_min_s2)
+SWEEP_ONLY += $(foreach c,err_log_order err_desc_fields err_bus_points err_stop_midway err_ring_wrap,tb_$(c)_s2 tb_$(c)_min_s2)
+$(eval $(call tb_case_script_of,err_ring_wrap_large_min,err_ring_wrap,min,1))
+SWEEP_ONLY += tb_err_ring_wrap_large_min_s1

@@ -12,7 +12,7 @@ SLV, DEC = RESP_SLVERR, RESP_DECERR
 class BusPoints(Generator):
     """SLVERR and DECERR on every class of AXI access at chosen points of a job: the last byte, a later
     chunk, the GCM additional data and tag, the stolen XTS block, a later SGL table pair, a descriptor
-    in the middle of a four-descriptor read and a completion in the middle of a run. An unused SGL
+    in the middle of a four-descriptor read and the last completion of a run. An unused SGL
     entry and a zero-length one that point at failing memory must not be read."""
 
     def finish(self):
@@ -32,9 +32,11 @@ class BusPoints(Generator):
         p.err(failed, failed + regs.DESCRIPTOR_BYTES, DEC)
         stopped = {descriptor_queue: [self.make_job({"modes": ["ctr"], "length": [16, 600]}, descriptor_queue) for _ in range(6)]}
 
-        p.comment(f"completion 2 of queue {completion_queue} answers DECERR")
+        # the failing beat holds the last entry of the run and one never written, so exactly one
+        # completion write fails and one entry is logged
+        p.comment(f"completion 4 of queue {completion_queue}, the last of its run, answers DECERR")
         config = self.queue_config[completion_queue]
-        failed = config["cq_base"] + 2 * regs.COMPLETION_BYTES
+        failed = config["cq_base"] + 4 * regs.COMPLETION_BYTES
         p.err(failed, failed + regs.COMPLETION_BYTES, DEC)
         stopped[completion_queue] = [self.make_job({"modes": ["ecb"], "length": [16, 256]}, completion_queue) for _ in range(5)]
 
