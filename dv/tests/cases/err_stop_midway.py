@@ -17,7 +17,7 @@ JOB_CYCLES = 40000
 class StopMidway(Generator):
     """A queue disable, an abort and a tenant reset that land while a queue error is on its way or
     has just stopped the queue: a disable while the failing descriptor read is outstanding, a disable
-    while the failing completion write is outstanding, an abort of a queue in its error state whose
+    and an abort while the failing completion write is outstanding, an abort of a queue in its error state whose
     fetched jobs still read their sources, and a reset of a tenant whose first queue is in its error
     state while its other queues run jobs with payload errors."""
 
@@ -28,6 +28,7 @@ class StopMidway(Generator):
                 raise CaseError(f"queue {options[name]} is not set up")
         self.disable_during_read(options["disable_read"])
         self.disable_during_write(options["disable_write"])
+        self.disable_during_write(options["disable_write"], abort=True)
         self.abort_in_error(options["abort"])
         self.run_to_end(options["abort"])
         self.reset_in_error(options["reset"])
@@ -76,18 +77,23 @@ class StopMidway(Generator):
         p.emit("lat_range", f"{ring[0]:x}", f"{ring[1]:x}", 10, 60, 10, 60)
         self.recover(queue)
 
-    def disable_during_write(self, queue):
+    def disable_during_write(self, queue, abort=False):
         p = self.program
         config = self.queue_config[queue]
         ring = (config["cq_base"], config["cq_base"] + regs.COMPLETION_BYTES * config["cq_size"])
-        p.comment(f"queue {queue} disabled while its failing completion write is outstanding")
+        action = "aborted" if abort else "disabled"
+        p.comment(f"queue {queue} {action} while its failing completion write is outstanding")
         p.emit("lat_range", f"{ring[0]:x}", f"{ring[1]:x}", 10, 60, SLOW_CYCLES, SLOW_CYCLES)
         p.err(ring[0], ring[0] + regs.COMPLETION_BYTES, RESP_SLVERR)
         self.ring_doorbells({queue: [self.make_job({"modes": ["ctr"], "length": [16, 256]}, queue)]})
         p.emit("wait", DISABLE_WAIT)
         # a fetched job writes its completion after the stop, so the error comes whenever it was issued
-        p.csr_w(queue_register(queue, regs.Q_CTRL), 0)
-        p.csr_r(queue_register(queue, regs.Q_CTRL))
+        if abort:
+            p.csr_w(queue_register(queue, regs.Q_CTRL), regs.Q_CTRL_ENABLE | regs.Q_CTRL_ABORT)
+            p.csr_poll(queue_register(queue, regs.Q_CTRL), regs.Q_CTRL_ABORT | regs.Q_CTRL_ENABLE, EVENT_CYCLES)
+        else:
+            p.csr_w(queue_register(queue, regs.Q_CTRL), 0)
+            p.csr_r(queue_register(queue, regs.Q_CTRL))
         p.csr_poll(self.error_register(queue), 1 << queue % 32, EVENT_CYCLES)
         p.csr_poll(queue_register(queue, regs.Q_STATUS), 0x7, EVENT_CYCLES)
         p.emit("lat_range", f"{ring[0]:x}", f"{ring[1]:x}", 10, 60, 10, 60)
