@@ -13,8 +13,9 @@ JOB_CYCLES = 20000
 
 class LogOrder(Generator):
     """Fills the error log with distinct entries of every queue event, overflows it with a configuration
-    write and a descriptor read error, and reads the entries back in order. The queue error of the
-    dropped event must still show, and each queue error must find its entry in the log."""
+    write, a descriptor read error and a completion write error, and reads the entries back in order.
+    The queue errors of the dropped events must still show, and each queue error must find its entry
+    in the log."""
 
     def finish(self):
         p = self.program
@@ -61,8 +62,20 @@ class LogOrder(Generator):
         self.descriptor_error(desc_full, RESP_SLVERR)
         p.csr_r(regs.REG_IRQ_STATUS)
 
-        p.comment("one entry out, one more in")
+        cmpl_full = queues[0]
+        p.comment(f"completion write error of queue {cmpl_full} while the log is full")
+        p.csr_w(regs.REG_IRQ_STATUS, regs.IRQ_LOG_OVERFLOW | regs.IRQ_QUEUE_ERROR)
+        config = self.queue_config[cmpl_full]
+        entry = config["cq_base"] + regs.COMPLETION_BYTES * self.engine.queues[cmpl_full].cq_tail
+        p.err(entry, entry + regs.COMPLETION_BYTES, RESP_DECERR)
+        self.ring_doorbells({cmpl_full: [self.make_job({"modes": ["ecb"], "lengths": [0]}, cmpl_full)]})
+        register = regs.REG_QUEUE_ERROR_LO if cmpl_full < 32 else regs.REG_QUEUE_ERROR_HI
+        p.csr_poll(register, 1 << cmpl_full % 32, EVENT_CYCLES)
+        p.csr_r(regs.REG_IRQ_STATUS)
+
+        p.comment("one entry out, which leaves the overflow bit, and one more in")
         p.csr_r(regs.REG_LOG_POP)
+        p.csr_r(regs.REG_LOG_STATUS)
         p.csr_r(regs.REG_LOG_STATUS)
         self.config_write(queues[2 % len(queues)], regs.Q_SQ_BASE_HI)
         p.csr_r(regs.REG_LOG_STATUS)
@@ -85,7 +98,7 @@ class LogOrder(Generator):
         p.csr_w(regs.REG_IRQ_ENABLE, self.case.get("irq_enable", 0x1F))
 
         p.comment("the stopped queues recover on new rings")
-        stopped = [desc_first, cmpl_queue, desc_full]
+        stopped = [desc_first, cmpl_queue, desc_full, cmpl_full]
         for queue in stopped:
             p.csr_w(queue_register(queue, regs.Q_CTRL), 0)
             p.csr_poll(queue_register(queue, regs.Q_STATUS), regs.Q_STATUS_IDLE | regs.Q_STATUS_ENABLED, EVENT_CYCLES)
