@@ -238,4 +238,3 @@ $(foreach c,err_log_order err_desc_fields err_bus_points err_stop_midway err_rin
   $(eval $(call tb_case_script_of,$(c)_min,$(c),min,1 2)))
 SWEEP_ONLY += $(foreach c,err_log_order err_desc_fields err_bus_points err_stop_midway err_ring_wrap,tb_$(c)_s2 tb_$(c)_min_s2)
 $(eval $(call tb_case_script_of,err_ring_wrap_large_min,err_ring_wrap,min,1))
-SWEEP_ONLY += tb_err_ring_wrap_large_min_s1

@@ -68,7 +68,7 @@ class RingWrap(Generator):
         room = min(config["sq_size"], config["cq_size"]) - 1
         # a round given a count runs that many jobs, too few to wrap a large ring
         total = count if count is not None else max(config["sq_size"], config["cq_size"]) + EXTRA_JOBS
-        group = {"modes": ["ecb", "ctr"], "lengths": [0, 0, 0, 16]}
+        group = {"modes": ["ecb", "ctr"], "lengths": self.case["ring_wrap"].get("lengths", [0, 0, 0, 16])}
         done = 0
         crossed = False
         while done < total:
