@@ -12,7 +12,8 @@ SLV, DEC = RESP_SLVERR, RESP_DECERR
 class BusPoints(Generator):
     """SLVERR and DECERR on every class of AXI access at chosen points of a job: the last byte, a later
     chunk, the GCM additional data and tag, the stolen XTS block, a later SGL table pair, a descriptor
-    in the middle of a four-descriptor read and the last completion of a run. An unused SGL
+    in the middle of a four-descriptor read and the last completion of a run. A read error must leave the destination from the
+    failing beat on unwritten. An unused SGL
     entry and a zero-length one that point at failing memory must not be read."""
 
     def finish(self):
@@ -20,6 +21,7 @@ class BusPoints(Generator):
         options = self.case["bus_points"]
         self.payload_queue = options["payload_queue"]
         descriptor_queue, completion_queue = options["descriptor_queue"], options["completion_queue"]
+        self.kept = []
         jobs = self.payload_jobs()
         config = self.queue_config[self.payload_queue]
         room = min(config["sq_size"], config["cq_size"]) - 1
@@ -41,6 +43,8 @@ class BusPoints(Generator):
         stopped[completion_queue] = [self.make_job({"modes": ["ecb"], "length": [16, 256]}, completion_queue) for _ in range(5)]
 
         self.ring_doorbells({self.payload_queue: jobs, **stopped})
+        self.kept_lines = [f"expect {address + offset:x} {data[offset : offset + 256].hex()}"
+                           for address, data in self.kept for offset in range(0, len(data), 256)]
         tail = p.csr_poll(queue_register(self.payload_queue, regs.Q_CQ_TAIL), 0xFFFF, JOB_CYCLES)
         p.csr_w(queue_register(self.payload_queue, regs.Q_CQ_HEAD), tail)
         for queue in stopped:
@@ -64,6 +68,8 @@ class BusPoints(Generator):
             tail = p.csr_poll(queue_register(queue, regs.Q_CQ_TAIL), 0xFFFF, JOB_CYCLES)
             p.csr_w(queue_register(queue, regs.Q_CQ_HEAD), tail)
         self.engine.quiesce()
+        for line in self.kept_lines:
+            p.lines.append(line)
         super().finish()
 
     def payload_jobs(self):
@@ -72,7 +78,9 @@ class BusPoints(Generator):
         def add(group, side=None, offset=None, response=None, table_entry=None):
             job = self.make_job({"keys": list(self.keys), **group}, self.payload_queue)
             if side is not None:
-                self.fail_stream(job, side, offset, response)
+                failed = self.fail_stream(job, side, offset, response)
+                if side == "src" and not job.dst_sgl:
+                    self.keep_after(job, failed)
             if table_entry is not None:
                 side, entry = table_entry
                 table = job.src if side == "src" else job.dst
@@ -120,11 +128,26 @@ class BusPoints(Generator):
             segments = [(address, length) for address, length in self.dst_ranges[job.cookie] if length]
         total = sum(length for _, length in segments)
         position = offset % total
+        start = 0
         for address, length in segments:
             if position < length:
                 self.program.err(address + position, address + position + 1, response)
-                return
+                # stream offset of the first byte of the failing beat inside this segment
+                beat = (address + position) & ~(BEAT_BYTES - 1)
+                return start + max(beat, address) - address
             position -= length
+            start += length
+
+    def keep_after(self, job, failed):
+        """After a read error the job writes nothing of its stream from the failed read on, so the
+        destination keeps its old bytes from the failing beat on. The failed read starts at or
+        before that beat, and the model leaves the whole destination of a failed job open."""
+        shift = job.aad_length if job.mode == regs.Mode.GCM else 0
+        first = max(failed - shift, 0)
+        length = job.dst_stream_length()
+        if first < length:
+            kept = self.engine.memory.read(job.dst + first, length - first)
+            self.kept.append((job.dst + first, kept))
 
     def unused_entries(self, response):
         """A source table of a used pair, a zero-length entry and a pair past the stream, with the
