@@ -12,9 +12,9 @@ SLV, DEC = RESP_SLVERR, RESP_DECERR
 class BusPoints(Generator):
     """SLVERR and DECERR on every class of AXI access at chosen points of a job: the last byte, a later
     chunk, the GCM additional data and tag, the stolen XTS block, a later SGL table pair, a descriptor
-    in the middle of a four-descriptor read and the last completion of a run. A read error must leave the destination from the
-    failing beat on unwritten. An unused SGL
-    entry and a zero-length one that point at failing memory must not be read."""
+    in the middle of a four-descriptor read and the last completion of a run. A read error must leave
+    the destination from the failing beat on unwritten. An unused SGL entry and a zero-length one that
+    point at failing memory must not be read."""
 
     def finish(self):
         p = self.program
