@@ -9,6 +9,7 @@ ROUND_STRIDE = 0x40_0000
 CQ_OFFSET = 0x20_0000
 EXTRA_JOBS = 3
 EVENT_WAIT = 30
+HOLD_WAIT = 1000
 BATCH_CYCLES = 20000
 CYCLES_PER_JOB = 40
 EVENT_CYCLES = 10000
@@ -18,8 +19,9 @@ TENANT_RESET_CYCLES = 3000
 class RingWrap(Generator):
     """Rounds of jobs that wrap the submission and completion rings of a size at least once, with
     doorbells written out of range: SQ_TAIL and CQ_HEAD carry a multiple of the ring size and set bits
-    above the field. In some rounds a disable or a reset of the queue's tenant lands while a batch
-    crosses the end of a ring, and the queue then runs on from pointers of zero on the same rings."""
+    above the field, and a CQ_HEAD one past CQ_TAIL holds the first jobs. In some rounds a disable or a
+    reset of the queue's tenant lands while a batch crosses the end of a ring, and the queue then runs
+    on from pointers of zero on the same rings."""
 
     def finish(self):
         options = self.case["ring_wrap"]
@@ -69,7 +71,17 @@ class RingWrap(Generator):
         # a round given a count runs that many jobs, too few to wrap a large ring
         total = count if count is not None else max(config["sq_size"], config["cq_size"]) + EXTRA_JOBS
         group = {"modes": ["ecb", "ctr"], "lengths": self.case["ring_wrap"].get("lengths", [0, 0, 0, 16])}
-        done = 0
+        # a CQ_HEAD written out of range one past CQ_TAIL leaves the ring full, so no completion is
+        # written until CQ_HEAD is written back
+        held = min(room, 3)
+        p.csr_w(queue_register(queue, regs.Q_CQ_HEAD), self.out_of_range(1 % config["cq_size"], config["cq_size"]))
+        p.csr_r(queue_register(queue, regs.Q_CQ_HEAD))
+        self.ring(queue, [self.make_job(group, queue) for _ in range(held)])
+        p.emit("wait", HOLD_WAIT)
+        p.csr_r(queue_register(queue, regs.Q_CQ_TAIL))
+        p.csr_w(queue_register(queue, regs.Q_CQ_HEAD), self.out_of_range(0, config["cq_size"]))
+        self.take_entries(queue, held)
+        done = held
         crossed = False
         while done < total:
             count = min(room, total - done)
@@ -79,7 +91,7 @@ class RingWrap(Generator):
             self.ring(queue, jobs)
             if event and crossing and not crossed and done:
                 crossed = True
-                self.stop(queue, event)
+                self.stop(queue, event, count)
             else:
                 self.take_entries(queue, count)
             done += count
@@ -102,14 +114,15 @@ class RingWrap(Generator):
         p.csr_r(queue_register(queue, regs.Q_CQ_HEAD))
         self.engine.quiesce()
 
-    def stop(self, queue, event):
+    def stop(self, queue, event, count):
         p = self.program
         if event == "disable":
             # the batch is fetched, so the disable stops no descriptor the model has run
-            p.csr_poll(queue_register(queue, regs.Q_SQ_HEAD), 0xFFFF, EVENT_CYCLES)
+            p.csr_poll(queue_register(queue, regs.Q_SQ_HEAD), 0xFFFF, BATCH_CYCLES + CYCLES_PER_JOB * count)
             # the fetched jobs run to their end and write their completions across the wrap
             p.csr_w(queue_register(queue, regs.Q_CTRL), 0)
-            p.csr_poll(queue_register(queue, regs.Q_STATUS), regs.Q_STATUS_IDLE | regs.Q_STATUS_ENABLED, EVENT_CYCLES)
+            p.csr_poll(queue_register(queue, regs.Q_STATUS), regs.Q_STATUS_IDLE | regs.Q_STATUS_ENABLED,
+                       BATCH_CYCLES + CYCLES_PER_JOB * count)
             self.take_entries(queue, 0)
         elif event == "treset":
             p.emit("wait", EVENT_WAIT)
