@@ -349,7 +349,7 @@ is the sum of the stage times on a machine shared with other jobs.
 The rows below are of the present constraints, with ``NUM_CORES`` of 6 while
 the load average of the eight cores was about 4 to 29. vb_dma_axi_wr needed no
 hold buffer. vb_err, vb_desc_fetch, vb_desc_offer, vb_mode_post,
-vb_desc_cmpl and vb_sched were laid out on the present RTL. vb_desc_admit,
+vb_mode_dispatch, vb_desc_cmpl and vb_sched were laid out on the present RTL. vb_desc_admit,
 vb_dma_rd and vb_dma_axi_wr were laid out on the RTL before the completion
 writer's express class and the destination hold, and have changed since only
 in assertions and in two package parameters that they do not read.
@@ -364,6 +364,7 @@ vb_err               7,861   +723.9     +85.2    +943.1     +41.8    0    0     
 vb_desc_fetch        12,641  +246.3     +73.7    +757.5     +38.4    0    0         48 min     pass
 vb_desc_offer        14,359  +468.1     +102.7   +843.7     +50.8    0    0         21 min     pass
 vb_mode_post         2,391   +775.4     +81.3    +1,083.6   +38.8    0    0         6 min      pass
+vb_mode_dispatch     13,845  +333.1     +90.4    +820.2     +45.0    0    0         24 min     pass
 vb_desc_cmpl, 8      18,365  +120.3     +90.7    +751.2     +38.5    0    0         56 min     pass
 queues, 64 jobs
 vb_sched, 8 queues,  23,809  +168.9     +82.5    +683.2     +37.2    0    0         52 min     pass
@@ -386,7 +387,6 @@ vb_dma_land_buf      6,300   +671.7     +77.8    +1,107.0   +51.5    0    0     
 vb_dma_wr_data       8,307   +478.0     +31.9    +984.9     +48.3    0    0         31 min     pass
 vb_dma_out_buf       4,192   +425.3     +85.6    +927.7     +41.1    0    0         25 min     pass
 vb_desc_ctrl_rd      28,903  +65.2      +63.8    +809.3     +37.8    0    0         27 min     pass
-vb_mode_dispatch     13,845  +322.3     +47.5    +810.4     +43.5    0    0         16 min     pass
 vb_mode_chunks       20,078  +45.5      +71.2    +634.0     +51.5    0    0         20 min     pass
 vb_keycache          28,765                                                         3 h 13     stopped
                                                                                     min
@@ -422,7 +422,7 @@ vb_inline (on its 200 µm die), vb_ghash, vb_keycache, vb_keystore,
 vb_sm4_round, vb_sm4_iter, vb_desc_store, vb_desc_ctrl_rd, vb_desc_dst,
 vb_desc_cut, vb_desc_jobs, vb_dma_out_buf, vb_dma_land_buf, vb_dma_wr_data,
 vb_dma_wr_take, vb_dma_records, the rest of vb_dma_wr_ctrl, every part of
-vb_mode but vb_mode_post, and the small whole build. The small build, at about
+vb_mode but vb_mode_post and vb_mode_dispatch, and the small whole build. The small build, at about
 700,000 cells, needs more memory than the machine had free beside the other
 runs.
 

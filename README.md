@@ -166,7 +166,7 @@ is the test run of `make coverage` in the last `.ci/run` on the current RTL.
 | Data mover, key cache, register block, inline port, key store and error log alone at the default size, hierarchy kept | vb_dma +188.7 ps (215,752 cells, its take alone +251.2 ps), vb_keycache +288.0 ps, vb_csr +363.8 ps, vb_inline +488.0 ps, vb_keystore +704.7 ps, vb_err +1,043.4 ps | 1,875 ps | `make synth UNIT=<unit> HIERARCHY=1` (vb_csr with `PARAMS="NUM_QUEUES=64"`) |
 | Default whole build, hierarchy kept | 1,644,367 cells, -264.2 ps on 2,769 endpoints (vb_mode of pipe 0 -264.2, vb_keycache -193.9, vb_dma -166.6, vb_sched -66.0), missed | 1,875 ps | `make synth UNIT=vb_top HIERARCHY=1` |
 | Small whole build, hierarchy kept | 682,922 cells, -61.4 ps on 278 of 108,523 endpoints, missed | 1,875 ps | `make synth UNIT=vb_top HIERARCHY=1 SYNTH_NAME=vb_top_small PARAMS=...` |
-| Layout with the present constraints of vb_desc_admit, vb_dma_rd, vb_dma_axi_wr, vb_err, vb_desc_fetch, vb_desc_offer, vb_mode_post, vb_desc_cmpl and vb_sched at 8 queues and one pipe | no negative slack at either corner, no DRC violation, no unrouted net | no violation | `make pnr UNIT=...`, `make pnr-report` |
+| Layout with the present constraints of vb_desc_admit, vb_dma_rd, vb_dma_axi_wr, vb_err, vb_desc_fetch, vb_desc_offer, vb_mode_post, vb_mode_dispatch, vb_desc_cmpl and vb_sched at 8 queues and one pipe | no negative slack at either corner, no DRC violation, no unrouted net | no violation | `make pnr UNIT=...`, `make pnr-report` |
 | Small whole build as gates | `smoke_regs_small` passes in Verilator, all 26 control outputs known after reset from X and from random starts (seeds 1 to 8), 1,010 reset bits of the take proved | every control output known | `make gls` |
 
 Not measured on the current RTL: the synthesis of the small and the default
@@ -193,5 +193,5 @@ Each line is explained in `dv/known_issues.txt`, `doc/verification.rst` or
 | The default whole build misses the clock by 264.2 ps in two runs, on the path from the inline port through the chunk head lookup into the dispatcher of pipe 0, and by up to 193.9 ps in vb_keycache, vb_dma and vb_sched. Both runs are of an earlier tree. The small build misses it by 16.8 ps on the same path (present tree). | `doc/implementation.rst` |
 | Two tenants whose writes are answered slowly can take all 64 payload write IDs before either is marked stalled, and three stalled tenants' ceilings add up to 72, so the segments of every other tenant can wait at the segment skid for a free ID for up to one write latency. No test measures it. | `doc/design_review.rst`, H2 |
 | One queue whose completion writes are answered slowly can hold seven of the eight completion write IDs, so the completions of other queues outside the express class wait for its responses. No test measures it. | `doc/design_review.rst`, C3 |
-| `make pnr` with the present constraints has laid out nine units and parts. The other units and parts and the small whole build have not been laid out with them, and vb_keycache, vb_keystore at 1,024 slots and vb_inline on a 140 µm die were stopped under the former constraints. | `doc/implementation.rst` |
+| `make pnr` with the present constraints has laid out ten units and parts. The other units and parts and the small whole build have not been laid out with them, and vb_keycache, vb_keystore at 1,024 slots and vb_inline on a 140 µm die were stopped under the former constraints. | `doc/implementation.rst` |
 | Caps left at their reset values keep a quarter of each pool from any one tenant. Software writes 0 to a cap to lift it. | `doc/interface.rst` |
