@@ -349,10 +349,10 @@ is the sum of the stage times on a machine shared with other jobs.
 The rows below are of the present constraints, with ``NUM_CORES`` of 6 while
 the load average of the eight cores was about 4 to 29. vb_dma_axi_wr needed no
 hold buffer. vb_err, vb_desc_fetch, vb_desc_offer, vb_mode_post,
-vb_mode_dispatch, vb_desc_cmpl and vb_sched were laid out on the present RTL. vb_desc_admit,
-vb_dma_rd and vb_dma_axi_wr were laid out on the RTL before the completion
-writer's express class and the destination hold, and have changed since only
-in assertions and in two package parameters that they do not read.
+vb_mode_dispatch, vb_desc_cmpl and vb_sched were laid out on the present RTL.
+vb_desc_admit, vb_dma_rd and vb_dma_axi_wr were laid out on the RTL before the
+completion writer's express class and the destination hold, and have changed
+since only in assertions and in two package parameters that they do not read.
 
 ===================  ======  =========  =======  =========  =======  ===  ========  =========  ======
 Unit                 Cells   WC setup   WC hold  BC setup   BC hold  DRC  Unrouted  Flow time  Result
@@ -422,9 +422,9 @@ vb_inline (on its 200 µm die), vb_ghash, vb_keycache, vb_keystore,
 vb_sm4_round, vb_sm4_iter, vb_desc_store, vb_desc_ctrl_rd, vb_desc_dst,
 vb_desc_cut, vb_desc_jobs, vb_dma_out_buf, vb_dma_land_buf, vb_dma_wr_data,
 vb_dma_wr_take, vb_dma_records, the rest of vb_dma_wr_ctrl, every part of
-vb_mode but vb_mode_post and vb_mode_dispatch, and the small whole build. The small build, at about
-700,000 cells, needs more memory than the machine had free beside the other
-runs.
+vb_mode but vb_mode_post and vb_mode_dispatch, and the small whole build. The
+small build, at about 700,000 cells, needs more memory than the machine had
+free beside the other runs.
 
 Gate-level checks
 -----------------
