@@ -349,7 +349,8 @@ is the sum of the stage times on a machine shared with other jobs.
 The rows below are of the present constraints, with ``NUM_CORES`` of 6 while
 the load average of the eight cores was about 4 to 29. vb_dma_axi_wr needed no
 hold buffer. vb_err, vb_desc_fetch, vb_desc_offer, vb_mode_post,
-vb_mode_dispatch, vb_desc_cmpl and vb_sched were laid out on the present RTL.
+vb_mode_dispatch, vb_desc_cmpl and vb_sched were laid out on the present RTL,
+which has changed since only in the assertions of vb_err and vb_desc_fetch.
 vb_desc_admit, vb_dma_rd and vb_dma_axi_wr were laid out on the RTL before the
 completion writer's express class and the destination hold, and have changed
 since only in assertions and in two package parameters that they do not read.
