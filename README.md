@@ -165,12 +165,12 @@ is the test run of `make coverage` in the last `.ci/run` on the current RTL.
 | Scheduler, dispatcher and descriptor engine alone at the default size, hierarchy kept | vb_sched +147.6 ps (91,958 cells), vb_mode_dispatch +115.5 ps, vb_desc +146.0 ps (fetch +158.7, control reads +543.7, destination mapper +322.0, cutter +554.4, completion writer +194.8) | 1,875 ps | `make synth UNIT=<unit> HIERARCHY=1` |
 | Data mover, key cache, register block, inline port, key store and error log alone at the default size, hierarchy kept | vb_dma +188.7 ps (215,752 cells, its take alone +251.2 ps), vb_keycache +288.0 ps, vb_csr +363.8 ps, vb_inline +488.0 ps, vb_keystore +704.7 ps, vb_err +1,043.4 ps | 1,875 ps | `make synth UNIT=<unit> HIERARCHY=1` (vb_csr with `PARAMS="NUM_QUEUES=64"`) |
 | Default whole build, hierarchy kept | 1,644,367 cells, -264.2 ps on 2,769 endpoints (vb_mode of pipe 0 -264.2, vb_keycache -193.9, vb_dma -166.6, vb_sched -66.0), missed | 1,875 ps | `make synth UNIT=vb_top HIERARCHY=1` |
-| Small whole build, hierarchy kept | 682,922 cells, -61.4 ps on 278 of 108,523 endpoints, missed | 1,875 ps | `make synth UNIT=vb_top HIERARCHY=1 SYNTH_NAME=vb_top_small PARAMS=...` |
+| Small whole build, hierarchy kept | 700,266 cells, -16.8 ps on 40 of 110,660 endpoints (all in the dispatcher), missed | 1,875 ps | `make synth UNIT=vb_top HIERARCHY=1 SYNTH_NAME=vb_top_small PARAMS=...` |
 | Layout with the present constraints of vb_desc_admit, vb_dma_rd, vb_dma_axi_wr, vb_err, vb_desc_fetch, vb_desc_offer, vb_mode_post, vb_mode_dispatch, vb_desc_cmpl and vb_sched at 8 queues and one pipe | no negative slack at either corner, no DRC violation, no unrouted net | no violation | `make pnr UNIT=...`, `make pnr-report` |
 | Small whole build as gates | `smoke_regs_small` passes in Verilator, all 26 control outputs known after reset from X and from random starts (seeds 1 to 8), 1,010 reset bits of the take proved | every control output known | `make gls` |
 
-Not measured on the current RTL: the synthesis of the small and the default
-whole build, the gate-level checks, the layout of every unit and part other
+Not measured on the current RTL: the synthesis of the default whole build,
+the gate-level checks, the layout of every unit and part other
 than those named above, and the seeds of `make sweep`. The synthesis rows of
 vb_sched, vb_csr, vb_err, vb_dma and of vb_desc as a whole, the whole-build
 rows and the gate-level row are of earlier trees, and `doc/implementation.rst`
