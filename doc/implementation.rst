@@ -149,7 +149,8 @@ Synthesis of the small whole build
 The small build is synthesized with its hierarchy kept by
 ``make synth UNIT=vb_top HIERARCHY=1 SYNTH_NAME=vb_top_small
 PARAMS="NUM_QUEUES=8 NUM_KEY_SLOTS=64 NUM_PIPES=1 NUM_JOBS=64
-CACHE_ENTRIES=4"``, which ``make gls`` also runs. On the present RTL it took
+CACHE_ENTRIES=4"``, which ``make gls`` also runs. On the present RTL, before
+the key store's admission lookup was written as one function, it took
 14 minutes of CPU with a peak of 1.6 GB. The netlist has 700,266 cells
 (104,463 flip-flops, 460 clock gates and 58 RAM macros) and a worst setup
 slack of -16.8 ps, and 40 of its 110,660 endpoints fail, all in the

@@ -190,7 +190,7 @@ Each line is explained in `dv/known_issues.txt`, `doc/verification.rst` or
 | A queue refused only by its pipe's room does not keep the pipe's next slot. | sched_q64_hold, sched_q8p1_hold |
 | The order proof's induction step fails on a state not known to be reachable. The bounded proof of whole jobs in all five modes reaches 20 steps, which holds one whole job per queue but not two. | formal:order/order |
 | The scheduler's unbounded wait proof is undecided within its time limit. | formal:sched/sched_bound |
-| The default whole build misses the clock by 264.2 ps in two runs, on the path from the inline port through the chunk head lookup into the dispatcher of pipe 0, and by up to 193.9 ps in vb_keycache, vb_dma and vb_sched. Both runs are of an earlier tree. The small build misses it by 16.8 ps on the same path (present tree). | `doc/implementation.rst` |
+| The default whole build misses the clock by 264.2 ps in two runs, on the path from the inline port through the chunk head lookup into the dispatcher of pipe 0, and by up to 193.9 ps in vb_keycache, vb_dma and vb_sched. Both runs are of an earlier tree. The small build misses it by 16.8 ps on the same path (present tree before the key store's admission lookup was written as one function). | `doc/implementation.rst` |
 | Two tenants whose writes are answered slowly can take all 64 payload write IDs before either is marked stalled, and three stalled tenants' ceilings add up to 72, so the segments of every other tenant can wait at the segment skid for a free ID for up to one write latency. No test measures it. | `doc/design_review.rst`, H2 |
 | One queue whose completion writes are answered slowly can hold seven of the eight completion write IDs, so the completions of other queues outside the express class wait for its responses. No test measures it. | `doc/design_review.rst`, C3 |
 | `make pnr` with the present constraints has laid out ten units and parts. The other units and parts and the small whole build have not been laid out with them, and vb_keycache, vb_keystore at 1,024 slots and vb_inline on a 140 µm die were stopped under the former constraints. | `doc/implementation.rst` |
