@@ -159,7 +159,7 @@ is the test run of `make coverage` in the last `.ci/run` on the current RTL.
 | Covergroup bins hit | 179 of 179 | every bin | CI run |
 | Proofs | keystore (abc pdr, unbounded), ownership at 2, 4 and 8 cache entries (k-induction, depth 3), sched_safety (k-induction, depth 4), sched (bmc, 60 cycles), sched_share (bmc, 40 cycles), order_jobs over whole jobs of all five modes (bmc, 20 steps), order_jobs_output (bmc, 23 steps) and order_jobs_cover pass; the induction of order fails in its step and sched_bound is undecided, both listed | every proof passes | `make formal` in `.ci/run` |
 | Mutants, 39 rows | 36 killed by their tests, M006, M015 and M032 proved equivalent | every row killed or proved | `make mutants` in `.ci/run` |
-| CI times on 8 cores, shared with a layout at 6 threads | lint 1 min 45 s, elab 2 min 9 s, coverage 38 min 26 s, formal 3 min 1 s, mutants 6 min 31 s, 51 min 53 s in all, 253 CPU minutes, `make test` alone not timed | lint, elab and test in 10 min, all six in 30 min | `.ci/run` |
+| CI times on 8 cores | lint 44 s, elab 1 min 25 s, coverage 27 min 44 s, formal 3 min 57 s, mutants 7 min 43 s, 41 min 33 s in all, 288 CPU minutes, `make test` alone not timed, missed | lint, elab and test in 10 min, all six in 30 min | `.ci/run` |
 | CI times on 2 cores (`taskset -c 0,1`), on an earlier tree with fewer test runs, not measured on this one | lint 1 min 15 s, elab 1 min 17 s, coverage 43 min 12 s, formal 3 min 36 s, mutants 9 min 38 s, 59 min 1 s in all, 116 CPU minutes | 110 minutes, about 180 CPU minutes | `.ci/run` |
 | SM4 pipe, slow corner | +447 ps, 46,916 cells | 1,875 ps | `make synth UNIT=vb_sm4_pipe` |
 | Scheduler, dispatcher and descriptor engine alone at the default size, hierarchy kept | vb_sched +147.6 ps (91,958 cells), vb_mode_dispatch +115.5 ps, vb_desc +146.0 ps (fetch +158.7, control reads +543.7, destination mapper +322.0, cutter +554.4, completion writer +194.8) | 1,875 ps | `make synth UNIT=<unit> HIERARCHY=1` |
