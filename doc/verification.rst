@@ -2105,8 +2105,7 @@ cycle's value in its first cycle (``$past``, ``$stable``, ``$changed``, or a
 register of the assertion section that copies a signal without a reset) runs
 only once the reset has been high for as many cycles as it looks back. Each
 module with such a check counts the cycles since the reset in an instance of
-``vb_up_cycles`` (``vb_sched`` in its own register ``up_cycles_r``),
-saturating at the deepest look-back of the module, and the check requires the
+``vb_up_cycles``, saturating at the deepest look-back of the module, and the check requires the
 count to reach its own depth. The counter is instantiated only in the
 assertion section and is absent from the synthesized design. Outside those
 first cycles after a reset the checks are unchanged. The checks that look

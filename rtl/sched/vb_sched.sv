@@ -533,16 +533,15 @@ module vb_sched
   localparam int unsigned QUEUE_INDEX_W = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1;
 
   // cycles since the reset, for the checks that look back
-  localparam int unsigned LOOK_BACK = 4;
-  logic [$clog2(LOOK_BACK + 1)-1:0] up_cycles_r;
+  int unsigned up_cycles;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      up_cycles_r <= '0;
-    end else if (32'(up_cycles_r) < LOOK_BACK) begin
-      up_cycles_r <= up_cycles_r + 1'b1;
-    end
-  end
+  vb_up_cycles #(
+      .LOOK_BACK(4)
+  ) u_up_cycles (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .o_up_cycles(up_cycles)
+  );
 
   queue_vec_t                     grant_queue_oh;
   logic       [QUEUE_INDEX_W-1:0] grant_queue_index;
@@ -606,7 +605,7 @@ module vb_sched
 
   a_room_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(up_cycles_r) >= 1 |-> land_room_r == i_land_avail && tag_room_r == i_tag_avail);
+      up_cycles >= 1 |-> land_room_r == i_land_avail && tag_room_r == i_tag_avail);
   a_request_eligible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) request_eligible == eligible_ref);
   a_request_credit :
@@ -653,7 +652,7 @@ module vb_sched
       !o_grant.valid);
   a_inline_hazard :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(up_cycles_r) >= 4 && o_inline_grant |-> !$past(
+      up_cycles >= 4 && o_inline_grant |-> !$past(
       o_inline_grant, 1
   ) && !$past(
       o_inline_grant, 2
@@ -698,14 +697,14 @@ module vb_sched
 
     a_cap_change_quiet :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        32'(up_cycles_r) >= 3 && grant && cand_tenant_oh_r[t] |-> caps == caps_r &&
+        up_cycles >= 3 && grant && cand_tenant_oh_r[t] |-> caps == caps_r &&
         caps_changed_r == '0);
   end
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_check
     a_offer_hazard :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        32'(up_cycles_r) >= 4 && grant_queue_oh[q] |-> !$past(
+        up_cycles >= 4 && grant_queue_oh[q] |-> !$past(
         grant_queue_oh[q], 1
     ) && !$past(
         grant_queue_oh[q], 2
@@ -716,7 +715,7 @@ module vb_sched
     ));
     a_grant_requested :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        32'(up_cycles_r) >= 1 && grant_queue_oh[q] |-> $past(
+        up_cycles >= 1 && grant_queue_oh[q] |-> $past(
         eligible[q]
     ));
     a_offer_backlog :

@@ -6,12 +6,13 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang -DFORMAL vb_pkg.sv vb_sched_pick.sv vb_sched_credit.sv vb_sched_count.sv vb_sched_request.sv vb_sched_select.sv vb_sched.sv vb_sched_fv.sv --top vb_sched_fv -G NUM_QUEUES=3 -G PIN_RETRY_CYCLES=6 -G ROUND_HOLD_CYCLES=3
+read_slang -DFORMAL vb_pkg.sv vb_up_cycles.sv vb_sched_pick.sv vb_sched_credit.sv vb_sched_count.sv vb_sched_request.sv vb_sched_select.sv vb_sched.sv vb_sched_fv.sv --top vb_sched_fv -G NUM_QUEUES=3 -G PIN_RETRY_CYCLES=6 -G ROUND_HOLD_CYCLES=3
 prep -top vb_sched_fv
 chformal -assert -remove c:a_service_* c:a_share_bound
 
 [files]
 rtl/common/vb_pkg.sv
+rtl/common/vb_up_cycles.sv
 rtl/sched/vb_sched_pick.sv
 rtl/sched/vb_sched_credit.sv
 rtl/sched/vb_sched_count.sv

@@ -619,6 +619,14 @@ class Generator:
                     p.emit("job", self.timing_groups[job.cookie], f"{address:x}", job.length)
                 entry = (entry + 1) % config["cq_size"]
 
+    def run_batch(self, batch, cycles):
+        """Ring the doorbells of a batch, then consume each queue's completions once they are in."""
+        p = self.program
+        self.ring_doorbells(batch)
+        for queue in batch:
+            tail = p.csr_poll(queue_register(queue, regs.Q_CQ_TAIL), 0xFFFF, cycles)
+            p.csr_w(queue_register(queue, regs.Q_CQ_HEAD), tail)
+
     def mark_fairness(self, batch, pending):
         """Tell the testbench whose destinations are whose and where each queue's backlog ends."""
         p = self.program

@@ -2,7 +2,7 @@ import sys
 
 from vbmodel import interface as regs
 from vbmodel.generate import Generator, main
-from vbmodel.interface import queue_register, tenant_register
+from vbmodel.interface import tenant_register
 
 FIRST_JOBS = 3
 JOB_CYCLES = 10000
@@ -32,10 +32,7 @@ class CapSmall(Generator):
         super().finish()
 
     def run_jobs(self, queue, jobs):
-        p = self.program
-        self.ring_doorbells({queue: jobs})
-        tail = p.csr_poll(queue_register(queue, regs.Q_CQ_TAIL), 0xFFFF, JOB_CYCLES)
-        p.csr_w(queue_register(queue, regs.Q_CQ_HEAD), tail)
+        self.run_batch({queue: jobs}, JOB_CYCLES)
         self.engine.quiesce()
 
 

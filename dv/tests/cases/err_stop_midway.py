@@ -52,11 +52,7 @@ class StopMidway(Generator):
         self.run_jobs({queue: [self.make_job({"modes": ["ecb", "cbc", "ctr"], "length": [16, 512]}, queue) for _ in range(3)]})
 
     def run_jobs(self, batch):
-        p = self.program
-        self.ring_doorbells(batch)
-        for queue in batch:
-            tail = p.csr_poll(queue_register(queue, regs.Q_CQ_TAIL), 0xFFFF, JOB_CYCLES)
-            p.csr_w(queue_register(queue, regs.Q_CQ_HEAD), tail)
+        self.run_batch(batch, JOB_CYCLES)
         self.engine.quiesce()
 
     def disable_during_read(self, queue):

@@ -221,11 +221,8 @@ class IrqCoal(Generator):
     # helpers
 
     def run_jobs(self, queue, count, group=SMALL_JOBS):
-        p = self.program
-        self.ring_doorbells({queue: [self.make_job(group, queue) for _ in range(count)]})
-        tail = p.csr_poll(queue_register(queue, regs.Q_CQ_TAIL), 0xFFFF, JOB_CYCLES)
-        p.csr_w(queue_register(queue, regs.Q_CQ_HEAD), tail)
-        p.emit("wait", WRITE_WAIT)
+        self.run_batch({queue: [self.make_job(group, queue) for _ in range(count)]}, JOB_CYCLES)
+        self.program.emit("wait", WRITE_WAIT)
         self.engine.quiesce()
 
     def timed_check(self, queue, wait, expired):

@@ -167,11 +167,7 @@ class StaleTweak(Generator):
         return [self.make_job(group, queue) for _ in range(count)]
 
     def run_jobs(self, batch):
-        p = self.program
-        self.ring_doorbells(batch)
-        for queue in batch:
-            tail = p.csr_poll(queue_register(queue, regs.Q_CQ_TAIL), 0xFFFF, JOB_CYCLES)
-            p.csr_w(queue_register(queue, regs.Q_CQ_HEAD), tail)
+        self.run_batch(batch, JOB_CYCLES)
         self.engine.quiesce()
 
     def engine_jobs(self, descriptors):

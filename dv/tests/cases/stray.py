@@ -123,12 +123,8 @@ class Stray(Generator):
             p.csr_r(queue_register(queue, regs.Q_STATUS), 0x7)
 
     def run_jobs(self, queues, count):
-        p = self.program
-        self.ring_doorbells({queue: [self.make_job(JOBS, queue) for _ in range(count)] for queue in queues})
-        for queue in queues:
-            tail = p.csr_poll(queue_register(queue, regs.Q_CQ_TAIL), 0xFFFF, JOB_CYCLES)
-            p.csr_w(queue_register(queue, regs.Q_CQ_HEAD), tail)
-        p.csr_poll(regs.REG_STATUS, 0x1, JOB_CYCLES)
+        self.run_batch({queue: [self.make_job(JOBS, queue) for _ in range(count)] for queue in queues}, JOB_CYCLES)
+        self.program.csr_poll(regs.REG_STATUS, 0x1, JOB_CYCLES)
         self.engine.quiesce()
 
 
