@@ -37,6 +37,15 @@ class StopMidway(Generator):
     def error_register(self, queue):
         return regs.REG_QUEUE_ERROR_LO if queue < 32 else regs.REG_QUEUE_ERROR_HI
 
+    def finish_stop(self, queue, entries, sources):
+        """Check that no completion was written, give the sources their latency back and recover."""
+        p = self.program
+        for entry in entries:
+            p.emit("check", f"{entry:x}", "00" * regs.COMPLETION_BYTES)
+        for low, high in zip(sources[::2], sources[1::2]):
+            p.emit("lat_range", f"{low:x}", f"{high:x}", 10, 60, 10, 60)
+        self.recover(queue)
+
     def recover(self, queue):
         p = self.program
         p.csr_r(regs.REG_LOG_STATUS)
@@ -131,11 +140,7 @@ class StopMidway(Generator):
         p.csr_poll(queue_register(queue, regs.Q_CTRL), regs.Q_CTRL_ABORT | regs.Q_CTRL_ENABLE, EVENT_CYCLES)
         p.csr_poll(queue_register(queue, regs.Q_STATUS), regs.Q_STATUS_IDLE | regs.Q_STATUS_ABORTING, EVENT_CYCLES)
         # a queue in its error state writes no completion, the abort's included
-        for entry in entries:
-            p.emit("check", f"{entry:x}", "00" * regs.COMPLETION_BYTES)
-        for low, high in zip(sources[::2], sources[1::2]):
-            p.emit("lat_range", f"{low:x}", f"{high:x}", 10, 60, 10, 60)
-        self.recover(queue)
+        self.finish_stop(queue, entries, sources)
 
     def run_to_end(self, queue):
         p = self.program
@@ -148,11 +153,7 @@ class StopMidway(Generator):
             for address, length in job.dst.segments:
                 p.emit("check", f"{address:x}", job.output[position : position + length].hex())
                 position += length
-        for entry in entries:
-            p.emit("check", f"{entry:x}", "00" * regs.COMPLETION_BYTES)
-        for low, high in zip(sources[::2], sources[1::2]):
-            p.emit("lat_range", f"{low:x}", f"{high:x}", 10, 60, 10, 60)
-        self.recover(queue)
+        self.finish_stop(queue, entries, sources)
 
     def reset_in_error(self, queues):
         p = self.program

@@ -24,15 +24,6 @@ GLOBAL_READ_ONLY = (
     regs.REG_QUEUE_ERROR_HI,
     regs.REG_INLINE_STATUS,
 )
-TENANT_FIELDS = (
-    regs.T_WEIGHT,
-    regs.T_CAP_PIPE_SLOTS,
-    regs.T_CAP_READ_TAGS,
-    regs.T_CAP_BUF_BYTES,
-    regs.T_CAP_JOBS,
-    regs.T_CAP_CACHE,
-    regs.T_RESET,
-)
 
 
 class RegsMap(Generator):
@@ -44,7 +35,7 @@ class RegsMap(Generator):
         p = self.program
         p.comment("tenant registers at reset, before any setup write")
         for tenant in range(NUM_TENANTS):
-            for offset in TENANT_FIELDS:
+            for offset in regs.TENANT_REGISTERS:
                 p.csr_r(tenant_register(tenant, offset))
         super().setup()
 
@@ -103,7 +94,7 @@ class RegsMap(Generator):
         for offset in (regs.Q_WEIGHT, regs.Q_IRQ_COAL, regs.Q_CQ_HEAD, regs.Q_STATUS):
             p.csr_r(queue_register(queue, offset))
         for tenant in (0, NUM_TENANTS - 1):
-            for offset in TENANT_FIELDS:
+            for offset in regs.TENANT_REGISTERS:
                 p.csr_r(tenant_register(tenant, offset))
         p.csr_r(regs.REG_TRESET_DONE)
         p.csr_r(regs.REG_IRQ_STATUS)

@@ -7,15 +7,6 @@ from vbmodel.interface import queue_register, tenant_register
 JOBS = 10
 SECTORS = 3
 JOB_CYCLES = 60000
-TENANT_OFFSETS = (
-    regs.T_WEIGHT,
-    regs.T_CAP_PIPE_SLOTS,
-    regs.T_CAP_READ_TAGS,
-    regs.T_CAP_BUF_BYTES,
-    regs.T_CAP_JOBS,
-    regs.T_CAP_CACHE,
-    regs.T_RESET,
-)
 
 
 class ResetOneCycle(Generator):
@@ -57,7 +48,7 @@ class ResetOneCycle(Generator):
         for number in sorted(self.queue_config):
             for offset in (regs.Q_RING_SIZE, regs.Q_TENANT, regs.Q_WEIGHT, regs.Q_CTRL, regs.Q_SQ_TAIL, regs.Q_CQ_HEAD):
                 p.csr_r(queue_register(number, offset))
-        for offset in TENANT_OFFSETS:
+        for offset in regs.TENANT_REGISTERS:
             p.csr_r(tenant_register(tenant, offset))
         p.csr_poll(regs.REG_STATUS, 0x1, 100)
         p.csr_r(regs.REG_INLINE_STATUS)
