@@ -254,6 +254,7 @@ package vb_pkg;
     read_tag_t tag;
     land_t     land;
     entry_t    entry;
+    logic      express;
   } grant_t;
 
   // chunk record broadcast by the descriptor engine after a grant
@@ -273,6 +274,7 @@ package vb_pkg;
     logic       section_last;
     logic       first;
     logic       last;
+    logic       express;
   } chunk_t;
 
   // pipeline slot tags
@@ -318,6 +320,7 @@ package vb_pkg;
     logic      discard;
     logic      first;
     logic      last;
+    logic      express;
   } out_done_t;
 
   // chunk retirement after its writes are acknowledged

@@ -48,6 +48,7 @@ module vb_desc_offer
   read_tag_t                    bcast_tag_r;
   land_t                        bcast_land_r;
   entry_t                       bcast_entry_r;
+  logic                         bcast_express_r;
   logic        [   CHUNK_W-1:0] chunk_rdata;
   logic        [  PARAMS_W-1:0] params_rdata;
   pend_chunk_t                  bcast_chunk;
@@ -148,6 +149,7 @@ module vb_desc_offer
       bcast_tag_r <= i_grant.tag;
       bcast_land_r <= i_grant.land;
       bcast_entry_r <= i_grant.entry;
+      bcast_express_r <= i_grant.express;
     end
   end
 
@@ -162,6 +164,7 @@ module vb_desc_offer
   assign o_chunk.tag = bcast_tag_r;
   assign o_chunk.land = bcast_land_r;
   assign o_chunk.entry = bcast_entry_r;
+  assign o_chunk.express = bcast_express_r;
   assign o_chunk.key_slot = bcast_chunk.key_slot;
   assign o_chunk.addr = bcast_chunk.addr;
   assign o_chunk.len = bcast_chunk.len;

@@ -429,7 +429,7 @@ module vb_dma_rd
   logic unused_chunk;
   assign unused_chunk = ^{chunk_r.job, chunk_r.queue, chunk_r.entry, chunk_r.key_slot,
                           chunk_r.section, chunk_r.section_last, chunk_r.first, chunk_r.last,
-                          chunk_r.pipe};
+                          chunk_r.pipe, chunk_r.express};
 
 `ifndef SYNTHESIS
   logic [READ_LEN_W-1:0] tag_len_r[DATA_READ_TAGS];

@@ -67,6 +67,7 @@ module vb_dma_wr_ctrl
   logic                                         read_valid;
   held_t                                        read_record;
   logic                                         unused_held_ready;
+  logic                                         unused_held_express;
   logic         [     $clog2(HELD_DEPTH+1)-1:0] held_count;
   logic                                         held_valid;
   held_t                                        held_entry;
@@ -211,6 +212,9 @@ module vb_dma_wr_ctrl
   );
 
   assign held = held_entry.record;
+
+  // the class of a record matters only to the take's order
+  assign unused_held_express = held.express;
   assign held_take_write = held_entry.write;
   assign held_pipe = held_entry.pipe;
 

@@ -107,6 +107,7 @@ module vb_mode_post
     done_nxt.discard = i_pipe_slot.discard;
     done_nxt.first = end_first_r[i_pipe_slot.out_slot];
     done_nxt.last = i_pipe_slot.job_last;
+    done_nxt.express = 1'b0;
   end
 
   // pipeline slot release

@@ -422,6 +422,7 @@ module vb_sched
     o_grant.tag = grant_tag;
     o_grant.land = grant_land;
     o_grant.entry = i_pin_entry;
+    o_grant.express = cand_queue_express_r;
   end
 
   assign o_inline_grant = grant && cand_inline_r;
