@@ -882,6 +882,28 @@ tb_measure_isolation_full_256_w100_s1  the same with writes after 100 cycles    
 tb_measure_isolation_full_4k_s1        the same with five ECB or CTR jobs of 4 KiB   1,500 cycles
                                        on each of queues 0 to 62 (rings of 8
                                        entries), writes after 267 cycles
+tb_measure_isolation_gap_256_s1        eight 64-byte GCM encryptions (no AAD,        1,500 cycles
+                                       16-byte tag) one after another on queue 63,   for every job
+                                       the first rung 4,500 cycles after queues 0
+                                       to 62 (16 tenants) were filled with 127 ECB
+                                       or CTR jobs of 256 bytes each and every
+                                       later one 50 to 400 cycles after the
+                                       previous one completed, reads and writes
+                                       after 267 cycles
+tb_measure_isolation_gap_1k_w100_s1    the same with 31 jobs of 1 KiB on each busy   1,500 cycles
+                                       queue and writes after 100 cycles
+tb_measure_isolation_pair_256_s1       eight pairs of 64-byte GCM encryptions, each  1,500 cycles
+                                       pair rung with one doorbell on queue 63       for the first
+                                       after it was idle for 1,200 to 2,000 cycles,  job of each
+                                       busy queues as for                            pair
+                                       tb_measure_isolation_gap_256_s1
+tb_measure_isolation_page_1k_w100_s1   eight 64-byte GCM encryptions whose source    1,500 cycles
+                                       starts 14 bytes before a 4 KiB boundary,
+                                       each rung 1,500 cycles after the previous
+                                       one completed, busy queues as for
+                                       tb_measure_isolation_gap_1k_w100_s1
+tb_measure_isolation_page_4k_s1        the same with eight jobs of 4 KiB on each     1,500 cycles
+                                       busy queue and writes after 267 cycles
 =====================================  ============================================  ===============
 
 The window test counts the jobs of F that complete within 6,000 cycles of
@@ -897,6 +919,43 @@ destination and completion is compared with the model at the end. In the
 its last source byte when the timed job completes (``latency_backlog``), or
 the test fails, so the queues were still full at that point. Their rings hold
 more jobs in all than the 256 job entries of the default build.
+
+The ``_gap``, ``_pair`` and ``_page`` isolation tests time eight samples on
+queue 63 in one run, spread over about 25,000 to 40,000 cycles, and every
+sample must meet the target. The busy queues are rung once, with rings deep
+enough to stay full past the last sample, and their last source bytes are
+marked once (``busy_keep``), so a busy queue that has read its last source
+byte before any sample completes fails the test. The first sample is rung
+4,500 cycles after the busy queues, and each later one waits a drawn number of
+cycles after the testbench has seen the completion entry of the one before,
+plus the CQ_HEAD write. Each sample's ``MEASURE`` line gives its doorbell and
+completion cycles, from which the idle time before each doorbell follows. The
+sources of the ``_page`` samples start 14 bytes before a 4 KiB boundary, so
+each of these jobs is read in two chunks. Every destination and completion of
+the run is compared with the model at the end.
+
+The figures of ``make test`` at seeds 1 and 2, the lowest and the highest
+sample of each run:
+
+====================================  ====  =====================  ======
+Test                                  Seed  Cycles                 Met
+====================================  ====  =====================  ======
+tb_measure_isolation_gap_256          1     1,014 to 3,040         no
+tb_measure_isolation_gap_256          2     1,041 to 2,888         no
+tb_measure_isolation_gap_1k_w100      1     917 to 1,421           yes
+tb_measure_isolation_gap_1k_w100      2     880 to 1,260           yes
+tb_measure_isolation_pair_256         1     1,001 to 3,607         no
+tb_measure_isolation_pair_256         2     981 to 3,723           no
+tb_measure_isolation_page_1k_w100     1     915 to 963             yes
+tb_measure_isolation_page_1k_w100     2     925 to 990             yes
+tb_measure_isolation_page_4k          1     1,043 to 1,532         no
+tb_measure_isolation_page_4k          2     1,084 to 1,389         yes
+====================================  ====  =====================  ======
+
+In the ``_gap_256`` runs only the first sample, rung on a queue that had
+held no job since it was enabled, meets the target. The idle times before the
+later samples were 66 to 362 cycles. The misses are listed in
+``dv/known_issues.txt``.
 
 The slow tenant tests time each job of the six tenants from its doorbell to
 its completion entry. The throughput of a run is its payload bytes over the

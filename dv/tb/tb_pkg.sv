@@ -88,6 +88,7 @@ package tb_pkg;
   // a queue kept busy beside a timed job, until the first read of its last source byte
   address_t busy_marks[$];
   longint unsigned busy_ends[int unsigned];
+  bit busy_kept = 1'b0;
   // the inline port takes part in a fairness measurement as one more tenant
   localparam int unsigned INLINE_SHARE_TENANT = 16;
   bit inline_tracked = 1'b0;

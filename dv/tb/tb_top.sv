@@ -599,7 +599,7 @@ module tb_top
 
   function automatic bit arity_ok(input string name, input int arguments);
     case (name)
-      "end": return arguments == 0;
+      "end", "busy_keep": return arguments == 0;
       "interleave", "order", "wait", "reset", "inline_stall", "inline_pause", "inline_drain", "inline_share",
           "read_beats_max", "busy":
       return arguments == 1;
@@ -941,6 +941,7 @@ module tb_top
         if (!operands(words, "h", values)) return;
         busy_marks.push_back(values[0]);
       end
+      "busy_keep": busy_kept = 1'b1;
       "backlog": begin
         backlog_mark_t mark;
         if (!operands(words, "hd", values)) return;
@@ -1228,8 +1229,11 @@ module tb_top
     if (busy_marks.size() != 0) begin
       $display("MEASURE %s busy_queues=%0d ran_out=%0d", name, busy_marks.size(), early);
     end
-    busy_marks.delete();
-    busy_ends.delete();
+    // kept marks are checked again at every later latency, since their reads are stamped once
+    if (!busy_kept) begin
+      busy_marks.delete();
+      busy_ends.delete();
+    end
     if (early != 0) begin
       fail($sformatf(
            "latency %s: %0d busy queues read their last source byte before the completion, the first in cycle %0d",

@@ -127,6 +127,11 @@ $(eval $(call tb_generated,measure_isolation_full_256,default,1))
 $(eval $(call tb_generated,measure_isolation_full_256_w100,default,1))
 $(eval $(call tb_generated,measure_isolation_full_4k,default,1))
 
+# isolation latency of several jobs of one queue beside queues kept full over the run: a queue idle
+# for 50 to 400 cycles, two jobs of one doorbell, and a source across a 4 KiB boundary
+$(foreach c,gap_256 gap_1k_w100 pair_256 page_1k_w100 page_4k,\
+  $(eval $(call tb_case_script_of,measure_isolation_$(c),measure_isolation_idle,default,1 2)))
+
 # abort, tenant reset and key FREE while jobs run
 $(eval $(call tb_generated,abort,default,1 2))
 $(eval $(call tb_generated,treset,default,1 2))

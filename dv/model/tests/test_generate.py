@@ -37,6 +37,7 @@ ARITY = {
     "track": 3,
     "backlog": 2,
     "busy": 1,
+    "busy_keep": 0,
     "fairness": 3,
     "latency": 3,
     "lat_range": 6,

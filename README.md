@@ -188,6 +188,7 @@ Each line is explained in `dv/known_issues.txt`, `doc/verification.rst` or
 | Payload writes are not shared by weight when they are the bottleneck. | tb_measure_fair_writes |
 | The inline port gets 41.6% less than its share beside four weighted tenants, because each pipe serves its landed chunks round robin by stream. | tb_measure_inline_fair |
 | A queue refused only by its pipe's room does not keep the pipe's next slot. | sched_q64_hold, sched_q8p1_hold |
+| A 64-byte GCM job from an idle queue beside 63 full queues misses 1,500 cycles when the queue's previous job completed 50 to 400 cycles before (up to 3,040 cycles), when it is the first of two jobs of one doorbell (up to 3,723), and once in eight samples with a source across a 4 KiB boundary beside 4 KiB jobs (1,532). | tb_measure_isolation_gap_256, _pair_256, _page_4k |
 | The order proof's induction step fails on a state not known to be reachable. The bounded proof of whole jobs in all five modes reaches 20 steps, which holds one whole job per queue but not two. | formal:order/order |
 | The scheduler's unbounded wait proof is undecided within its time limit. | formal:sched/sched_bound |
 | The default whole build misses the clock by 264.2 ps in two runs, on the path from the inline port through the chunk head lookup into the dispatcher of pipe 0, and by up to 193.9 ps in vb_keycache, vb_dma and vb_sched. Both runs are of an earlier tree. The small build misses it by 16.8 ps on the same path (present tree before the key store's admission lookup was written as one function). | `doc/implementation.rst` |
