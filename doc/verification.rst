@@ -322,6 +322,10 @@ Command                             Action
                                     PCT percent of BASE's count (both decimal). Each
                                     group, and each further group named, must still
                                     have a job left after the window
+``window_share BASE OTHER N S``     as ``window`` with the same busy groups after S,
+                                    but fails when OTHER completes fewer than BASE's
+                                    count divided by S, rounded down (N and S
+                                    decimal)
 ``cmpl_data ENTRY DST BYTES``       when the completion entry at ENTRY is written
                                     (the later of its W beat and its AW), memory at
                                     DST must already hold BYTES. An entry never
@@ -873,6 +877,28 @@ tb_measure_fair_one_queue_s1           tenants 0 to 3 weighted 1, 2, 4 and 8 wit
                                        reads after 267 cycles, writes after 20
 tb_measure_fair_one_queue_min_s1       the same in the build with four queues and    as above
                                        one pipe
+tb_measure_slow_write_sgl_k2_s1        as tb_measure_slow_write_sgl_s1 with two      F completes at
+                                       tenants like S in place of S, each with two   least its count
+                                       queues of 63 such jobs, seeds 1 and 2         alone over
+                                                                                     k + 1, rounded
+                                                                                     down, k slow
+                                                                                     tenants
+tb_measure_slow_write_sgl_k3_s1        the same with three slow tenants              as above
+tb_measure_slow_write_sgl_k5_s1        the same with five slow tenants               as above
+tb_measure_slow_write_sgl_k5_buf2k_s1  the same with CAP_BUF_BYTES of 2,048 on each  as above
+                                       of the five slow tenants
+tb_measure_fair_full_one_queue_s1      tenants 0 to 3 weighted 1, 2, 4 and 8 with    within 5% of
+                                       one queue each, every ring filled to its      the share in
+                                       capacity at the doorbell: tenant 0 with       every 256 KiB
+                                       4,095 ECB jobs of 16 bytes, tenants 1 and 2   window
+                                       with 127 and tenant 3 with 255 aligned ECB
+                                       jobs of 4 KiB, reads after 267 cycles,
+                                       writes after 20
+tb_measure_fair_full_one_queue_min_s1  the same in the build with four queues and    as above
+                                       one pipe
+tb_measure_fair_full_two_queues_s1     the same with two queues per tenant, rings    as above
+                                       of 2,047 jobs for tenant 0, 63 for tenants
+                                       1 and 2 and 127 for tenant 3
 tb_measure_isolation_full_256_s1       a 64-byte GCM encryption (no AAD, 16-byte     1,500 cycles
                                        tag) on queue 63, rung 4,500 cycles after
                                        queues 0 to 62 (16 tenants) were filled with
@@ -897,6 +923,44 @@ destination and completion is compared with the model at the end. In the
 its last source byte when the timed job completes (``latency_backlog``), or
 the test fails, so the queues were still full at that point. Their rings hold
 more jobs in all than the 256 job entries of the default build.
+
+The ``_k`` window tests replace S by two, three or five tenants like it, all
+at weight 1 and rung 3,000 cycles before F, and give F its share
+(``window_share``): with k slow tenants F must complete at least its count
+alone divided by k + 1, rounded down. Each slow tenant must still have a job
+left after F's window. The ``fair_full`` tests fill every submission ring to
+its capacity (2\ :sup:`n` - 1 jobs, with the completion ring of the same
+size) in one batch and check the windows as tb_measure_fair_s1 does, from the
+first tracked beat to the first backlog end. The rings are sized so that every
+tenant held to its share stays backlogged past three windows.
+
+The figures of ``make test`` on the present tree:
+
+=====================================  ==============================================  ======
+Test                                   Figure                                          Met
+=====================================  ==============================================  ======
+tb_measure_slow_write_sgl_k2           F 19 jobs (seed 1) and 25 (seed 2) against 122  no
+                                       alone, share 40
+tb_measure_slow_write_sgl_k3           F 0 and 1 jobs against 122, share 30            no
+tb_measure_slow_write_sgl_k5           F 0 and 0 jobs against 122, share 20            no
+tb_measure_slow_write_sgl_k5_buf2k     F 9 and 6 jobs against 122, share 20            no
+tb_measure_fair_full_one_queue_s1      38,425 windows, over the span weight 1 -57.6%,  no
+                                       weight 2 +35.7%, weight 4 +32.5%, weight 8
+                                       -18.0%, weight 1 between -59.4% and -55.9% in
+                                       every window, 25.9 bytes per cycle
+tb_measure_fair_full_one_queue_min_s1  39,869 windows, weight 1 -31.8%, weight 2       no
+                                       +27.9%, weight 4 +27.7%, weight 8 -16.8%,
+                                       weight 1 between -36.5% and -27.9% in every
+                                       window, 15.0 bytes per cycle
+tb_measure_fair_full_two_queues_s1     37,525 windows, weight 1 -33.8%, weight 2       no
+                                       +7.0%, weight 4 +6.9%, weight 8 -1.0%, weight
+                                       1 between -39.2% and -29.2% and weights 2 and
+                                       4 up to +13.5% in a window, 25.0 bytes per
+                                       cycle
+=====================================  ==============================================  ======
+
+The bytes per cycle are the span's tracked bytes over the cycles from its
+first beat to the first backlog end.
 
 The slow tenant tests time each job of the six tenants from its doorbell to
 its completion entry. The throughput of a run is its payload bytes over the

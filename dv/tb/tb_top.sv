@@ -623,7 +623,7 @@ module tb_top
       "bp": return arguments == 5;
       "lat_range": return arguments == 6;
       "compare": return arguments == 4;
-      "window": return arguments >= 4;
+      "window", "window_share": return arguments >= 4;
       "expect_any": return arguments >= 3;
       "outstanding": return arguments >= 2 && arguments % 2 == 0;
       default: return 1'b0;
@@ -972,7 +972,13 @@ module tb_top
         string busy[$];
         if (!operands(words, "--dd", values)) return;
         for (int i = 5; i < words.size(); i++) busy.push_back(words[i]);
-        compare_windows(words[1], words[2], values[2], values[3], busy);
+        compare_windows(words[1], words[2], values[2], values[3], 1'b0, busy);
+      end
+      "window_share": begin
+        string busy[$];
+        if (!operands(words, "--dd", values)) return;
+        for (int i = 5; i < words.size(); i++) busy.push_back(words[i]);
+        compare_windows(words[1], words[2], values[2], values[3], 1'b1, busy);
       end
       "inline_in": begin
         inline_user_t user;
@@ -1311,11 +1317,13 @@ module tb_top
   endfunction
 
   // the jobs the second group completes in its window must be at least the given
-  // percentage of those of the first, and each busy group must still have a job
-  // left after the second group's window
+  // percentage of those of the first, or with by_share at least the first's count
+  // divided by the share and rounded down, and each busy group must still have a
+  // job left after the second group's window
   function automatic void compare_windows(input string base, input string other,
                                           input longint unsigned cycles,
                                           input longint unsigned percent,
+                                          input bit by_share,
                                           input string busy[$]);
     longint unsigned base_count;
     longint unsigned other_count;
@@ -1347,12 +1355,34 @@ module tb_top
         return;
       end
     end
-    $display("MEASURE %s against %s jobs=%0d of %0d kept=%0.1f%% limit=%0d%%", other, base,
-             other_count, base_count,
-             base_count == 0 ? 0.0 : 100.0 * real'(other_count) / real'(base_count), percent);
+    if (by_share) begin
+      if (percent == 0) begin
+        fail($sformatf("line %0d: window_share of %s with a share of 0", command_line, other));
+        return;
+      end
+      $display("MEASURE %s against %s jobs=%0d of %0d kept=%0.1f%% share=1/%0d limit=%0d jobs",
+               other, base, other_count, base_count,
+               base_count == 0 ? 0.0 : 100.0 * real'(other_count) / real'(base_count), percent,
+               base_count / percent);
+    end else begin
+      $display("MEASURE %s against %s jobs=%0d of %0d kept=%0.1f%% limit=%0d%%", other, base,
+               other_count, base_count,
+               base_count == 0 ? 0.0 : 100.0 * real'(other_count) / real'(base_count), percent);
+    end
     if (base_count == 0) begin
       fail($sformatf("window of %s: no job completed in %0d cycles", base, cycles));
-    end else if (other_count * 100 < base_count * percent) begin
+    end else if (by_share && other_count < base_count / percent) begin
+      target_misses.push_back($sformatf(
+                              "%s: %0d jobs in %0d cycles against %0d for %s, below its share of %0d (1 in %0d)",
+                              other,
+                              other_count,
+                              cycles,
+                              base_count,
+                              base,
+                              base_count / percent,
+                              percent
+                              ));
+    end else if (!by_share && other_count * 100 < base_count * percent) begin
       target_misses.push_back($sformatf(
                               "%s: %0d jobs in %0d cycles against %0d for %s, below %0d%%",
                               other,

@@ -122,6 +122,17 @@ $(eval $(call tb_generated,measure_slow_write_sgl,default,1))
 $(eval $(call tb_generated,measure_fair_one_queue,default,1))
 $(eval $(call tb_generated,measure_fair_one_queue_min,min,1))
 
+# tenant F beside two, three and five tenants whose writes answer after 5 us, against its share
+$(eval $(call tb_generated,measure_slow_write_sgl_k2,default,1 2))
+$(eval $(call tb_generated,measure_slow_write_sgl_k3,default,1 2))
+$(eval $(call tb_generated,measure_slow_write_sgl_k5,default,1 2))
+$(eval $(call tb_generated,measure_slow_write_sgl_k5_buf2k,default,1 2))
+
+# weighted shares with every submission ring filled to capacity
+$(eval $(call tb_generated,measure_fair_full_one_queue,default,1))
+$(eval $(call tb_generated,measure_fair_full_one_queue_min,min,1))
+$(eval $(call tb_generated,measure_fair_full_two_queues,default,1))
+
 # isolation latency beside queues filled deep enough to stay full past the timed job
 $(eval $(call tb_generated,measure_isolation_full_256,default,1))
 $(eval $(call tb_generated,measure_isolation_full_256_w100,default,1))

@@ -377,8 +377,8 @@ def test_case_generates_a_wellformed_program(case):
             bounds = [int(word, 16) for word in args]
             assert all(low < high for low, high in zip(bounds[::2], bounds[1::2]))
             continue
-        if name == "window":
-            # two group names, the cycles and the percentage, then any busy groups
+        if name in ("window", "window_share"):
+            # two group names, the cycles and the percentage or share, then any busy groups
             assert len(args) >= 4
             int(args[2])
             int(args[3])

@@ -585,8 +585,14 @@ class Generator:
         if "window" in options:
             if "window_cycles" not in options:
                 raise CaseError("a window step needs window_cycles")
-            p.emit("window", *options["window"], options["window_cycles"],
-                   options.get("window_percent", WINDOW_PERCENT), *options.get("window_busy", []))
+            if "window_share" in options:
+                if "window_percent" in options:
+                    raise CaseError("a window step takes window_percent or window_share, not both")
+                p.emit("window_share", *options["window"], options["window_cycles"], options["window_share"],
+                       *options.get("window_busy", []))
+            else:
+                p.emit("window", *options["window"], options["window_cycles"],
+                       options.get("window_percent", WINDOW_PERCENT), *options.get("window_busy", []))
         if "fairness" in options:
             window = options.get("fairness_window", FAIRNESS_WINDOW_BYTES)
             p.emit("fairness", options["fairness"], window, options.get("fairness_percent", FAIRNESS_PERCENT))

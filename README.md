@@ -186,6 +186,7 @@ Each line is explained in `dv/known_issues.txt`, `doc/verification.rst` or
 |---|---|
 | The tenant of 16-byte jobs gets less than its weighted share, 40.1% less at weight 1, where the read tags are not handed out in the scheduler's order, and 87.4% less at weight 8, where the job cap and the limit of 12 descriptor reads sit below its need. With one queue per tenant the shares miss by up to 58.2% in the default build and 33.8% with one pipe. | tb_measure_fair, tb_measure_fair_w8, tb_measure_fair_one_queue, _min |
 | Payload writes are not shared by weight when they are the bottleneck. | tb_measure_fair_writes |
+| Beside two, three or five tenants of weight 1 whose writes are answered after 5 us, a tenant of weight 1 completes 0 to 25 jobs in 6,000 cycles against a share of 20 to 40 of its 122 alone, and 6 to 9 with CAP_BUF_BYTES of 2,048 on the five. With every submission ring filled to capacity the weighted shares miss by up to 59.4% with one queue per tenant, 36.5% with one pipe and 39.2% with two queues per tenant. | tb_measure_slow_write_sgl_k2, _k3, _k5, _k5_buf2k, tb_measure_fair_full_one_queue, _min, _two_queues |
 | The inline port gets 41.6% less than its share beside four weighted tenants, because each pipe serves its landed chunks round robin by stream. | tb_measure_inline_fair |
 | A queue refused only by its pipe's room does not keep the pipe's next slot. | sched_q64_hold, sched_q8p1_hold |
 | The order proof's induction step fails on a state not known to be reachable. The bounded proof of whole jobs in all five modes reaches 20 steps, which holds one whole job per queue but not two. | formal:order/order |
