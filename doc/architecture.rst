@@ -1475,6 +1475,19 @@ offer hazard after the grant, and an offer is selected a cycle after it is
 sampled, so the holder keeps its turn when its next offer is back by the
 eighth cycle after the grant.
 
+A client that may start or continue a turn and offers a chunk under its caps,
+but finds no landing slot or read tag on its queue's pipe, holds the round of
+its level open for up to ``ROOM_HOLD_CYCLES`` (32) blocked cycles, counted
+from the level's last grant. The clients that have spent their turn wait
+meanwhile, and the next free entry of that pipe goes to the waiting client by
+its rank. Without the hold a pool that is full on one pipe ends the rounds of
+the tenants bound to that pipe while the tenants of the other pipe start new
+turns. In ``make test TESTS=tb_measure_fair_two_queues_full_w20_s1`` (16-byte
+jobs at weight 1 beside 4 KiB jobs at weights 2, 4 and 8, two queues each)
+the tenants of 4 KiB jobs were up to 13.5% over their share in a window
+without the hold and are within 6.2% with it. With one pipe every queue lacks
+room at the same time, so no level is blocked and the hold never counts.
+
 Clients are picked in this order at each level:
 
 1. an express client;
@@ -1570,10 +1583,10 @@ In a cycle of the wait without a grant the select picks a client whose
 commit then fails, or it picks none, because every ready client has spent its
 turn. The round holds count the second kind. Each level keeps a round open
 for at most ``H`` such cycles after its last grant and ends it in the next
-one, and after both levels have ended a round, ``x`` is first in its tenant
-or its tenant first at level one. A queue refused a pin sits out until the
-retry counter wraps, so every queue and the inline port are refused at most
-once per retry period, and a tenant picked for a refused sibling of ``x``
+one, where ``H`` is the longer of the round hold and the room hold. After both
+levels have ended a round, ``x`` is first in its tenant or its tenant first at
+level one. A queue refused a pin sits out until the retry counter wraps, so
+every queue and the inline port are refused at most once per retry period, and a tenant picked for a refused sibling of ``x``
 may sit out the next cycle. A period therefore holds at least ``P - F``
 cycles that the holds count, and ``E`` follows, with the express picks, their
 sit-outs and the pick delay ``D`` added. The bound needs ``P > F``, which
@@ -1581,9 +1594,9 @@ sit-outs and the pick delay ``D`` added. The bound needs ``P > F``, which
 wait ``T`` is at most ``G + 1`` such gaps after the pick delay.
 
 At the scheduler harness's size (three queues in two tenants, every weight
-1, ``L = 128``, ``H = 3``, ``P = 6``, ``x`` queue 0 beside one sibling) the
-terms are ``X = 3``, ``G2 = 8``, ``R = 7``, ``G = 106``, ``F = 4``,
-``E = 38`` and ``T = 4,068`` cycles.
+1, ``L = 128``, ``H = 3`` for both holds, ``P = 6``, ``x`` queue 0 beside one
+sibling) the terms are ``X = 3``, ``G2 = 8``, ``R = 7``, ``G = 106``,
+``F = 4``, ``E = 38`` and ``T = 4,068`` cycles.
 
 vb_sched_count keeps the read tags, buffer slots and chunks each tenant holds.
 The cap room flags are registered from the next counts, so the count adders
@@ -1598,7 +1611,8 @@ The scheduler works in three stages, one cycle each:
 Stage     Module            Work
 ========  ================  ===================================================
 Request   vb_sched_request  forms and registers the request bits of every queue
-                            and of the inline client for the next select
+                            and of the inline client, and the room waits, for
+                            the next select
 Select    vb_sched_select   masks the candidate, runs the 16 level-two picks and
                             the level-one pick, ends and holds the rounds, and
                             registers the picked chunk as the candidate
@@ -1619,6 +1633,8 @@ values the select cycle holds, so the registered bits are exactly the bits
 that the select would form from the state of its own cycle. vb_sched
 forms them again in the select cycle in simulation and compares
 (``a_request_eligible``, ``a_request_credit``, ``a_request_fresh``). The
+room wait of a queue is registered the same way, with the room inverted and
+every other condition of the request (``a_request_room_wait``). The
 select then masks only the queue of the candidate being committed, which is
 the select of the cycle before, and the express requests of a tenant whose
 express chunk is being committed. The picks start from registers, and no

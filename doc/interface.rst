@@ -276,7 +276,8 @@ bytes.
 A queue ``x`` of tenant ``t`` that stays ready, with every pin request of its
 own acknowledged, is granted after at most ``G`` grants to other clients and
 within ``T`` cycles. ``L`` is the smallest charge among the queues, ``C`` is
-256, ``H`` is ``ROUND_HOLD_CYCLES`` (8), ``P`` is ``PIN_RETRY_CYCLES``
+256, ``H`` is 32 (the longer of the round hold of 8 cycles and the room
+hold of 32 cycles), ``P`` is ``PIN_RETRY_CYCLES``
 (``2 * NUM_QUEUES``), ``N`` is ``NUM_QUEUES``, ``S`` holds the other queues of
 ``t`` with weights ``w_k``, ``W_t`` is the weight of ``t``, and ``U`` holds
 the other tenants with queues and the inline port, with weights ``W_u``. A
@@ -302,8 +303,12 @@ responses, a reset). The reset value of every cap is above what a tenant needs
 at its share in the fairness cases of the specification at a memory latency
 of 500 ns, except where the architecture's budget names the case. A pool
 that is full at the fair point is not a cap, and the scheduler's order decides
-who gets its next entry. When every tenant is held to its weighted share of
-the bytes, the aggregate falls to what the slowest tenant's share allows: with
+who gets its next entry. A queue that is ready but for the landing slot or
+read tag of its pipe, and whose tenant and queue have credit or have not had
+their turn in the round, keeps the round open for up to 32 cycles after the
+last grant, so the tenants that have spent their turn do not start new turns
+ahead of it on the other pipe. When every tenant is held to its weighted
+share of the bytes, the aggregate falls to what the slowest tenant's share allows: with
 16-byte jobs at weight 8 beside 4 KiB jobs at weights 1, 2 and 4, every
 16-byte job holds a read ID, a write ID and a job entry for as long as a
 256-byte chunk does, and the aggregate is about 5 to 6.5 bytes per cycle. The

@@ -121,6 +121,9 @@ $(eval $(call tb_generated,measure_slow_write_sgl,default,1))
 # weighted shares with one queue per tenant, in both pipe counts
 $(eval $(call tb_generated,measure_fair_one_queue,default,1))
 $(eval $(call tb_generated,measure_fair_one_queue_min,min,1))
+$(eval $(call tb_generated,measure_fair_one_queue_full_w20,default,1))
+$(eval $(call tb_generated,measure_fair_one_queue_min_full_w20,min,1))
+$(eval $(call tb_generated,measure_fair_two_queues_full_w20,default,1))
 
 # isolation latency beside queues filled deep enough to stay full past the timed job
 $(eval $(call tb_generated,measure_isolation_full_256,default,1))

@@ -4,7 +4,8 @@ module vb_sched
     parameter int unsigned NUM_QUEUES = 64,
     parameter int unsigned NUM_PIPES = 2,
     parameter int unsigned PIN_RETRY_CYCLES = 2 * NUM_QUEUES,
-    parameter int unsigned ROUND_HOLD_CYCLES = 8
+    parameter int unsigned ROUND_HOLD_CYCLES = 8,
+    parameter int unsigned ROOM_HOLD_CYCLES = 32
 ) (
     input  logic                                         i_clk,
     input  logic                                         i_rst_n,
@@ -119,6 +120,7 @@ module vb_sched
   queue_vec_t                  request_fresh;
   queue_vec_t                  request_express;
   queue_vec_t                  request_express_more;
+  queue_vec_t                  request_room_wait;
   logic                        inline_eligible;
 
   // candidate
@@ -283,13 +285,15 @@ module vb_sched
       .o_fresh              (request_fresh),
       .o_express            (request_express),
       .o_express_more       (request_express_more),
+      .o_room_wait          (request_room_wait),
       .o_inline_eligible    (inline_eligible)
   );
 
   // select stage
   vb_sched_select #(
       .NUM_QUEUES       (NUM_QUEUES),
-      .ROUND_HOLD_CYCLES(ROUND_HOLD_CYCLES)
+      .ROUND_HOLD_CYCLES(ROUND_HOLD_CYCLES),
+      .ROOM_HOLD_CYCLES (ROOM_HOLD_CYCLES)
   ) u_select (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
@@ -299,6 +303,7 @@ module vb_sched
       .i_fresh              (request_fresh),
       .i_express            (request_express),
       .i_express_more       (request_express_more),
+      .i_room_wait          (request_room_wait),
       .i_inline_eligible    (inline_eligible),
       .i_queue_backlog_held (queue_backlog_held),
       .i_queue_had          (queue_had),
@@ -615,6 +620,10 @@ module vb_sched
   a_request_fresh :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       request_fresh == (eligible_ref & ~queue_had));
+  a_request_room_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      request_room_wait == (ready_ref_r & ~room_ref & ~(granted1_r | granted2_r | granted3_ref_r) &
+      ~pin_wait_r));
   a_request_express_more :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (request_express_more & ~(eligible_ref & ~first_ref_r)) == '0);

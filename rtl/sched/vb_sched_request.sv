@@ -60,6 +60,7 @@ module vb_sched_request
     output logic       [ NUM_QUEUES-1:0] o_fresh,
     output logic       [ NUM_QUEUES-1:0] o_express,
     output logic       [ NUM_QUEUES-1:0] o_express_more,
+    output logic       [ NUM_QUEUES-1:0] o_room_wait,
     output logic                         o_inline_eligible
 );
 
@@ -72,6 +73,7 @@ module vb_sched_request
   queue_vec_t                  queue_room;
   queue_vec_t                  hazard;
   queue_vec_t                  eligible;
+  queue_vec_t                  room_wait;
   queue_vec_t                  express_start;
   queue_vec_t                  express_more;
   queue_vec_t                  express_room;
@@ -95,6 +97,7 @@ module vb_sched_request
   queue_vec_t                  fresh_r;
   queue_vec_t                  express_r;
   queue_vec_t                  express_more_r;
+  queue_vec_t                  room_wait_r;
   logic                        inline_eligible_r;
 
   // room of the next cycle
@@ -128,6 +131,10 @@ module vb_sched_request
   // An offer implies a backlog, which therefore has no part in the
   // eligibility. The commit checks offer, discard, caps and room again.
   assign eligible = i_queue_live & i_offer_valid & queue_cap & queue_room & ~hazard &
+      ~i_pin_wait_nxt;
+
+  // offers that only the room of their pipe keeps out
+  assign room_wait = i_queue_live & i_offer_valid & queue_cap & ~queue_room & ~hazard &
       ~i_pin_wait_nxt;
 
   assign inline_eligible = i_inline_offer_valid &&
@@ -203,6 +210,7 @@ module vb_sched_request
       fresh_r <= '0;
       express_r <= '0;
       express_more_r <= '0;
+      room_wait_r <= '0;
       inline_eligible_r <= 1'b0;
       for (int q = 0; q < NUM_QUEUES; q++) begin
         queue_tenant_r[q] <= '0;
@@ -213,6 +221,7 @@ module vb_sched_request
       fresh_r <= eligible & ~i_queue_had_nxt;
       express_r <= i_tenant_round_end ? express_start : (express_start | express_more) & express_room;
       express_more_r <= express_more & ~{NUM_QUEUES{i_tenant_round_end}};
+      room_wait_r <= room_wait;
       inline_eligible_r <= inline_eligible;
       queue_tenant_r <= i_queue_tenant;
     end
@@ -224,6 +233,7 @@ module vb_sched_request
   assign o_fresh = fresh_r;
   assign o_express = express_r;
   assign o_express_more = express_more_r;
+  assign o_room_wait = room_wait_r;
   assign o_inline_eligible = inline_eligible_r;
 
 `ifndef SYNTHESIS
@@ -244,6 +254,8 @@ module vb_sched_request
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (credit_r & fresh_r) == '0 && ((credit_r | fresh_r | express_r | express_more_r) &
       ~eligible_r) == '0);
+  a_room_wait_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (room_wait_r & eligible_r) == '0);
 `endif
 
 endmodule

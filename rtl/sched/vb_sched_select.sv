@@ -3,6 +3,7 @@ module vb_sched_select
 #(
     parameter int unsigned NUM_QUEUES = 64,
     parameter int unsigned ROUND_HOLD_CYCLES = 8,
+    parameter int unsigned ROOM_HOLD_CYCLES = 32,
     localparam int unsigned NUM_CLIENTS = NUM_TENANTS + 1
 ) (
     input  logic                                       i_clk,
@@ -14,6 +15,7 @@ module vb_sched_select
     input  logic       [ NUM_QUEUES-1:0]               i_fresh,
     input  logic       [ NUM_QUEUES-1:0]               i_express,
     input  logic       [ NUM_QUEUES-1:0]               i_express_more,
+    input  logic       [ NUM_QUEUES-1:0]               i_room_wait,
     input  logic                                       i_inline_eligible,
     // round state
     input  logic       [ NUM_QUEUES-1:0]               i_queue_backlog_held,
@@ -61,7 +63,9 @@ module vb_sched_select
 );
 
   localparam int unsigned ZERO_CHARGE = 16;
-  localparam int unsigned HOLD_W = $clog2(ROUND_HOLD_CYCLES + 1);
+  localparam int unsigned HOLD_MAX = (ROOM_HOLD_CYCLES > ROUND_HOLD_CYCLES) ?
+      ROOM_HOLD_CYCLES : ROUND_HOLD_CYCLES;
+  localparam int unsigned HOLD_W = $clog2(HOLD_MAX + 1);
   localparam int unsigned INLINE_CLIENT = NUM_TENANTS;
 
   typedef logic [NUM_QUEUES-1:0] queue_vec_t;
@@ -78,10 +82,13 @@ module vb_sched_select
   queue_vec_t                 queue_express;
   queue_vec_t                 queue_express_more;
   queue_vec_t                 queue_holding;
+  queue_vec_t                 queue_waiting;
   queue_vec_t                 queue_pick             [NUM_TENANTS];
   tenant_vec_t                tenant_ready;
   tenant_vec_t                tenant_eligible;
   tenant_vec_t                tenant_holding_queue;
+  tenant_vec_t                tenant_waiting_queue;
+  tenant_vec_t                tenant_queue_hold_done;
   tenant_vec_t                tenant_stuck;
   tenant_vec_t                tenant_queue_round_end;
   logic        [  HOLD_W-1:0] queue_hold_r           [NUM_TENANTS];
@@ -92,6 +99,8 @@ module vb_sched_select
   client_vec_t                tenant_express;
   client_vec_t                tenant_fresh;
   client_vec_t                tenant_holding;
+  client_vec_t                tenant_waiting;
+  logic                       tenant_hold_done;
   client_vec_t                tenant_pick;
   logic                       tenant_stuck_all;
   logic        [  HOLD_W-1:0] tenant_hold_r;
@@ -156,6 +165,12 @@ module vb_sched_select
   // the queue being committed starts or continues a turn
   assign queue_holding = (i_queue_backlog_held & i_queue_had & i_queue_positive) | cand_mask;
 
+  // A queue that may start or continue a turn but finds no room on its pipe
+  // keeps the round open for up to ROOM_HOLD_CYCLES blocked cycles. Without
+  // it a full pool of one pipe ends the round of a tenant bound to that pipe,
+  // and the next free slot goes to a client of the next round.
+  assign queue_waiting = i_room_wait & ~cand_mask & ((i_queue_had & i_queue_positive) | ~i_queue_had);
+
   // level two picks
   // A tenant's readiness is formed from its request bits rather than taken
   // from its pick, so the round ends do not wait for the picks.
@@ -187,9 +202,15 @@ module vb_sched_select
       tenant_ready[t] = |((queue_credit | queue_express | queue_fresh) & member[t]);
       tenant_eligible[t] = |(eligible & member[t]);
       tenant_holding_queue[t] = |(queue_holding & member[t]);
+      tenant_waiting_queue[t] = |(queue_waiting & member[t]);
       tenant_stuck[t] = tenant_eligible[t] && !tenant_ready[t];
-      tenant_queue_round_end[t] = tenant_stuck[t] &&
-          (!tenant_holding_queue[t] || queue_hold_r[t] == HOLD_W'(ROUND_HOLD_CYCLES));
+      if (tenant_waiting_queue[t]) begin
+        tenant_queue_hold_done[t] = queue_hold_r[t] >= HOLD_W'(ROOM_HOLD_CYCLES);
+      end else begin
+        tenant_queue_hold_done[t] = !tenant_holding_queue[t] ||
+            queue_hold_r[t] >= HOLD_W'(ROUND_HOLD_CYCLES);
+      end
+      tenant_queue_round_end[t] = tenant_stuck[t] && tenant_queue_hold_done[t];
     end
     for (int q = 0; q < NUM_QUEUES; q++) begin
       o_queue_round_clear[q] = |(i_queue_tenant[q] & tenant_queue_round_end);
@@ -206,7 +227,7 @@ module vb_sched_select
         if ((i_queue_grant && !cand_queue_express_r && cand_client_r[t]) ||
             tenant_queue_round_end[t]) begin
           queue_hold_r[t] <= '0;
-        end else if (tenant_stuck[t] && queue_hold_r[t] != HOLD_W'(ROUND_HOLD_CYCLES)) begin
+        end else if (tenant_stuck[t] && queue_hold_r[t] != HOLD_W'(HOLD_MAX)) begin
           queue_hold_r[t] <= queue_hold_r[t] + 1'b1;
         end
       end
@@ -238,6 +259,8 @@ module vb_sched_select
 
   assign tenant_holding = (i_client_backlog_held & i_tenant_had & i_tenant_positive) |
       committing_tenant;
+  assign tenant_waiting = {1'b0, tenant_waiting_queue} &
+      ((i_tenant_had & i_tenant_positive) | ~i_tenant_had);
 
   vb_sched_pick #(
       .CLIENTS(NUM_CLIENTS)
@@ -253,15 +276,22 @@ module vb_sched_select
 
   // level one round end, held open like level two
   assign tenant_stuck_all = |client_ready && !select_valid;
-  assign o_tenant_round_end = tenant_stuck_all &&
-      (!(|tenant_holding) || tenant_hold_r == HOLD_W'(ROUND_HOLD_CYCLES));
+  always_comb begin
+    if (|tenant_waiting) begin
+      tenant_hold_done = tenant_hold_r >= HOLD_W'(ROOM_HOLD_CYCLES);
+    end else begin
+      tenant_hold_done = !(|tenant_holding) || tenant_hold_r >= HOLD_W'(ROUND_HOLD_CYCLES);
+    end
+  end
+
+  assign o_tenant_round_end = tenant_stuck_all && tenant_hold_done;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tenant_hold_r <= '0;
     end else if ((i_grant && !cand_tenant_express_r) || o_tenant_round_end) begin
       tenant_hold_r <= '0;
-    end else if (tenant_stuck_all && tenant_hold_r != HOLD_W'(ROUND_HOLD_CYCLES)) begin
+    end else if (tenant_stuck_all && tenant_hold_r != HOLD_W'(HOLD_MAX)) begin
       tenant_hold_r <= tenant_hold_r + 1'b1;
     end
   end
@@ -361,6 +391,8 @@ module vb_sched_select
   a_express_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_grant && cand_tenant_express_r |-> cand_queue_express_r);
+  a_hold_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(tenant_hold_r) <= HOLD_MAX);
   a_select_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       select_queue

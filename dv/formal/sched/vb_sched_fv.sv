@@ -7,6 +7,8 @@ module vb_sched_fv
     parameter int unsigned LEN_MIN = 128,
     parameter int unsigned PIN_RETRY_CYCLES = 8,
     parameter int unsigned ROUND_HOLD_CYCLES = 8,
+    // the wait bounds below count one hold length for both kinds of hold
+    parameter int unsigned ROOM_HOLD_CYCLES = ROUND_HOLD_CYCLES,
     // pipeline of vb_sched: readiness register, then select to commit
     parameter int unsigned READY_STAGE = 1,
     parameter int unsigned PICK_LATENCY = 1
@@ -140,7 +142,8 @@ module vb_sched_fv
       .NUM_QUEUES       (NUM_QUEUES),
       .NUM_PIPES        (NUM_PIPES),
       .PIN_RETRY_CYCLES (PIN_RETRY_CYCLES),
-      .ROUND_HOLD_CYCLES(ROUND_HOLD_CYCLES)
+      .ROUND_HOLD_CYCLES(ROUND_HOLD_CYCLES),
+      .ROOM_HOLD_CYCLES (ROOM_HOLD_CYCLES)
   ) u_dut (
       .i_clk                 (i_clk),
       .i_rst_n               (rst_n),
