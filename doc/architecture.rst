@@ -1329,38 +1329,48 @@ tag is free for its class.
 
 Per queue the writer keeps:
 
-================  =====  ======================================================
-Register          Bits   Contents
-================  =====  ======================================================
-``check_r``       1      the head may be done: set when the head job is done,
-                         when the discard settles and after every run of the
-                         queue, cleared at the claim
-``idle_age_r``    2      steps at every wrap of a free-running 9-bit cycle
-                         count while the queue holds no job, up to 2, and is
-                         zero while it holds one
-``express_r``     1      set when the queue takes a job while holding none
-                         with ``idle_age_r`` at 2, cleared when the queue
-                         holds two jobs or more, in ``CMPL_FINISH`` of a run
-                         of the queue and at enable and clear
-================  =====  ======================================================
+=================  =====  =====================================================
+Register           Bits   Contents
+=================  =====  =====================================================
+``check_r``        1      the head may be done: set when the head job is done,
+                          when the discard settles and after every run of the
+                          queue, cleared at the claim
+``express_r``      1      the queue has an express job whose completion is not
+                          written: set by the chunk broadcast of the first
+                          chunk of an express job, cleared in ``CMPL_FINISH``
+                          of a run that took ``express_job_r``, at enable,
+                          at tenant clear and while the queue is discarded
+``express_job_r``  8      job number of the queue's last express job, written
+                          with ``express_r``
+=================  =====  =====================================================
 
 A queue may be claimed when ``check_r`` is set, it holds a job, and it drops
 its completions or its ring has room and a tag is free for its class. It is
 then an express request when ``express_r`` is set and a normal request
-otherwise. A queue is express when its job was fetched after the queue had
-held no job for at least 512 cycles (it qualifies for certain after 1,024),
-and only while that job is its only job. A queue that takes a second job
-before its express run drops out of the class at once, so a busy queue that
-starts from idle is express for a few cycles at most, and a lone job keeps its
-place. The age keeps out a busy queue whose jobs were all written before its
-next descriptor read returned, which is fetched on its reserved entry like the
-job of an idle queue. ``express_r`` is cleared only in ``CMPL_FINISH``, which
-a run reaches only after taking at least one entry, so a claim whose walk
-finds nothing keeps the queue express. The fetch serves a queue with no job in
-the table on the priority tags, and the scheduler's express rule grants the
-job of a queue that has run out of work ahead of the round, so the job of an
-idle queue reaches the writer early and the express class keeps it ahead
-there.
+otherwise. The descriptor engine's chunk broadcast (``chunk_t.express``,
+copied from ``grant_t.express``) marks the first chunk of a job that the
+scheduler granted in the express class, one cycle after the grant and long
+before the job can be done. A broadcast of a discarded queue sets nothing.
+
+A run of an express queue takes the done jobs from the head as any run does,
+so normal jobs that are done ahead of the express job are written in the
+express run and the queue's order is kept. A run that stops before the express
+job, because of its limits or because the job is not done, leaves the queue
+express, and its next run is claimed in the express class again. At
+``CMPL_PREP`` the run copies ``express_job_r`` of its queue, and the walk
+notes when it takes that job. ``CMPL_FINISH`` then clears ``express_r``,
+whether the entry was written, dropped or written as ABORTED, unless the
+broadcast marked another express job of the queue during the run, which keeps
+the class for that job. A later express job of a queue overwrites the job
+number. It is behind the earlier one in the queue's order, so a run that
+reaches it has taken the earlier one. A claim whose walk finds nothing ends
+without ``CMPL_FINISH`` and keeps the class.
+
+Every express job leaves the table through a run of its queue, so the class
+ends with it. Queue enable, tenant clear and discard clear ``express_r`` as
+well, and outside its own run an express queue always holds a job
+(a_express_held), so no class is left over for the next job of a queue that
+is enabled again or whose tenant was reset.
 
 Completion pick
 ~~~~~~~~~~~~~~~
@@ -1439,13 +1449,28 @@ normal beside express   ``4 + (N + 1) (2R + W)``     31,364 cycles at ``N = 63``
 
 Between two claims of its class a request waits for the run of its class, one
 run of the other class when both classes wait, and the tag wait that overlaps
-the other class's run. The last row needs an express request at every other
-claim, and each queue can make one only after 512 idle cycles. The express
-completion of an idle queue beside 63 busy queues that are not express
-requests its address within ``8 + 2R + W`` cycles of its job being done,
-498 cycles at ``L = 267``, and within 228 cycles when no express write holds
-a tag at ``d``, because the tag wait applies only when four express writes or
-all eight tags are out.
+the other class's run.
+
+``X`` is at most ``NUM_QUEUES - 1``, because a queue makes one express
+request at a time and the round robin claims every other express request at
+most once ahead of it. What keeps ``X`` small is the scheduler's express rule
+(Scheduler): an express job starts only on a queue that has run out of work
+and has no granted chunk that has not retired, and a tenant takes an express
+grant only while it has spent at most 256 bytes of them in the tenant round.
+A tenant whose smallest charge is ``n`` bytes therefore starts at most
+``floor(256 / n) + 1`` express jobs per tenant round, the express picks of
+the interface specification (Scheduling), and queues that stay backlogged
+start none. The last row needs an express request at every other claim, which
+only that budget can supply.
+
+The express completion of a queue beside 63 backlogged queues, which start no
+express jobs, requests its address within ``8 + 2R + W`` cycles of its job
+being done, 498 cycles at ``L = 267``, and within 228 cycles when no express
+write holds a tag at ``d``, because the tag wait applies only when four
+express writes or all eight tags are out. This holds also when the queue's
+previous completion was written shortly before, when a normal job of the
+queue follows the express job, and when normal jobs of the queue are done
+ahead of it.
 
 One queue whose completion writes are answered slowly holds up to seven tags
 with its normal runs, one per run, so the normal requests of other queues

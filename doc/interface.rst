@@ -538,15 +538,18 @@ engine's record table of 160 entries. One tenant holds at most 80 entries, and
 4 entries are kept for every tenant, so the chunks of a tenant with a slow
 write response leave entries to the other tenants.
 
-A completion is express when its queue held no job for at least 1,024 cycles
-before the job was fetched and fetched no other job before the completion was
-written. Express completions are written ahead of the others. While no other
-express completion waits, fewer than four express completion writes are out
-and a completion write ID is free, at most two completion bursts of other queues are sent between the job's
-end and its express completion. Otherwise it may also wait for one completion
-write response, and completions of other queues may be written during that
-wait. The cycle bounds of the completion writer are given in
-doc/architecture.rst.
+A completion is express when it is the completion of an express job, a job
+whose first chunk the scheduler grants ahead of the round (Scheduling). The
+64-byte GCM job of a queue that is idle at its doorbell is always an express
+job unless its tenant has spent its 512 bytes of such grants in the tenant
+round. Completions of the queue that are due ahead of an express job's
+completion are written with it, in order. Express completions are written
+ahead of the others. While no other express completion waits, fewer than four
+express completion writes are out and a completion write ID is free, at most
+two completion bursts of other queues are sent between the job's end and its
+express completion. Otherwise it may also wait for one completion write
+response, and completions of other queues may be written during that wait.
+The cycle bounds of the completion writer are given in doc/architecture.rst.
 
 Errors, abort and tenant reset
 ------------------------------

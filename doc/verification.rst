@@ -158,11 +158,30 @@ each fail the run.
 Case       Checks
 =========  ================================================================
 express    63 queues are kept at up to four jobs each, refilled one job a
-           cycle, and every 2,500 cycles the idle queue takes one job. Its
-           completion must be requested within 8 + 2R + L + 3 cycles of its
-           job being done (R = 110, completion writes answered after
-           L = 300 cycles, or after 20 in every other trial), in each of
-           eight trials
+           cycle, and every 2,500 cycles the idle queue takes one express
+           job, marked by the chunk broadcast 2 to 40 cycles after it is
+           fetched. Its completion must be written by an express run
+           claimed within 4 + 2R + L + 3 cycles and requested within
+           8 + 2R + L + 3 cycles of its job being done (R = 110, completion
+           writes answered after L = 300 cycles, or after 20 in every other
+           trial), in each of eight trials
+recent     the same bounds at L = 267 for eight express jobs of a queue,
+           each fetched 100 cycles after the queue's previous completion
+           was written, and for four more, each marked while the run that
+           takes the queue's previous express job waits for its address
+pair       the same bounds at L = 267 for the first of two jobs fetched
+           together, an express job followed by a normal one, in eight
+           trials
+behind     the same bounds for an express job fetched behind three normal
+           jobs of its queue that are done and wait for their completions,
+           which the express run must write first, in six trials (L = 267
+           and 20 in turn); the normal jobs must still wait in at least
+           three trials
+clear      an express job with an error status, one dropped after a queue
+           error, one dropped by a tenant reset and one aborted must each
+           leave ``express_r`` clear, and after the queue error, the
+           tenant clear and the enable that follow, the queue's next job
+           must be written by a normal run (L = 267)
 drop       eight queues hold the tags with writes answered after 2,000
            cycles while a dropping run is claimed and CTRL.ABORT is written
            in its claim cycle; the run must issue no write without a free
@@ -1641,7 +1660,7 @@ M017   vb_mode_post.sv:120              write valid cleared to set      killed b
 M018   vb_mode.sv:387                   tenant compare == to !=         killed by mode_mixed_s1
 M021   vb_mode_dispatch_issue.sv:104    slot merge OR to AND            killed by mode_mixed_s1
 M022   vb_desc_jobs.sv:251              release test inverted           killed by desc_smoke_s1
-M023   vb_desc.sv:272                   discard settle test inverted    killed by desc_smoke_s1
+M023   vb_desc.sv:273                   discard settle test inverted    killed by desc_smoke_s1
 M024   vb_sched_credit.sv:134           ample flag on clear 0 to 1      killed by sched_q4p1_legal_s1
 M025   vb_desc_admit.sv:73              GCM compare == to !=            killed by desc_smoke_s1
 M026   vb_desc_fetch.sv:333             normal claim term dropped       killed by desc_fetch_s1

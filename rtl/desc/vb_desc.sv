@@ -113,6 +113,7 @@ module vb_desc
   logic        [   NUM_QUEUES-1:0] discard_settled;
   logic        [     SETTLE_W-1:0] settle_r           [    NUM_QUEUES];
   logic        [   NUM_QUEUES-1:0] read_busy;
+  logic                            express_start;
   logic        [   NUM_QUEUES-1:0] write_busy;
   logic        [   NUM_QUEUES-1:0] rd_queue_busy;
   logic        [   NUM_QUEUES-1:0] src_sgl_busy;
@@ -651,6 +652,7 @@ module vb_desc
   assign touch[3]  = '{valid: key_valid, job: key_job, queue: key_queue};
 
   assign read_busy = rd_queue_busy | src_sgl_busy | dst_sgl_busy;
+  assign express_start = o_chunk_valid && o_chunk.first && o_chunk.express;
 
   vb_desc_cmpl #(
       .NUM_QUEUES(NUM_QUEUES),
@@ -677,6 +679,9 @@ module vb_desc
       .i_status         (job_status),
       .i_next           (job_next),
       .i_touch          (touch),
+      .i_express_valid  (express_start),
+      .i_express_queue  (o_chunk.queue),
+      .i_express_job    (o_chunk.job),
       .o_rd_req         (rd_req[READER_CMPL]),
       .o_rd_job         (rd_job[READER_CMPL]),
       .i_rd_gnt         (rd_gnt[READER_CMPL]),

@@ -28,6 +28,10 @@ module vb_desc_cmpl
     input  status_e                     i_status         [  NUM_JOBS],
     input  job_t                        i_next           [  NUM_JOBS],
     input  job_touch_t                  i_touch          [   TOUCHES],
+    // first chunk of an express job
+    input  logic                        i_express_valid,
+    input  queue_t                      i_express_queue,
+    input  job_t                        i_express_job,
     // descriptor store
     output logic                        o_rd_req,
     output job_t                        o_rd_job,
@@ -72,8 +76,6 @@ module vb_desc_cmpl
   localparam int unsigned LANE_BYTES = CMPL_BYTES;
   localparam int unsigned TAG_COUNT_W = $clog2(TAGS + 1);
   localparam int unsigned EXPRESS_TAGS = 4;
-  localparam int unsigned AGE_COUNT_W = 9;
-  localparam logic [1:0] AGE_IDLE = 2'd2;
 
   typedef enum logic [2:0] {
     CMPL_IDLE,
@@ -96,15 +98,14 @@ module vb_desc_cmpl
   logic        [ NUM_QUEUES-1:0] no_write;
   logic        [ NUM_QUEUES-1:0] room;
   logic        [ NUM_QUEUES-1:0] jobs_any;
-  logic        [ NUM_QUEUES-1:0] jobs_many;
   logic        [ NUM_QUEUES-1:0] eligible;
 
   // express class
-  logic        [ NUM_QUEUES-1:0] held_r;
-  logic        [            1:0] idle_age_r       [NUM_QUEUES];
-  logic        [AGE_COUNT_W-1:0] age_count_r;
-  logic                          age_step;
+  logic        [ NUM_QUEUES-1:0] express_set;
   logic        [ NUM_QUEUES-1:0] express_r;
+  job_t                          express_job_r    [NUM_QUEUES];
+  logic                          express_set_run;
+  logic                          express_end;
 
   // pick
   logic        [ NUM_QUEUES-1:0] express_req;
@@ -148,6 +149,9 @@ module vb_desc_cmpl
   logic        [     QIDX_W-1:0] q_r;
   logic                          q_no_write_r;
   logic                          run_express_r;
+  job_t                          run_express_job_r;
+  logic                          run_took_express_r;
+  logic                          run_express_moved_r;
   logic                          drop_now_r;
   logic                          req_held_r;
   logic                          q_settled_r;
@@ -185,46 +189,63 @@ module vb_desc_cmpl
     assign no_write[q] = i_queue_error[q] || (i_queue_discard[q] && !i_abort_req[q]);
     assign room[q] = (((cq_tail_r[q] + 1'b1) & cq_mask[q]) != (i_queue_cq_head[q] & cq_mask[q]));
     assign jobs_any[q] = (i_jobs[q] != '0);
-    assign jobs_many[q] = (i_jobs[q] > COUNT_W'(1));
     assign eligible[q] = check_r[q] && jobs_any[q]
         && (no_write[q] || (room[q] && (express_r[q] ? tag_ok_express : tag_ok_normal)));
     assign express_req[q] = eligible[q] && express_r[q];
     assign normal_req[q] = eligible[q] && !express_r[q];
   end
 
-  // idle age and express bit
-  assign age_step = (age_count_r == '1);
+  // express class
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_express_set
+    assign express_set[q] = i_express_valid && (i_express_queue == queue_t'(q))
+        && !i_queue_discard[q];
+  end
+
+  // A newer express job of the queue marked during the run keeps the class,
+  // because the run took only the one it found at its start.
+  assign express_set_run = i_express_valid && (i_express_queue[QIDX_W-1:0] == q_r);
+  assign express_end = (state_r == CMPL_FINISH) && run_took_express_r && !run_express_moved_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      age_count_r <= '0;
-      held_r <= '0;
       express_r <= '0;
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        idle_age_r[q] <= '0;
-      end
     end else begin
-      age_count_r <= age_count_r + 1'b1;
-      held_r <= jobs_any;
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        if (jobs_any[q]) begin
-          idle_age_r[q] <= '0;
-        end else if (age_step && (idle_age_r[q] != AGE_IDLE)) begin
-          idle_age_r[q] <= idle_age_r[q] + 1'b1;
+        if (express_end && (q_r == QIDX_W'(q))) begin
+          express_r[q] <= 1'b0;
         end
-        if (jobs_any[q] && !held_r[q] && (idle_age_r[q] == AGE_IDLE)) begin
+        if (express_set[q]) begin
           express_r[q] <= 1'b1;
         end
-        // a second job ends the class, so a busy queue started from idle leaves it at once
-        if (jobs_many[q]) begin
+        if (i_restart[q] || i_queue_clear[q] || i_queue_discard[q]) begin
           express_r[q] <= 1'b0;
         end
-        if ((state_r == CMPL_FINISH) && (q_r == QIDX_W'(q))) begin
-          express_r[q] <= 1'b0;
-        end
-        if (i_restart[q] || i_queue_clear[q]) begin
-          express_r[q] <= 1'b0;
-        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (express_set[q]) begin
+        express_job_r[q] <= i_express_job;
+      end
+    end
+  end
+
+  // express job of the run
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_took_express_r  <= 1'b0;
+      run_express_moved_r <= 1'b0;
+    end else if (state_r == CMPL_PREP) begin
+      run_took_express_r  <= 1'b0;
+      run_express_moved_r <= express_set_run;
+    end else begin
+      if (walk_accept && (walk_job_r == run_express_job_r)) begin
+        run_took_express_r <= 1'b1;
+      end
+      if (express_set_run) begin
+        run_express_moved_r <= 1'b1;
       end
     end
   end
@@ -446,6 +467,7 @@ module vb_desc_cmpl
         limit_r <= prep_limit;
         count_r <= '0;
         walk_job_r <= i_head[q_r];
+        run_express_job_r <= express_job_r[q_r];
       end
       CMPL_WALK: begin
         beat_r <= '0;
@@ -693,10 +715,18 @@ module vb_desc_cmpl
   a_drop_not_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_cw_req_valid && !req_held_r |-> !q_no_write_r && !drop_now_r);
-  a_express_lone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (express_r & $past(jobs_many)) == '0);
+  a_express_ends :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      express_end && !express_set_run |=> !express_r[$past(q_r)]);
   a_beat_has_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cw_data_valid |-> lane_valid != '0);
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_express_sva
+    // an express queue outside its own run holds a job
+    a_express_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        express_r[q] && ((state_r == CMPL_IDLE) || (q_r != QIDX_W'(q))) |-> jobs_any[q]);
+  end
 `endif
 
 endmodule

@@ -1,7 +1,7 @@
 module tb_vb_desc_cmpl #(
     parameter int NUM_QUEUES = 64,
     parameter int NUM_JOBS = 256,
-    parameter int CYCLE_LIMIT = 60000
+    parameter int CYCLE_LIMIT = 120000
 );
   import vb_pkg::*;
   import vb_desc_pkg::*;
@@ -24,6 +24,9 @@ module tb_vb_desc_cmpl #(
     int     beats;
     int     sent;
     longint start;
+    longint req_at;
+    longint claim_at;
+    logic   express;
   } burst_t;
 
   typedef struct {
@@ -52,6 +55,9 @@ module tb_vb_desc_cmpl #(
   status_e                      status           [  NUM_JOBS];
   job_t                         next             [  NUM_JOBS];
   job_touch_t                   touch            [   TOUCHES];
+  logic                         express_valid;
+  queue_t                       express_queue_id;
+  job_t                         express_job_id;
   logic                         rd_req;
   job_t                         rd_job;
   logic                         rd_gnt;
@@ -109,6 +115,9 @@ module tb_vb_desc_cmpl #(
       .i_status         (status),
       .i_next           (next),
       .i_touch          (touch),
+      .i_express_valid  (express_valid),
+      .i_express_queue  (express_queue_id),
+      .i_express_job    (express_job_id),
       .o_rd_req         (rd_req),
       .o_rd_job         (rd_job),
       .i_rd_gnt         (rd_gnt),
@@ -154,6 +163,7 @@ module tb_vb_desc_cmpl #(
   longint      job_finish_at[  NUM_JOBS];
   logic        job_used     [  NUM_JOBS];
   logic        job_done     [  NUM_JOBS];
+  longint      job_mark_at  [  NUM_JOBS];
   int          sq_next      [NUM_QUEUES];
 
   // completion queue model
@@ -163,6 +173,9 @@ module tb_vb_desc_cmpl #(
   int          cq_head_model [NUM_QUEUES];
   longint      cq_head_due   [NUM_QUEUES];
   int          written       [NUM_QUEUES];
+  longint      written_at    [NUM_QUEUES];
+  longint      claim_at      [NUM_QUEUES];
+  logic        claim_express [NUM_QUEUES];
   int          dropped       [NUM_QUEUES];
   logic        drop_allowed  [NUM_QUEUES];
   longint      no_write_from [NUM_QUEUES];
@@ -179,9 +192,13 @@ module tb_vb_desc_cmpl #(
   longint      cycle;
   int          errors;
   int          express_queue;
+  int          watch_job;
   longint      express_done_at;
   longint      express_addr_at;
-  logic        watch_express;
+  longint      express_claim_at;
+  logic        watch_class;
+  int          fill_queue;
+  int          fill_next;
 
   task automatic fail(input string message);
     errors++;
@@ -208,6 +225,7 @@ module tb_vb_desc_cmpl #(
         job_sq[j] = sq_next[q];
         sq_next[q] = (sq_next[q] + 1) % RING_SIZE;
         job_finish_at[j] = finish_at;
+        job_mark_at[j] = -1;
         job_next[j] = 0;
         if (list_count[q] == 0) list_head[q] = j;
         else job_next[list_tail[q]] = j;
@@ -231,6 +249,9 @@ module tb_vb_desc_cmpl #(
       cq_head_model[q] = 0;
       cq_head_due[q] = 0;
       written[q] = 0;
+      written_at[q] = -1;
+      claim_at[q] = -1;
+      claim_express[q] = 1'b0;
       dropped[q] = 0;
       drop_allowed[q] = 1'b0;
       no_write_from[q] = -1;
@@ -239,13 +260,32 @@ module tb_vb_desc_cmpl #(
     for (int j = 0; j < NUM_JOBS; j++) begin
       job_used[j] = 1'b0;
       job_done[j] = 1'b0;
+      job_mark_at[j] = -1;
       job_next[j] = 0;
     end
     for (int t = 0; t < TAGS; t++) tag_out[t] = 1'b0;
     bursts.delete();
     responses.delete();
     cur_beat = 0;
-    watch_express = 1'b0;
+    watch_job = -1;
+    fill_queue = -1;
+    fill_next = 0;
+  endtask
+
+  // The first chunk of an express job is broadcast some cycles after the
+  // job is fetched, as the scheduler grants it.
+  task automatic mark_express(input int job, input int delay);
+    job_mark_at[job] = cycle + delay;
+  endtask
+
+  // ring state of a queue after an enable or a tenant clear
+  task automatic restart_model(input int q);
+    sq_next[q] = 0;
+    cq_model_tail[q] = 0;
+    cq_model_phase[q] = 1'b1;
+    cq_posted[q] = 0;
+    cq_head_model[q] = 0;
+    cq_head_due[q] = 0;
   endtask
 
   // One entry written in a beat lane, checked against the job the writer
@@ -278,6 +318,12 @@ module tb_vb_desc_cmpl #(
     cq_model_tail[q] = (index + 1) % RING_SIZE;
     if (cq_model_tail[q] == 0) cq_model_phase[q] = !cq_model_phase[q];
     written[q]++;
+    written_at[q] = cycle;
+    if (job == watch_job) begin
+      express_addr_at = bursts[0].req_at;
+      express_claim_at = bursts[0].claim_at;
+      watch_class = bursts[0].express;
+    end
   endtask
 
   task automatic release_job(input int q, input int job);
@@ -307,11 +353,25 @@ module tb_vb_desc_cmpl #(
         rd_lo <= d[DESC_HALF_W-1:0];
       end
 
-      // address channel
-      if (cw_req_valid && watch_express && queue_of_addr(cw_req_addr) == express_queue
-          && express_addr_at < 0) begin
-        express_addr_at = cycle;
+      // claims, seen at the writer's state
+      if (u_dut.take_express || u_dut.take_normal) begin
+        claim_at[u_dut.claim_index] = cycle;
+        claim_express[u_dut.claim_index] = u_dut.take_express;
       end
+
+      // express broadcast, one a cycle
+      express_valid <= 1'b0;
+      for (int j = 0; j < NUM_JOBS; j++) begin
+        if (job_used[j] && job_mark_at[j] >= 0 && cycle >= job_mark_at[j]) begin
+          express_valid <= 1'b1;
+          express_queue_id <= queue_t'(job_queue[j]);
+          express_job_id <= job_t'(j);
+          job_mark_at[j] = -1;
+          break;
+        end
+      end
+
+      // address channel
       if (cw_req_valid && cw_req_ready) begin
         burst_t b;
         int q;
@@ -328,6 +388,9 @@ module tb_vb_desc_cmpl #(
         b.beats = cw_req_beats;
         b.sent = 0;
         b.start = cycle + $urandom_range(0, PAYLOAD_WAIT_MAX);
+        b.req_at = cycle;
+        b.claim_at = (q >= 0 && q < NUM_QUEUES) ? claim_at[q] : -1;
+        b.express = (q >= 0 && q < NUM_QUEUES) ? claim_express[q] : 1'b0;
         bursts.push_back(b);
       end
 
@@ -407,7 +470,7 @@ module tb_vb_desc_cmpl #(
           touch[touches].job <= job_t'(j);
           touch[touches].queue <= queue_t'(job_queue[j]);
           touches++;
-          if (watch_express && job_queue[j] == express_queue) express_done_at = cycle + 1;
+          if (j == watch_job) express_done_at = cycle + 1;
         end
       end
 
@@ -451,75 +514,326 @@ module tb_vb_desc_cmpl #(
     fail($sformatf("%s: jobs left after %0d cycles", what, limit));
   endtask
 
+  // Busy queues are refilled one job a cycle, a queue at a time up to four
+  // jobs, as a fetch of several descriptors does.
+  task automatic busy_cycle();
+    if (fill_queue < 0 || list_count[fill_queue] >= BUSY_JOBS) begin
+      fill_queue = -1;
+      for (int n = 0; n < NUM_QUEUES - 1 && fill_queue < 0; n++) begin
+        int q;
+        q = (fill_next + n) % (NUM_QUEUES - 1);
+        if (list_count[q] <= BUSY_JOBS - 2) fill_queue = q;
+      end
+      if (fill_queue >= 0) fill_next = (fill_queue + 1) % (NUM_QUEUES - 1);
+    end
+    if (fill_queue >= 0) void'(alloc_job(fill_queue, cycle + $urandom_range(30, 400)));
+    @(posedge clk);
+  endtask
+
+  task automatic busy_wait(input int cycles);
+    repeat (cycles) busy_cycle();
+  endtask
+
+  function automatic void watch(input int job);
+    watch_job = job;
+    express_done_at = -1;
+    express_addr_at = -1;
+    express_claim_at = -1;
+    watch_class = 1'b0;
+  endfunction
+
+  // Busy cycles until the watched job is written, then its claim and address
+  // request checked against the express bounds.
+  task automatic check_watched(input string what, inout int worst);
+    int claim_bound;
+    int addr_bound;
+    longint stop;
+    claim_bound = 4 + 2 * RUN_BOUND + rsp_latency + 3;
+    addr_bound = 8 + 2 * RUN_BOUND + rsp_latency + 3;
+    stop = cycle + 6000;
+    while (cycle < stop && express_addr_at < 0) busy_cycle();
+    if (express_done_at < 0 || express_addr_at < 0) begin
+      fail($sformatf("%s: the express completion was not written", what));
+    end else begin
+      int claim_wait;
+      int addr_wait;
+      claim_wait = int'(express_claim_at - express_done_at);
+      addr_wait = int'(express_addr_at - express_done_at);
+      $display("%s: express completion claimed %0d and requested %0d cycles after its job was done",
+               what, claim_wait, addr_wait);
+      if (addr_wait > worst) worst = addr_wait;
+      if (!watch_class) fail($sformatf("%s: the express completion was written by a normal run", what));
+      if (claim_wait > claim_bound)
+        fail($sformatf("%s: claimed after %0d cycles, bound %0d", what, claim_wait, claim_bound));
+      if (addr_wait > addr_bound)
+        fail($sformatf("%s: requested after %0d cycles, bound %0d", what, addr_wait, addr_bound));
+    end
+    watch_job = -1;
+  endtask
+
   // Express: 63 queues with completions waiting, started from idle, beside
-  // one idle queue that takes a lone job now and then.
+  // one idle queue that takes a lone express job now and then.
   task automatic case_express();
-    int bound;
     int worst;
-    int trials;
     longint trial_at;
-    int fill_queue;
-    int fill_next;
     rsp_latency = 300;
-    bound = 8 + 2 * RUN_BOUND + rsp_latency + 3;
     express_queue = NUM_QUEUES - 1;
     worst = 0;
-    trials = 8;
-    fill_queue = -1;
-    fill_next = 0;
     start();
     repeat (1500) @(posedge clk);
     trial_at = cycle + 20;
-    for (int k = 0; k < trials; k++) begin
-      longint end_at;
-      end_at = trial_at + 2500;
+    for (int k = 0; k < 8; k++) begin
+      int j;
       // Odd trials answer completion writes after 20 cycles, so the W channel
       // and not the tags holds the normal runs back.
       rsp_latency = (k % 2 == 0) ? 300 : 20;
-      watch_express = 1'b0;
-      express_addr_at = -1;
-      express_done_at = -1;
-      while (cycle < end_at) begin
-        // Busy queues are refilled one job a cycle, a queue at a time up to
-        // four jobs, as a fetch of several descriptors does.
-        if (fill_queue < 0 || list_count[fill_queue] >= BUSY_JOBS) begin
-          fill_queue = -1;
-          for (int n = 0; n < NUM_QUEUES - 1 && fill_queue < 0; n++) begin
-            int q;
-            q = (fill_next + n) % (NUM_QUEUES - 1);
-            if (list_count[q] <= BUSY_JOBS - 2) fill_queue = q;
-          end
-          if (fill_queue >= 0) fill_next = (fill_queue + 1) % (NUM_QUEUES - 1);
-        end
-        if (fill_queue >= 0) void'(alloc_job(fill_queue, cycle + $urandom_range(30, 400)));
-        if (cycle == trial_at) begin
-          express_addr_at = -1;
-          express_done_at = -1;
-          watch_express = 1'b1;
-          void'(alloc_job(express_queue, cycle + $urandom_range(100, 300)));
-        end
-        @(posedge clk);
-      end
-      if (express_done_at < 0 || express_addr_at < 0) begin
-        fail($sformatf("trial %0d: the idle queue's completion was not requested", k));
-      end else begin
-        int latency;
-        latency = int'(express_addr_at - express_done_at);
-        $display("trial %0d: express completion requested %0d cycles after its job was done",
-                 k, latency);
-        if (latency > worst) worst = latency;
-        if (latency > bound)
-          fail($sformatf("trial %0d: express completion after %0d cycles, bound %0d", k, latency,
-                         bound));
-      end
+      while (cycle < trial_at) busy_cycle();
+      j = alloc_job(express_queue, cycle + $urandom_range(100, 300));
+      mark_express(j, $urandom_range(2, 40));
+      watch(j);
+      check_watched($sformatf("trial %0d", k), worst);
       if (written[express_queue] != k + 1)
         fail($sformatf("trial %0d: idle queue has %0d completions", k, written[express_queue]));
       trial_at = trial_at + 2500 + $urandom_range(0, 200);
     end
-    watch_express = 1'b0;
     wait_empty("express", 20000);
-    $display("express: worst %0d cycles against a bound of %0d, %0d completions written", worst,
-             bound, written.sum());
+    $display("express: worst %0d cycles, %0d completions written", worst, written.sum());
+  endtask
+
+  // Recent: the express job of a queue whose previous completion was
+  // written 100 cycles before it, with completion writes answered after
+  // 267 cycles.
+  task automatic case_recent();
+    int worst;
+    int j;
+    rsp_latency = 267;
+    express_queue = NUM_QUEUES - 1;
+    worst = 0;
+    start();
+    busy_wait(1500);
+    j = alloc_job(express_queue, cycle + 100);
+    mark_express(j, 5);
+    watch(j);
+    check_watched("first job", worst);
+    for (int k = 0; k < 8; k++) begin
+      while (cycle < written_at[express_queue] + 100) busy_cycle();
+      j = alloc_job(express_queue, cycle + $urandom_range(100, 300));
+      mark_express(j, $urandom_range(2, 40));
+      watch(j);
+      check_watched($sformatf("trial %0d", k), worst);
+    end
+    // Then the next express job is marked while the run that takes the
+    // previous one waits for its address, so that run must leave the class set.
+    for (int k = 0; k < 4; k++) begin
+      int previous;
+      longint stop;
+      previous = alloc_job(express_queue, cycle + $urandom_range(100, 300));
+      mark_express(previous, $urandom_range(2, 40));
+      stop = cycle + 6000;
+      while (cycle < stop && !(u_dut.state_r == 3'd3 && int'(u_dut.q_r) == express_queue)) begin
+        busy_cycle();
+      end
+      if (cycle >= stop) fail($sformatf("run trial %0d: the queue's run was not seen", k));
+      j = alloc_job(express_queue, cycle + $urandom_range(100, 300));
+      mark_express(j, 1);
+      watch(j);
+      check_watched($sformatf("run trial %0d", k), worst);
+    end
+    wait_empty("recent", 20000);
+    $display("recent: worst %0d cycles, %0d completions written", worst, written.sum());
+  endtask
+
+  // Pair: two jobs of the idle queue rung together, the first an express job
+  // and the second a normal one.
+  task automatic case_pair();
+    int worst;
+    rsp_latency = 267;
+    express_queue = NUM_QUEUES - 1;
+    worst = 0;
+    start();
+    busy_wait(1500);
+    for (int k = 0; k < 8; k++) begin
+      int first;
+      int second;
+      longint done_at;
+      done_at = cycle + $urandom_range(100, 300);
+      first = alloc_job(express_queue, done_at);
+      busy_cycle();
+      second = alloc_job(express_queue, done_at + $urandom_range(0, 300));
+      mark_express(first, $urandom_range(2, 40));
+      watch(first);
+      check_watched($sformatf("trial %0d", k), worst);
+      while (list_count[express_queue] != 0) busy_cycle();
+      if (written[express_queue] != 2 * (k + 1))
+        fail($sformatf("trial %0d: idle queue has %0d completions", k, written[express_queue]));
+      busy_wait($urandom_range(200, 1500));
+    end
+    wait_empty("pair", 20000);
+    $display("pair: worst %0d cycles, %0d completions written", worst, written.sum());
+  endtask
+
+  // Behind: an express job behind three normal jobs of its queue that are
+  // done and wait for their completions. The express run writes them all.
+  task automatic case_behind();
+    int worst;
+    int waited;
+    rsp_latency = 267;
+    express_queue = NUM_QUEUES - 1;
+    worst = 0;
+    start();
+    busy_wait(1500);
+    waited = 0;
+    for (int k = 0; k < 6; k++) begin
+      int j;
+      int earlier;
+      rsp_latency = (k % 2 == 0) ? 267 : 20;
+      earlier = written[express_queue];
+      for (int n = 0; n < 3; n++) void'(alloc_job(express_queue, cycle + 2 + n));
+      busy_wait($urandom_range(20, 60));
+      if (written[express_queue] == earlier) waited++;
+      j = alloc_job(express_queue, cycle + $urandom_range(100, 300));
+      mark_express(j, $urandom_range(2, 40));
+      watch(j);
+      check_watched($sformatf("trial %0d", k), worst);
+      if (written[express_queue] != earlier + 4)
+        fail($sformatf("trial %0d: %0d completions of the queue", k,
+                       written[express_queue] - earlier));
+      busy_wait($urandom_range(200, 1500));
+    end
+    // the normal jobs must still wait when the express job comes, or the
+    // case does not test the express run that writes them
+    if (waited < 3) fail($sformatf("behind: normal jobs waited in %0d of 6 trials", waited));
+    wait_empty("behind", 20000);
+    $display("behind: worst %0d cycles, normal jobs waiting in %0d of 6 trials, %0d completions written",
+             worst, waited, written.sum());
+  endtask
+
+  // A normal job of queue q must be claimed in the normal class.
+  task automatic check_normal_after(input string what, input int q);
+    int j;
+    longint stop;
+    j = alloc_job(q, cycle + $urandom_range(20, 60));
+    watch(j);
+    stop = cycle + 8000;
+    while (cycle < stop && express_addr_at < 0) busy_cycle();
+    if (express_addr_at < 0) fail($sformatf("%s: the next job was not written", what));
+    else if (watch_class) fail($sformatf("%s: the next normal job was written as express", what));
+    else $display("%s: the next job was claimed as normal", what);
+    watch_job = -1;
+  endtask
+
+  // no burst or response of queue q outstanding, as before an enable
+  task automatic wait_quiet(input int q);
+    logic busy;
+    for (int c = 0; c < 4000; c++) begin
+      busy = 1'b0;
+      foreach (bursts[b]) if (bursts[b].queue == q) busy = 1'b1;
+      for (int t = 0; t < TAGS; t++) if (tag_out[t] && tag_queue[t] == q) busy = 1'b1;
+      if (!busy) begin
+        busy_wait(2);
+        return;
+      end
+      busy_cycle();
+    end
+    fail($sformatf("queue %0d keeps completion writes outstanding", q));
+  endtask
+
+  task automatic check_class_clear(input string what, input int q);
+    busy_wait(4);
+    if (u_dut.express_r[q]) fail($sformatf("%s: queue %0d kept its express class", what, q));
+  endtask
+
+  // Clear: an express job that ends with an error status, is dropped after a
+  // completion write error, is dropped by a tenant reset or is aborted ends
+  // the class, and the queue's next job is normal.
+  task automatic case_clear();
+    int q;
+    int j;
+    int worst;
+    longint stop;
+    rsp_latency = 267;
+    q = NUM_QUEUES - 1;
+    worst = 0;
+    start();
+    busy_wait(1500);
+
+    // error status
+    j = alloc_job(q, cycle + 200);
+    job_status[j] = ST_AUTH_FAIL;
+    mark_express(j, 5);
+    watch(j);
+    check_watched("error status", worst);
+    check_class_clear("error status", q);
+    check_normal_after("error status", q);
+
+    // queue error: the express job is dropped by a run of its own
+    j = alloc_job(q, cycle + 200);
+    mark_express(j, 5);
+    busy_wait(20);
+    if (!u_dut.express_r[q]) fail("queue error: the express job was not marked");
+    queue_error[q] <= 1'b1;
+    drop_allowed[q] = 1'b1;
+    no_write_from[q] = cycle;
+    stop = cycle + 4000;
+    while (cycle < stop && list_count[q] != 0) busy_cycle();
+    if (dropped[q] != 1) fail($sformatf("queue error: %0d completions dropped", dropped[q]));
+    check_class_clear("queue error", q);
+    wait_quiet(q);
+    queue_error[q] <= 1'b0;
+    restart[q] <= 1'b1;
+    busy_cycle();
+    restart[q] <= 1'b0;
+    restart_model(q);
+    drop_allowed[q] = 1'b0;
+    no_write_from[q] = -1;
+    busy_wait(4);
+    check_normal_after("queue error", q);
+
+    // tenant reset: the job is dropped during the discard, then the clear
+    j = alloc_job(q, cycle + 300);
+    mark_express(j, 5);
+    busy_wait(20);
+    queue_discard[q] <= 1'b1;
+    drop_allowed[q] = 1'b1;
+    no_write_from[q] = cycle;
+    stop = cycle + 4000;
+    while (cycle < stop && list_count[q] != 0) busy_cycle();
+    if (list_count[q] != 0) fail("tenant reset: the job was not dropped");
+    check_class_clear("tenant reset", q);
+    wait_quiet(q);
+    queue_clear[q] <= 1'b1;
+    busy_cycle();
+    queue_clear[q] <= 1'b0;
+    queue_discard[q] <= 1'b0;
+    restart_model(q);
+    drop_allowed[q] = 1'b0;
+    no_write_from[q] = -1;
+    busy_wait(4);
+    check_normal_after("tenant reset", q);
+
+    // abort: the job is written with its own status, then the queue is
+    // enabled again
+    j = alloc_job(q, cycle + 300);
+    mark_express(j, 5);
+    busy_wait(20);
+    abort_req[q] <= 1'b1;
+    queue_discard[q] <= 1'b1;
+    stop = cycle + 4000;
+    while (cycle < stop && list_count[q] != 0) busy_cycle();
+    if (list_count[q] != 0) fail("abort: the job was not written");
+    check_class_clear("abort", q);
+    abort_req[q] <= 1'b0;
+    queue_discard[q] <= 1'b0;
+    wait_quiet(q);
+    restart[q] <= 1'b1;
+    busy_cycle();
+    restart[q] <= 1'b0;
+    restart_model(q);
+    busy_wait(4);
+    check_normal_after("abort", q);
+
+    wait_empty("clear", 20000);
+    $display("clear: %0d completions written, %0d dropped", written.sum(), dropped.sum());
   endtask
 
   // Drop flag changes after the run's limits were set.
@@ -605,9 +919,16 @@ module tb_vb_desc_cmpl #(
     read_busy = '0;
     rd_lo = '0;
     for (int t = 0; t < TOUCHES; t++) touch[t] = '0;
+    express_valid = 1'b0;
+    express_queue_id = '0;
+    express_job_id = '0;
     reset_model();
     if (!$value$plusargs("case=%s", name)) name = "express";
     if (name == "express") case_express();
+    else if (name == "recent") case_recent();
+    else if (name == "pair") case_pair();
+    else if (name == "behind") case_behind();
+    else if (name == "clear") case_clear();
     else if (name == "drop") case_drop();
     else fail($sformatf("unknown case %s", name));
     if (errors == 0) $display("TEST PASSED");
