@@ -97,6 +97,10 @@ landed chunks wait for dispatch. A zero-length chunk takes a landing slot but
 no read tag and counts as landed at grant, so the data mover never reports it.
 An output slot holds 18 blocks because a chunk completes at most 17 blocks (15
 carried bytes and 256 new bytes) and GCM encryption adds the tag block.
+``OUT_EXPRESS_SLOTS`` (4) of the 48 output slots of a pipe are kept for
+express chunks: a normal chunk claims a slot only while more than 4 are free,
+and an express chunk claims any free slot. The inline port's output slots 48
+to 63 of pipe 0 are outside this rule.
 
 Every queue owns one reserved job entry. The other entries are shared under
 the per-tenant job cap. Control read tags 0 to 7 serve only the descriptor
@@ -483,21 +487,40 @@ on ``i_land_rd_data`` two cycles later. It releases a landing slot with
 ``o_land_free_valid``, ``o_land_free_slot`` and ``o_land_free_tenant`` (pulse,
 to vb_dma and vb_sched).
 
-A chunk claims an output slot (``i_out_avail``, ``i_out_slot``,
-``o_out_claim``) only once its data has landed and its cache entry is ready
-(``i_entry_ready[e]``), so an output slot is never held by a chunk that waits
-for a key. The streams whose queue is discarded (a queue abort or a tenant
-reset) claim ahead of all others: while any of them asks, the claim arbiter
-sees only them. Their chunks write nothing and the write engine releases
-their slots first, so a tenant under reset does not wait for slots that other
-tenants hold for their writes. With every queue busy and the W channel stalled
-in 30% of the cycles, the reset of a tenant holding 64 landed chunks then
-takes 486 cycles (``tb_treset_writes``, ``make test``). Results are written with ``o_out_wr_valid``, ``o_out_wr_slot``,
+A chunk claims an output slot (``i_out_avail``, ``i_out_unreserved``,
+``i_out_slot``, ``o_out_claim``) only once its data has landed and its cache
+entry is ready (``i_entry_ready[e]``), so an output slot is never held by a
+chunk that waits for a key. The claim arbiter serves three classes, and while
+a class has a request the classes below it wait:
+
+1. the streams whose queue is discarded (a queue abort or a tenant reset),
+   which may take any free slot;
+2. the streams whose head chunk is express (``chunk.express``, kept with the
+   chunk in the chunk list), which may take any free slot;
+3. the other streams, which claim only while ``i_out_unreserved`` is set.
+
+Discarded chunks write nothing and the write engine releases their slots
+first, so a tenant under reset does not wait for slots that other tenants hold
+for their writes. With every queue busy and the W channel stalled in 30% of
+the cycles, the reset of a tenant holding 64 landed chunks then takes 486
+cycles (``tb_treset_writes``, ``make test``).
+
+vb_dma drives ``o_out_avail`` (a slot is free) and ``o_out_unreserved`` (more
+than ``OUT_EXPRESS_SLOTS`` are free) from registers. Both are computed from
+the free list's next count, once with and once without a claim, and the claim
+of the cycle selects between them, so they are exact in every cycle although
+the claim itself is late. The claim requests and the class flags are a cycle
+old. The dispatcher selects the availability of the class from registers, so
+the claim path is one multiplexer longer than with a single availability.
+The post stage keeps the express bit of the claiming chunk for each of the 48
+slots, written at the claim, and sets ``out_done.express`` from it at the
+hand-over, so the pipeline slot tags carry no express bit. The inline port's
+slots are never express. Results are written with ``o_out_wr_valid``, ``o_out_wr_slot``,
 ``o_out_wr_block`` and ``o_out_wr_data`` (a big-endian block, pulse). When the
 last result of a chunk is written, ``o_out_done_valid`` with ``o_out_done``
 (out_done_t: slot, job, queue, tenant, byte count, status, discard, first and
-last of job) hands the slot to the write engine (pulse, the write engine keeps
-a record for every output slot).
+last of job, express) hands the slot to the write engine (pulse, the write
+engine keeps a record for every output slot).
 
 The pipe takes ``slot_t``, a block and a 128-bit side word every cycle and
 returns them ``SM4_PIPE_LATENCY`` (34) cycles later, with the block encrypted
@@ -1707,7 +1730,8 @@ Mode unit
 The mode unit of a pipe keeps the chunks of each stream (one per queue) in
 arrival order and plans the head chunk of every stream as a run of issues: its
 blocks, then one issue for the tail or the end marker. The dispatcher grants
-one issue per cycle round robin over the streams that are ready. An issue
+one issue per cycle to the streams that are ready, those whose head chunk is
+express ahead of the others, round robin within each class. An issue
 reads 16 bytes of the landing slot, joins them with the bytes carried from the
 chunk before and enters the pipe with a side word four cycles after the pick.
 After the pipe the post stage combines the result with the side word, writes
@@ -1727,8 +1751,9 @@ Cycle   Module                  Work
 ======  ======================  ==============================================================
 t-2     vb_mode_dispatch        issue request of every stream from its state, registered
                                 (``req_r``)
-t-1     vb_mode_dispatch_pick   round robin over ``req_r``, one-hot grant registered
-                                (``grant_r``)
+t-1     vb_mode_dispatch_pick   round robin over the express requests (``express_req_r``)
+                                and over ``req_r``, the express pick taken when it has a
+                                request, one-hot grant registered (``grant_r``)
 t       vb_mode_dispatch_issue  the picked stream's state selected by ``grant_r``, issue
                                 decoded, stream state, slot count and wheel written, pop
 ======  ======================  ==============================================================
@@ -1741,11 +1766,22 @@ A grant whose stream no longer requests issues nothing, and every update of
 the stream (index, pop, wait, slot count) is gated by the same AND, so a
 stale request bit never issues a block twice. The tenant's cap flag read
 there already counts the issue of the cycle before, so the cap stays exact.
-The pick leaves out the stream in ``grant_r``, which issues in that cycle,
-unless no other bit is set, so a lone stream still issues in every cycle.
-The round-robin pointer moves only on an issue that passes the check, to just
-past the issued stream, so a dropped grant takes no turn from the streams
-behind it. A tenant that reaches a nonzero CAP_PIPE_SLOTS still has bits in
+The request stage registers the express requests (requests of streams whose
+head chunk is express) beside all requests. The pick runs both round robins in
+parallel and takes the express grant when any express request is set, which
+adds one multiplexer level to the pick stage and nothing to the request stage.
+Within a class the pick leaves out the stream in ``grant_r``, which issues in
+that cycle, unless no other bit of the class is set, so a lone stream still
+issues in every cycle. A lone express stream is therefore granted in
+consecutive cycles while normal streams wait, and the two grants in flight
+when its requests end (at its pop or a CBC wait) are dropped. Each class has
+its own round-robin pointer, which moves only on an issue of that class that
+passes the check, to just past the issued stream, so a dropped grant takes no
+turn from the streams behind it and express issues do not move the normal
+turn. Normal streams wait while express streams request. The express chunks
+are bounded by the scheduler's express budget, and ``tb_vb_mode_express``
+(case ``share``) checks that normal streams keep claiming and issuing beside
+a steady load of express chunks. A tenant that reaches a nonzero CAP_PIPE_SLOTS still has bits in
 the two request registers made before the cap was seen, and up to two of its
 grants per freed pipeline slot are dropped. Because an issue reads
 the current state and never a copy taken at the pick, a landing error, a

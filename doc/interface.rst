@@ -323,8 +323,11 @@ pipe, and old chunks. A chunk becomes old between 257 and 512 hand-over cycles
 (cycles in which a pipe hands over a chunk) after it left its pipe. The first
 chunk of a queue as above and old chunks go ahead of the others, round robin
 by queue. The pipes themselves serve their landed chunks round robin by queue,
-so two chunks that land in the same pipe close together may leave in either
-order. A queue whose ring holds descriptors while it holds fewer than
+express chunks (the chunks of a job granted in the scheduler's express class)
+ahead of the others, so two chunks that land in the same pipe close together
+may leave in either order. Of the 48 output slots of a pipe, 4 are kept for
+express chunks, so an express chunk that has landed and whose key is ready
+starts while the other chunks of the pipe hold every slot they may take. A queue whose ring holds descriptors while it holds fewer than
 ``NUM_JOBS / NUM_QUEUES`` job entries gets the next free entry and its
 descriptor read before any queue that holds more.
 

@@ -53,6 +53,35 @@ output may instead end with OK before the refusal arrives, and a queue discard
 may overtake the refusal. Every tweak key read must name the tenant of an open
 XTS job of its slot, and that tenant must be busy.
 
+``mode_express_mixed`` grants 30% of the jobs in the express class among
+every built mode, read errors and queue discards, and holds output slots up to
+300 cycles after their hand-over, so that only the express reserve is free in
+many cycles. Every hand-over's express bit must match the grant of its job,
+and the run fails when no express chunk is handed over or the reserve is never
+reached.
+
+``tb_vb_mode_express.sv`` drives one ``vb_mode`` with ECB chunks through an
+identity pipe in two cases:
+
+======================  ==============================================================
+Run                     Case
+======================  ==============================================================
+``mode_express_claim``  14 output slots held for the whole case, 30 streams issuing
+                        256-byte chunks and 10 more waiting for a slot, so exactly 4
+                        slots must stay free. A 256-byte express chunk then lands. It
+                        must claim within 4 cycles of landing, issue its first block
+                        within 10 cycles of the claim and have at most 2 normal
+                        issues among its 16.
+``mode_express_share``  20 streams of six 256-byte chunks beside 4 express streams
+                        that each land a 64-byte chunk every 40 cycles up to cycle
+                        3,000, output slots returned 100 cycles after the hand-over.
+                        Normal claims must happen while express chunks are open,
+                        and normal issues must never stop for more than 200 cycles.
+======================  ==============================================================
+
+In both cases every chunk must be handed over with its byte count and the
+express bit of its grant.
+
 ``tb_vb_mode_tweak.sv`` checks ``vb_mode_tweak`` alone (runs ``mode_tweak``)
 against unit tweaks of the model, with unit numbers next to the carries, a
 landing slot reused right after the seed was read and chunks that are not
@@ -1637,8 +1666,8 @@ M013   vb_dma_records.sv:89             oldest term dropped             killed b
 M014   vb_dma_ram_fifo.sv:68            in-flight test inverted         killed by dma_p2_mixed_s1
 M015   vb_dma_free_list.sv:77           base offset plus to minus       equivalent, ``M015.eqy``
 M016   vb_dma_wr_ctrl.sv:528            response hit AND to OR          killed by dma_p2_mixed_s1
-M017   vb_mode_post.sv:120              write valid cleared to set      killed by mode_mixed_s1
-M018   vb_mode.sv:387                   tenant compare == to !=         killed by mode_mixed_s1
+M017   vb_mode_post.sv:139              write valid cleared to set      killed by mode_mixed_s1
+M018   vb_mode.sv:395                   tenant compare == to !=         killed by mode_mixed_s1
 M021   vb_mode_dispatch_issue.sv:104    slot merge OR to AND            killed by mode_mixed_s1
 M022   vb_desc_jobs.sv:251              release test inverted           killed by desc_smoke_s1
 M023   vb_desc.sv:272                   discard settle test inverted    killed by desc_smoke_s1
@@ -1659,7 +1688,7 @@ M038   vb_mode_tweak.sv:146             engine busy != to ==            killed b
 M039   vb_inline_land.sv:65             free part test inverted         killed by inline_s1
 M040   vb_inline.sv:202                 no-cap compare == to !=         killed by inline_s1
 M041   vb_inline.sv:199                 frame error != to ==            killed by inline_s1
-M042   vb_top.sv:711                    read owner inversion dropped    killed by tb_ecb_one_s1
+M042   vb_top.sv:712                    read owner inversion dropped    killed by tb_ecb_one_s1
 =====  ===============================  ==============================  ====================================
 
 ``M006.sby`` holds ``vb_keystore`` at 4 key slots and two pipes. Besides the

@@ -51,6 +51,7 @@ package vb_pkg;
   localparam int unsigned LAND_SLOTS = 64;
   localparam int unsigned LAND_W = 6;
   localparam int unsigned OUT_SLOTS = 48;
+  localparam int unsigned OUT_EXPRESS_SLOTS = 4;
   localparam int unsigned OUT_W = 6;
   localparam int unsigned OUT_SLOT_BLOCKS = 18;
   localparam int unsigned OUT_BLOCK_W = 5;

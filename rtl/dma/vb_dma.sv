@@ -69,6 +69,7 @@ module vb_dma
     input  land_t                        i_land_free_slot [NUM_PIPES],
     // output buffer
     output logic       [  NUM_PIPES-1:0] o_out_avail,
+    output logic       [  NUM_PIPES-1:0] o_out_unreserved,
     output out_t                         o_out_slot       [NUM_PIPES],
     input  logic       [  NUM_PIPES-1:0] i_out_claim,
     input  logic       [  NUM_PIPES-1:0] i_out_wr_valid,
@@ -210,6 +211,10 @@ module vb_dma
     logic                                    tag_push;
     logic                                    tag_push_r;
     logic                                    land_push_r;
+    logic      [                        1:0] out_push_r;
+    logic      [                       31:0] out_free_next;
+    logic                                    unreserved_nxt;
+    logic                                    unreserved_r;
 
     assign tag_push_id[0] = tag_free_id;
     assign tag_push = tag_free_valid && (pipe_t'({1'b0, tag_free_id} >> PIPE_SHIFT) == pipe_t'(p));
@@ -291,6 +296,31 @@ module vb_dma
         .o_free_count(out_free_count)
     );
 
+    // Normal claims leave OUT_EXPRESS_SLOTS free for express chunks. The
+    // flag compares the free list's next count with and without the claim,
+    // so it is exact in every cycle and the late claim only selects.
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        out_push_r <= '0;
+      end else begin
+        out_push_r <= out_push;
+      end
+    end
+
+    assign out_free_next = 32'(out_free_count) + 32'(out_push_r[0]) + 32'(out_push_r[1]);
+    assign unreserved_nxt = i_out_claim[p] ? out_free_next > OUT_EXPRESS_SLOTS + 1 :
+        out_free_next > OUT_EXPRESS_SLOTS;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        unreserved_r <= 1'b1;
+      end else begin
+        unreserved_r <= unreserved_nxt;
+      end
+    end
+
+    assign o_out_unreserved[p] = unreserved_r && i_rst_n;
+
     vb_dma_land_buf u_land_buf (
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
@@ -338,6 +368,9 @@ module vb_dma
     a_out_avail_count :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_out_avail[p] == (out_free_count != '0));
+    a_out_unreserved_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_out_unreserved[p] == (32'(out_free_count) > OUT_EXPRESS_SLOTS));
     a_tag_avail_next :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         up_cycles >= 1 |-> o_tag_avail[p] == $past(
@@ -712,6 +745,7 @@ module vb_dma
   assert property (@(posedge i_clk)
       !i_rst_n |-> !(o_m_awvalid || o_m_wvalid || o_m_arvalid || o_m_rready || o_m_bready ||
                      o_tag_avail != '0 || o_land_avail != '0 || o_out_avail != '0 ||
+                     o_out_unreserved != '0 ||
                      o_land_valid != '0 || o_tag_free_valid || o_dst_req_valid ||
                      o_dst_seg_ready || o_retire_valid || o_cr_req_ready || o_cr_rsp_valid ||
                      o_cw_req_ready || o_cw_data_ready || o_cw_rsp_valid || o_log_valid ||

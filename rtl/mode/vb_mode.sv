@@ -38,6 +38,7 @@ module vb_mode
     output tenant_t                                         o_land_free_tenant,
     // output buffer
     input  logic                                            i_out_avail,
+    input  logic                                            i_out_unreserved,
     input  out_t                                            i_out_slot,
     output logic                                            o_out_claim,
     output logic                                            o_out_wr_valid,
@@ -82,6 +83,7 @@ module vb_mode
   stream_t                          accept_stream;
   logic        [   NUM_STREAMS-1:0] discard;
   logic                             own_claim;
+  logic                             claim_express;
   out_t                             own_slot;
   chunk_info_t                      accept_info;
   chunk_tag_t                       accept_tag;
@@ -161,6 +163,7 @@ module vb_mode
     accept_info.du_size = i_chunk_params.du_size;
     accept_info.own_out = i_chunk_inline;
     accept_info.out_slot = i_chunk_out;
+    accept_info.express = i_chunk.express && !i_chunk_inline;
     accept_tag.job = i_chunk.job;
     accept_tag.key_slot = i_chunk.key_slot;
     accept_job.aad_len = i_chunk_params.aad_len;
@@ -206,8 +209,10 @@ module vb_mode
       .o_pop_valid            (pop_valid),
       .o_pop_stream           (pop_stream),
       .i_out_avail            (i_out_avail),
+      .i_out_unreserved       (i_out_unreserved),
       .i_out_slot             (i_out_slot),
       .o_out_claim            (o_out_claim),
+      .o_claim_express        (claim_express),
       .o_own_claim            (own_claim),
       .o_own_slot             (own_slot),
       .i_exit_valid           (exit_valid),
@@ -352,6 +357,9 @@ module vb_mode
       .i_end_slot      (issue.out_slot),
       .i_end_status    (issue.status),
       .i_end_first     (issue.chunk_first),
+      .i_claim_valid   (o_out_claim),
+      .i_claim_slot    (i_out_slot),
+      .i_claim_express (claim_express),
       .i_pipe_slot     (exit_slot_r),
       .i_pipe_block    (exit_block_r),
       .i_pipe_side     (exit_side_r),

@@ -21,8 +21,10 @@ module vb_mode_dispatch
     output logic       [STREAM_INDEX_W-1:0]                 o_pop_stream,
     // output slot claims
     input  logic                                            i_out_avail,
+    input  logic                                            i_out_unreserved,
     input  out_t                                            i_out_slot,
     output logic                                            o_out_claim,
+    output logic                                            o_claim_express,
     output logic                                            o_own_claim,
     output out_t                                            o_own_slot,
     // pipe exits
@@ -92,6 +94,8 @@ module vb_mode_dispatch
   logic          [      NUM_STREAMS-1:0] decrypt_nxt;
   logic          [      NUM_STREAMS-1:0] split_r;
   logic          [      NUM_STREAMS-1:0] split_nxt;
+  logic          [      NUM_STREAMS-1:0] express_r;
+  logic          [      NUM_STREAMS-1:0] express_nxt;
 
   // xts unit position, unit tweaks and blocks that may be stolen from
   du_size_e                              du_r              [NUM_STREAMS];
@@ -155,6 +159,9 @@ module vb_mode_dispatch
   logic          [      NUM_STREAMS-1:0] claim_req_r;
   logic          [      NUM_STREAMS-1:0] claim_first_r;
   logic                                  claim_any_first_r;
+  logic          [      NUM_STREAMS-1:0] express_ask_r;
+  logic                                  express_any_r;
+  logic                                  claim_avail;
   logic          [      NUM_STREAMS-1:0] claim_ask;
   logic          [      NUM_STREAMS-1:0] own_out;
   logic          [      NUM_STREAMS-1:0] own_claim;
@@ -289,9 +296,12 @@ module vb_mode_dispatch
   // A claim request is a cycle old, so a stream that claimed since is masked.
   // A discarded chunk writes nothing and hands its slot back soon, so the
   // streams of an aborted queue or a tenant under reset claim first and do
-  // not wait for slots that other tenants hold for their writes.
-  assign claim_ask = (claim_any_first_r ? claim_first_r : claim_req_r) & loaded_r & ~claimed_r &
-      ~own_out;
+  // not wait for slots that other tenants hold for their writes. Express
+  // chunks claim next and may take the slots kept for them, normal chunks
+  // claim only while more than those are free.
+  assign claim_ask = (claim_any_first_r ? claim_first_r :
+      express_any_r ? express_ask_r : claim_req_r) & loaded_r & ~claimed_r & ~own_out;
+  assign claim_avail = (claim_any_first_r || express_any_r) ? i_out_avail : i_out_unreserved;
 
   // The pick works on requests two cycles old, so a grant issues only when
   // its stream still requests in the issue cycle. The state updates below
@@ -303,6 +313,7 @@ module vb_mode_dispatch
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_req        (issue_req),
+      .i_express    (express_r),
       .i_issued     (issue_valid),
       .o_grant      (pick_grant),
       .o_grant_index(pick_grant_index)
@@ -318,13 +329,14 @@ module vb_mode_dispatch
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_req        (claim_ask),
-      .i_advance    (i_out_avail),
+      .i_advance    (claim_avail),
       .o_grant      (claim_grant),
       .o_grant_index(claim_grant_index),
       .o_valid      (claim_valid)
   );
 
-  assign o_out_claim = i_out_avail && claim_valid;
+  assign o_out_claim = claim_avail && claim_valid;
+  assign o_claim_express = (claim_grant & express_r) != '0;
 
   vb_mode_dispatch_issue #(
       .NUM_STREAMS(NUM_STREAMS)
@@ -390,6 +402,8 @@ module vb_mode_dispatch
       claim_req_r <= '0;
       claim_first_r <= '0;
       claim_any_first_r <= 1'b0;
+      express_ask_r <= '0;
+      express_any_r <= 1'b0;
     end else begin
       entry_ready_r <= MAX_CACHE_ENTRIES'(i_entry_ready);
       entry_refused_r <= MAX_CACHE_ENTRIES'(i_entry_refused);
@@ -397,6 +411,8 @@ module vb_mode_dispatch
       claim_req_r <= claim_req;
       claim_first_r <= claim_req & discard_r;
       claim_any_first_r <= (claim_req & discard_r) != '0;
+      express_ask_r <= claim_req & express_r;
+      express_any_r <= (claim_req & express_r) != '0;
     end
   end
 
@@ -431,6 +447,7 @@ module vb_mode_dispatch
     fresh_nxt = fresh_r;
     decrypt_nxt = decrypt_r;
     split_nxt = split_r;
+    express_nxt = express_r;
     du_nxt = du_r;
     unit_pos_nxt = unit_pos_r;
     steal_wait_nxt = steal_wait_r;
@@ -509,6 +526,7 @@ module vb_mode_dispatch
       // head loads
       if (i_load_new.valid && (i_load_new.stream == stream_t'(s))) begin
         plan_nxt[s] = plan_new;
+        express_nxt[s] = i_load_new.info.express;
         index_nxt[s] = '0;
         loaded_nxt[s] = 1'b1;
         claimed_nxt[s] = 1'b0;
@@ -527,6 +545,7 @@ module vb_mode_dispatch
       end
       if (i_load_next.valid && (i_load_next.stream == stream_t'(s))) begin
         plan_nxt[s] = plan_next;
+        express_nxt[s] = i_load_next.info.express;
         index_nxt[s] = '0;
         loaded_nxt[s] = 1'b1;
         claimed_nxt[s] = 1'b0;
@@ -572,6 +591,7 @@ module vb_mode_dispatch
       fresh_r <= '0;
       decrypt_r <= '0;
       split_r <= '0;
+      express_r <= '0;
       issue_r <= '0;
       tw_have_r <= '0;
       tw_pend_r <= '0;
@@ -604,6 +624,7 @@ module vb_mode_dispatch
       fresh_r <= fresh_nxt;
       decrypt_r <= decrypt_nxt;
       split_r <= split_nxt;
+      express_r <= express_nxt;
       du_r <= du_nxt;
       unit_pos_r <= unit_pos_nxt;
       steal_wait_r <= steal_wait_nxt;
@@ -631,6 +652,14 @@ module vb_mode_dispatch
   a_discard_claims_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       claim_any_first_r |-> (claim_grant & ~claim_first_r) == '0);
+  a_express_claims_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      express_any_r && !claim_any_first_r |-> (claim_grant & ~express_r) == '0);
+  a_normal_claim_leaves_reserve :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_out_claim && !o_claim_express && !claim_any_first_r |-> i_out_unreserved);
+  a_unreserved_within :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_out_unreserved |-> i_out_avail);
   a_issue_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       issue_valid |-> issue_req[issue_grant_index]);
@@ -714,8 +743,9 @@ module vb_mode_dispatch
     end
   end
 
-  // service bound: every stream ahead of a requesting stream issues once or
-  // is dropped, which it can be twice before its request falls
+  // service bound: every stream of its class ahead of a requesting stream
+  // issues once or is dropped, which it can be twice before its request
+  // falls. A normal stream does not count the cycles the express class takes.
   localparam int unsigned SERVICE_BOUND = 4 * NUM_STREAMS + 16;
   int unsigned unserved_r[NUM_STREAMS];
 
@@ -726,7 +756,11 @@ module vb_mode_dispatch
       end
     end else begin
       for (int s = 0; s < NUM_STREAMS; s++) begin
-        unserved_r[s] <= (issue_req[s] && !issue_grant[s]) ? unserved_r[s] + 1 : 0;
+        if (!issue_req[s] || issue_grant[s]) begin
+          unserved_r[s] <= 0;
+        end else if (express_r[s] || !u_pick.express_pick_r) begin
+          unserved_r[s] <= unserved_r[s] + 1;
+        end
       end
     end
   end

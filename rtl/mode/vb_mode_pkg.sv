@@ -37,6 +37,7 @@ package vb_mode_pkg;
     du_size_e     du_size;
     logic         own_out;
     out_t         out_slot;
+    logic         express;
   } chunk_info_t;
 
   // gcm job fields that ride the side word of the j0 slot

@@ -11,6 +11,10 @@ module vb_mode_post
     input  out_t                        i_end_slot,
     input  status_e                     i_end_status,
     input  logic                        i_end_first,
+    // output slot claims from the free list
+    input  logic                        i_claim_valid,
+    input  out_t                        i_claim_slot,
+    input  logic                        i_claim_express,
     // pipe
     // key slot and aux are not needed after the pipe
     /* verilator lint_off UNUSEDSIGNAL */
@@ -43,6 +47,10 @@ module vb_mode_post
   status_e                       end_status_r       [NUM_OUT_SLOTS];
   logic      [NUM_OUT_SLOTS-1:0] end_first_r;
 
+  // express class of the chunk in each free-list slot, set at the claim
+  logic      [    OUT_SLOTS-1:0] express_r;
+  logic      [   (1<<OUT_W)-1:0] express_slots;
+
   logic                          is_data;
   logic                          steal_head;
   logic                          stolen;
@@ -70,6 +78,17 @@ module vb_mode_post
       end_first_r[i_end_slot]  <= i_end_first;
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      express_r <= '0;
+    end else if (i_claim_valid) begin
+      express_r[i_claim_slot] <= i_claim_express;
+    end
+  end
+
+  // the slots that chunks bring along are never express
+  assign express_slots = {{((1 << OUT_W) - OUT_SLOTS) {1'b0}}, express_r};
 
   // post-processing
   always_comb begin
@@ -107,7 +126,7 @@ module vb_mode_post
     done_nxt.discard = i_pipe_slot.discard;
     done_nxt.first = end_first_r[i_pipe_slot.out_slot];
     done_nxt.last = i_pipe_slot.job_last;
-    done_nxt.express = 1'b0;
+    done_nxt.express = express_slots[i_pipe_slot.out_slot];
   end
 
   // pipeline slot release
@@ -159,6 +178,9 @@ module vb_mode_post
   a_end_slot_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_end_valid |-> 32'(i_end_slot) < NUM_OUT_SLOTS);
+  a_claim_slot_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_claim_valid |-> 32'(i_claim_slot) < OUT_SLOTS);
   a_pipe_out_slot_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_pipe_slot.valid |-> 32'(i_pipe_slot.out_slot) < NUM_OUT_SLOTS);

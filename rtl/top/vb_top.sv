@@ -239,6 +239,7 @@ module vb_top
   land_t                                            land_free_slot        [  NUM_PIPES];
   tenant_t                                          land_free_tenant      [  NUM_PIPES];
   logic        [    NUM_PIPES-1:0]                  out_avail;
+  logic        [    NUM_PIPES-1:0]                  out_unreserved;
   out_t                                             out_slot              [  NUM_PIPES];
   logic        [    NUM_PIPES-1:0]                  out_claim;
   logic        [    NUM_PIPES-1:0]                  out_wr_valid;
@@ -757,6 +758,7 @@ module vb_top
         .o_land_free_slot       (land_free_slot[p]),
         .o_land_free_tenant     (land_free_tenant[p]),
         .i_out_avail            (out_avail[p]),
+        .i_out_unreserved       (out_unreserved[p]),
         .i_out_slot             (out_slot[p]),
         .o_out_claim            (out_claim[p]),
         .o_out_wr_valid         (out_wr_valid[p]),
@@ -867,6 +869,7 @@ module vb_top
       .i_land_free_valid(land_free_valid),
       .i_land_free_slot (land_free_slot),
       .o_out_avail      (out_avail),
+      .o_out_unreserved (out_unreserved),
       .o_out_slot       (out_slot),
       .i_out_claim      (out_claim),
       .i_out_wr_valid   (dma_out_wr_valid),

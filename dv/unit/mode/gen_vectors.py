@@ -105,6 +105,8 @@ class Profile:
         self.refused_entry = -1
         self.refused_at = 0
         self.refused_slot_rate = 0.0
+        # share of jobs granted in the express class, in percent
+        self.express_rate = 0
         self.__dict__.update(fields)
 
 
@@ -328,6 +330,22 @@ PROFILES = {
         refused_at=400,
         refused_slot_rate=0.25,
         discards=[(1500 + 700 * i, 20 + (i * 53) % 150, 5 * i) for i in range(6)],
+    ),
+    # A third of the jobs express, with output slots held long after their
+    # hand-over, so that normal claims often meet the express reserve.
+    "express_mixed": Profile(
+        streams=32,
+        modes=[(MODE_ECB, 0), (MODE_CBC, 0), (MODE_CBC, 1), (MODE_CTR, 0), (MODE_XTS, 0), (MODE_XTS, 1)]
+        + GCM_MODES,
+        jobs_per_stream=(6, 10),
+        job_blocks=(1, 40),
+        zero_job_rate=0.0,
+        xts_units=[DU_WHOLE, DU_512],
+        error_rate=0.02,
+        tenants=6,
+        express_rate=30,
+        out_return_max=300,
+        discards=[(1500 + 800 * i, 20 + (i * 53) % 150, 5 * i) for i in range(6)],
     ),
     "caps": Profile(
         streams=20,
@@ -716,6 +734,7 @@ def generate(profile, seed, out):
         "measure_occupancy",
         "max_ahead",
         "xts_steal_all",
+        "express_rate",
     ):
         writer.line("cfg", name, getattr(profile, name))
     for tenant, cap in sorted(profile.caps.items()):

@@ -37,6 +37,7 @@ module tb_vb_mode;
     int du_size;
     int tenant;
     bit discarded;
+    bit express;
   endclass
 
   class chunk_c;
@@ -101,6 +102,7 @@ module tb_vb_mode;
   land_t                                           land_free_slot;
   tenant_t                                         land_free_tenant;
   logic                                            out_avail = 1'b0;
+  logic                                            out_unreserved = 1'b0;
   out_t                                            out_slot = '0;
   logic                                            out_claim;
   logic                                            out_wr_valid;
@@ -158,6 +160,7 @@ module tb_vb_mode;
       .o_land_free_slot       (land_free_slot),
       .o_land_free_tenant     (land_free_tenant),
       .i_out_avail            (out_avail),
+      .i_out_unreserved       (out_unreserved),
       .i_out_slot             (out_slot),
       .o_out_claim            (out_claim),
       .o_out_wr_valid         (out_wr_valid),
@@ -205,6 +208,7 @@ module tb_vb_mode;
   int           cfg_max_ahead = 0;
   int           cfg_xts_steal_all = 0;
   int           cfg_refused_entry = -1;
+  int           cfg_express_rate = 0;
   longint       cfg_refused_at = 0;
   int           caps                      [  NUM_TENANTS];
   longint       discard_since             [   NUM_QUEUES];
@@ -287,6 +291,8 @@ module tb_vb_mode;
   int           gcm_tags_checked;
   int           gcm_passes_checked;
   int           gcm_fails_checked;
+  int           express_done;
+  int           reserve_cycles;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -354,6 +360,7 @@ module tb_vb_mode;
             "measure_occupancy": cfg_measure_occupancy = value;
             "max_ahead": cfg_max_ahead = value;
             "xts_steal_all": cfg_xts_steal_all = value;
+            "express_rate": cfg_express_rate = value;
             "streams": ;
             default: $fatal(1, "unknown setting %s", name);
           endcase
@@ -859,12 +866,14 @@ module tb_vb_mode;
       xts_tenant_open[16*record.job.key_slot+record.job.tenant]--;
     end
     chunks_done++;
+    if (record.job.express) express_done++;
     if (!out_held[slot]) fail($sformatf("hand-over of output slot %0d, not held", slot));
     if (!record.pipe_ended || !record.unpinned)
       fail("hand-over before the end marker left the pipe");
     if (record.out_slot >= 0 && record.out_slot != slot) fail("hand-over names another slot");
     if (out_done.job != job_t'(record.job.id) || out_done.tenant != tenant_t'(record.job.tenant) ||
-        out_done.first != record.first || out_done.last != record.last) begin
+        out_done.first != record.first || out_done.last != record.last ||
+        out_done.express != record.job.express) begin
       fail($sformatf(
            "hand-over fields of queue %0d chunk %0d are wrong", out_done.queue, record.index));
     end
@@ -980,6 +989,7 @@ module tb_vb_mode;
 
   // returns of released slots after a delay
   task automatic step_returns();
+    bit offer;
     for (int i = land_return_at.size() - 1; i >= 0; i--) begin
       if (land_return_at[i] <= cycle) begin
         land_free_list.push_back(land_return_slot[i]);
@@ -994,8 +1004,12 @@ module tb_vb_mode;
         out_return_at.delete(i);
       end
     end
-    out_avail <= out_free_list.size() != 0 && chance(cfg_out_avail_rate);
-    out_slot  <= out_t'(out_free_list.size() != 0 ? out_free_list[0] : 0);
+    // the last OUT_EXPRESS_SLOTS free slots are offered to express chunks only
+    offer = chance(cfg_out_avail_rate);
+    out_avail <= out_free_list.size() != 0 && offer;
+    out_unreserved <= out_free_list.size() > OUT_EXPRESS_SLOTS && offer;
+    if (out_free_list.size() != 0 && out_free_list.size() <= OUT_EXPRESS_SLOTS) reserve_cycles++;
+    out_slot <= out_t'(out_free_list.size() != 0 ? out_free_list[0] : 0);
   endtask
 
   // chunk broadcast
@@ -1045,6 +1059,7 @@ module tb_vb_mode;
     land_owner[record.land] = record;
     record.out_slot = -1;
     record.granted_at = cycle;
+    if (record.first) job.express = chance(cfg_express_rate);
     record.read_map = new[record.len];
     stream.granted.push_back(record);
     pins[job.entry]++;
@@ -1073,6 +1088,7 @@ module tb_vb_mode;
     broadcast.section_last = record.section_last;
     broadcast.first = record.first;
     broadcast.last = record.last;
+    broadcast.express = job.express;
     if (record.first) begin
       params.mode = mode_e'(job.mode);
       params.decrypt = 1'(job.decrypt);
@@ -1197,6 +1213,7 @@ module tb_vb_mode;
     end
     pipe_out_slot <= '0;
     out_avail <= 1'b0;
+    out_unreserved <= 1'b0;
     expected_unpins.delete();
     unpin_records.delete();
     foreach (pins[e]) pins[e] = 0;
@@ -1230,6 +1247,11 @@ module tb_vb_mode;
              gcm_tags_checked, gcm_passes_checked, gcm_fails_checked);
     $display("xts tweak key reads %0d (%0d refused), steal slots %0d", tweak_key_reads,
              tweak_key_refusals, steal_slots);
+    if (cfg_express_rate != 0) begin
+      $display("express chunks handed over %0d, cycles with only the reserve free %0d",
+               express_done, reserve_cycles);
+      if (express_done == 0 || reserve_cycles == 0) fail("the express reserve was not reached");
+    end
     if (tweak_refused_slots.size() != 0 && tweak_key_refusals == 0)
       fail("no tweak key read refused");
     if (cfg_refused_entry >= 0 && refused_entry_chunks == 0) fail("no chunk met the refused entry");

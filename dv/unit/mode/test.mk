@@ -1,7 +1,7 @@
 # mode unit: one build, run once per profile of the vector generator
 MODE_PROFILES := mixed short single ctr_wrap errors reset keys caps capped_tail cbc_load_32 \
   cbc_load_48 gcm gcm_short gcm_mixed gcm_load xts xts_steal xts_units xts_mixed xts_load_16 \
-  key_refused
+  key_refused express_mixed
 MODE_GENERATOR := dv/unit/mode/gen_vectors.py
 MODE_VECTORS := $(SIM)/mode/vectors
 MODE_FILELISTS := rtl/common/common.f rtl/ghash/ghash.f rtl/sm4/sm4.f rtl/mode/mode.f
@@ -36,3 +36,8 @@ $(RESULTS)/mode_tweak_s1.result $(RESULTS)/mode_tweak_s2.result: $(MODE_VECTORS)
 $(MODE_VECTORS)/tweak.txt: $(MODE_TWEAK_GENERATOR) $(wildcard dv/model/vbmodel/*.py)
 	@mkdir -p $(@D)
 	@PYTHONPATH=dv/model $(PYTHON) $(MODE_TWEAK_GENERATOR) --out $@
+
+# express chunks beside normal ones: the output slot reserve and the issue class
+$(eval $(call vb_test,mode_express,$(MODE_FILELISTS),dv/unit/mode/tb_vb_mode_express.sv,tb_vb_mode_express,,,))
+$(eval $(call vb_run,mode_express_claim,mode_express,1,+case=claim))
+$(eval $(call vb_run,mode_express_share,mode_express,1,+case=share))
