@@ -1369,8 +1369,13 @@ Register           Bits   Contents
 
 A queue may be claimed when ``check_r`` is set, it holds a job, and it drops
 its completions or its ring has room and a tag is free for its class. It is
-then an express request when ``express_r`` is set and a normal request
-otherwise. The descriptor engine's chunk broadcast (``chunk_t.express``,
+then an express request when ``express_r`` is set and it holds at most two
+jobs (``EXPRESS_JOBS``), and a normal request otherwise. The job limit keeps
+busy queues out of the class. Queues rung together after an idle time each
+start an express job, and without the limit every one of them would keep the
+class until its express job is written, however many jobs it holds behind it,
+so the job of a queue that is really idle would wait behind up to 63 express
+requests. Two jobs cover a queue that posts two jobs with one doorbell. The descriptor engine's chunk broadcast (``chunk_t.express``,
 copied from ``grant_t.express``) marks the first chunk of a job that the
 scheduler granted in the express class, one cycle after the grant and long
 before the job can be done. A broadcast of a discarded queue sets nothing.

@@ -245,8 +245,11 @@ over tenants (quantum 512 bytes times the tenant weight) and, inside a tenant,
 over its queues (quantum 256 bytes times the queue weight). A chunk of length
 zero is charged 16 bytes. A queue that has run out of work since its last
 grant and has no granted chunk outstanding gets its next job ahead of the
-round, up to 512 bytes of such grants per tenant and tenant round, and the
-chunks are charged as usual. The inline port is one more client at the tenant
+round, while its own and its tenant's deficits are above -256 bytes, up to
+512 bytes of such grants per tenant and tenant round, and the chunks are
+charged as usual. Such a job is an express job. Its chunks granted ahead of
+the round are express chunks, and they keep that class through the pipe, the
+payload write order and the completion (Payload write order, Completions). The inline port is one more client at the tenant
 level (Inline port, Scheduling and caps) and is never served ahead of the
 round. A tenant gets no grant in the cycle its CAP_READ_TAGS or
 CAP_BUF_BYTES changes value and in the two cycles after it.
@@ -547,10 +550,11 @@ engine's record table of 160 entries. One tenant holds at most 80 entries, and
 write response leave entries to the other tenants.
 
 A completion is express when it is the completion of an express job, a job
-whose first chunk the scheduler grants ahead of the round (Scheduling). The
-64-byte GCM job of a queue that is idle at its doorbell is always an express
-job unless its tenant has spent its 512 bytes of such grants in the tenant
-round. Completions of the queue that are due ahead of an express job's
+whose first chunk the scheduler grants ahead of the round (Scheduling), while
+its queue holds at most two jobs. The 64-byte GCM job of a queue that is idle
+at its doorbell is an express job unless its tenant has spent its 512 bytes of
+such grants in the tenant round or the tenant's deficit is at or below -256
+bytes. Completions of the queue that are due ahead of an express job's
 completion are written with it, in order. Express completions are written
 ahead of the others. While no other express completion waits, fewer than four
 express completion writes are out and a completion write ID is free, at most

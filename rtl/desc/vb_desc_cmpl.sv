@@ -76,6 +76,10 @@ module vb_desc_cmpl
   localparam int unsigned LANE_BYTES = CMPL_BYTES;
   localparam int unsigned TAG_COUNT_W = $clog2(TAGS + 1);
   localparam int unsigned EXPRESS_TAGS = 4;
+  // A queue that holds more jobs than two is busy, whatever the class of its
+  // oldest job, and asks in the normal class, so that queues rung together
+  // from idle do not flood the express class.
+  localparam int unsigned EXPRESS_JOBS = 2;
 
   typedef enum logic [2:0] {
     CMPL_IDLE,
@@ -103,6 +107,7 @@ module vb_desc_cmpl
   // express class
   logic        [ NUM_QUEUES-1:0] express_set;
   logic        [ NUM_QUEUES-1:0] express_r;
+  logic        [ NUM_QUEUES-1:0] express_class;
   job_t                          express_job_r    [NUM_QUEUES];
   logic                          express_set_run;
   logic                          express_end;
@@ -189,10 +194,11 @@ module vb_desc_cmpl
     assign no_write[q] = i_queue_error[q] || (i_queue_discard[q] && !i_abort_req[q]);
     assign room[q] = (((cq_tail_r[q] + 1'b1) & cq_mask[q]) != (i_queue_cq_head[q] & cq_mask[q]));
     assign jobs_any[q] = (i_jobs[q] != '0);
+    assign express_class[q] = express_r[q] && (i_jobs[q] <= COUNT_W'(EXPRESS_JOBS));
     assign eligible[q] = check_r[q] && jobs_any[q]
-        && (no_write[q] || (room[q] && (express_r[q] ? tag_ok_express : tag_ok_normal)));
-    assign express_req[q] = eligible[q] && express_r[q];
-    assign normal_req[q] = eligible[q] && !express_r[q];
+        && (no_write[q] || (room[q] && (express_class[q] ? tag_ok_express : tag_ok_normal)));
+    assign express_req[q] = eligible[q] && express_class[q];
+    assign normal_req[q] = eligible[q] && !express_class[q];
   end
 
   // express class
