@@ -553,7 +553,7 @@ whose first segment the write engine has seen and whose last it has not.
 
 vb_dma drives ``o_dst_queue_hold`` (packed, one bit per queue), registered,
 high while the queue has a request outstanding and its tenant is held at its
-write tag ceiling (Destination and write tags). vb_desc loads a segment with
+write tag ceiling or by the shared reserve (Destination and write tags). vb_desc loads a segment with
 bytes of queue ``q`` into its segment output register only in a cycle in
 which bit ``q`` is low, so such a segment is first presented in the cycle
 after one in which the bit was low. Error segments are never held. A request
@@ -563,8 +563,8 @@ table read.
 
 vb_dma also drives ``o_write_wait`` (packed, one bit per queue), registered,
 high while the queue has a record listed in the take or a request
-outstanding and its tenant is held or is stalled with STALLED_WRITE_TAGS
-(16) or more tags. The cutter of vb_desc picks no queue whose bit is set.
+outstanding and its tenant is held, by its ceiling or by the shared
+reserve, or is stalled with STALLED_WRITE_TAGS (16) or more tags. The cutter of vb_desc picks no queue whose bit is set.
 
 Control transfers
 ~~~~~~~~~~~~~~~~~
@@ -890,12 +890,18 @@ Every record gets a handover stamp, a 10-bit count of the cycles with a
 handover, and a 2-bit age. The age of every stored record steps each time the
 low 8 bits of the count wrap, and a record whose age has stepped twice is old.
 Young records are therefore less than 512 stamps apart, within half the stamp
-range, and a modular compare orders them. A record appended to the empty list
-of a queue with no request outstanding and no record in the take is express
-and is old at once, so the first write of a queue that was idle does not wait
-behind the backlog of the other queues (a 64-byte job of an idle queue beside
-63 queues whose writes fill the W channel). The head of each list keeps its
-record's stamp and age in registers.
+range, and a modular compare orders them. A record is express and old at once
+when its ``out_done.express`` bit is set (a chunk granted in the scheduler's
+express class), or when it is appended to the empty list of a queue with no
+request outstanding and no record in the take. The writes of an express job or
+of a queue that was idle then do not wait behind the backlog of the other
+queues (a 64-byte job of an idle queue beside 63 queues whose writes fill the
+W channel). The express chunks of a queue are its oldest chunks in flight,
+because an express job starts only on a queue with no granted chunk that has
+not retired and a normal grant ends the queue's express chunks, so an express
+record never passes a record of its own queue. The bit is used only here, and
+the held register does not keep it. The head of each list keeps its record's
+stamp and age in registers.
 
 The take runs in three registered stages.
 
@@ -1032,6 +1038,16 @@ hold contract                               a segment with bytes is first
 queue hold                                  the hold bit of a queue with a
                                             request outstanding equals the
                                             hold flag of its tenant
+issued total                                equal to the sum of the issued
+                                            counts
+reserve ceiling                             from a cycle in which the issued
+                                            total is 48 or more, the count of
+                                            a tenant at 8 or more does not
+                                            rise
+reserve bound                               the counts of 10 or more add up to
+                                            at most 49
+reserve small                               a tenant held by the reserve has
+                                            an issued count of 8 or more
 ==========================================  ==================================
 
 The hold is a stricter form of the ceiling on tags, because the tags a tenant
@@ -1061,16 +1077,55 @@ at the segment skid, for the two skid entries and the four write descriptors
 ahead of it, as every segment does. These bounds follow from the rules above
 and have not been measured.
 
-The ceilings do not keep the pool of 64 tags from running out. Two slow
-tenants can hold 56 and 8 tags before either is stalled, and three stalled
-tenants may hold 24 each. A segment of another tenant then waits at the head
-of the segment skid for a free tag, and the segments of every tenant wait
-behind it until a response of the slow tenants returns.
+The ceilings alone do not keep the pool of 64 tags from running out. Two slow
+tenants can hold all 64 tags before either is stalled, and three stalled
+tenants may hold 24 each plus the carry. A segment of another tenant would
+then wait at the head of the segment skid for a free tag, with the segments of
+every tenant behind it, until a response of the slow tenants returns. A shared
+reserve of WRITE_TAGS_RESERVED (16) tags prevents this.
 
-The hold keeps per tenant a 7-bit issued count and a hold flag, and per queue
-a hold register and a write wait register in the take and a held bit and a
-copy of the hold bit in the mapper, 384 flip-flops in the default build. It needs no RAM and no queue,
-because a held request keeps its place in the park RAM of the mapper.
+The write engine keeps the issued total, the sum of the issued counts, in a
+counter of its own. The reserve is in use from the cycle after one whose next
+total is 48 (64 less the reserve) or more, and it is released once the next
+total is WRITE_HOLD_ROOM below that, at 44. While it is in use, every tenant
+whose next issued count is WRITE_TAGS_SMALL (8) or more is held at the
+destination mapper through the same hold flags, and its records are left out
+of the take through the same limit flags, both formed from the next values
+and registered. A tenant below 8 is never held by the reserve. The rule does
+not depend on the stall flags, so it also bounds slow tenants in the 385 to
+448 cycles before they are stalled.
+
+The mapper decides a segment on the hold bit of the cycle before, so from a
+cycle in which the reserve is in use a tenant at 8 or more gains no segment.
+A tenant below 8 can gain its segment in the output register and one more,
+and it then stops at 9. With the reserve released the total is below 48, so
+the issued counts with the segment in the mapper's output register add up to
+at most 49 a cycle later. Together these give the bound that is asserted:
+the tenants whose count with the output register segment is 10 or more hold
+at most 64 - 16 + 1 = 49 issued segments, and so at most 49 tags. The bursts
+past the mapper (two in the segment skid, three in the payload burst queue and
+two in the address skid) are inside the issued counts, so only the output
+register adds to the bound. At least 15 tags are therefore left to the
+tenants below 10, and a tenant that needs about five tags (1 KiB jobs
+answered after 30 cycles) finds them while slow tenants hold the rest. When
+the payload writes are the bottleneck, tenants that issue many share about
+49 tags, which at 500 ns writes still carry about 44 bytes per cycle, above
+the 32 of the W channel. A single tenant is held at 49, below its flowing
+ceiling of 56.
+
+A held tenant is always released. Its own issued segments are past the
+mapper and are never held, and each of them gets a tag because the tags are
+released by responses of every tenant, so each returns its response. Its
+count then falls below 8, which releases it whatever the total, or the total
+falls to 44. A tenant that the reserve holds near 8 can be released for one
+segment per response of its own, and the hysteresis then does not apply.
+
+The hold keeps per tenant a 7-bit issued count and a hold flag, the issued
+total and the reserve state, and per queue a hold register and a write wait
+register in the take and a held bit and a copy of the hold bit in the mapper,
+392 flip-flops in the default build. It needs no RAM and no queue, because a
+held request keeps its place in the park RAM of the mapper.
+
 
 Every tag has a bit that is set
 when the last W beat of its burst enters the W skid (``o_data_done_valid`` of

@@ -71,6 +71,20 @@ and never more than 56. Once its IDs have fallen below 24 it holds no more
 than 24, which leaves at least 40 to the others. The bursts of a chunk that wait for the IDs
 of its tenant never hold back the bursts of other tenants' chunks.
 
+The last 16 payload write IDs are kept for tenants that issue few. A burst
+counts as issued from the cycle in which the engine takes its destination
+segment to its B response, whether or not it holds its ID yet. While 48 or
+more bursts are issued, a tenant with 8 or more issued has no further chunk
+taken for writing and its bursts are held back, stalled or not. A tenant with
+fewer than 8 issued is never held by this rule. The hold is released when
+the issued total has fallen to 44, or for one tenant when its own count has
+fallen below 8, so it always ends once responses return. Tenants with 10 or
+more bursts issued then hold at most 49 together, and a tenant that reaches 8
+while the rule holds stops at 9. At least 15 IDs are therefore left to the
+tenants below 10, and a tenant whose few writes are answered quickly does not
+wait for the responses of slow tenants, including before they are stalled. A
+single tenant that writes alone holds at most 49 IDs.
+
 The engine starts no new payload read while more than 280 payload read beats
 are outstanding (counted from the engine's request to each beat), so that a
 new read waits behind about the 267 beats that the R channel carries in
@@ -317,12 +331,14 @@ a pipe before it, when that chunk's queue has no destination request
 outstanding, the mapper can take a request of that queue, and that chunk's
 tenant is under its payload write ID limits. Chunks of one queue are written
 in order. The exceptions are chunks that write nothing (a discard, an error or
-a reset), which are released ahead of every writing chunk, the first chunk of
-a queue that had nothing listed, requested or being taken when it left its
-pipe, and old chunks. A chunk becomes old between 257 and 512 hand-over cycles
-(cycles in which a pipe hands over a chunk) after it left its pipe. The first
-chunk of a queue as above and old chunks go ahead of the others, round robin
-by queue. The pipes themselves serve their landed chunks round robin by queue,
+a reset), which are released ahead of every writing chunk, express chunks
+(Scheduling), the first chunk of a queue that had nothing listed, requested or
+being taken when it left its pipe, and old chunks. A chunk becomes old between
+257 and 512 hand-over cycles (cycles in which a pipe hands over a chunk) after
+it left its pipe. Express chunks, the first chunk of a queue as above and old
+chunks go ahead of the others, round robin by queue. The express chunks of a
+queue are its oldest chunks in flight, so they never pass a chunk of their own
+queue. The pipes themselves serve their landed chunks round robin by queue,
 so two chunks that land in the same pipe close together may leave in either
 order. A queue whose ring holds descriptors while it holds fewer than
 ``NUM_JOBS / NUM_QUEUES`` job entries gets the next free entry and its

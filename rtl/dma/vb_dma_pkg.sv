@@ -36,6 +36,11 @@ package vb_dma_pkg;
   localparam int unsigned WRITE_TAG_CARRY = 8;
   // segments a held tenant may send after its release before it is held again
   localparam int unsigned WRITE_HOLD_ROOM = 4;
+  // While WRITE_TAGS_RESERVED or fewer write tags are left, a tenant with
+  // WRITE_TAGS_SMALL or more issued is held, so the last tags go to tenants
+  // that issue few.
+  localparam int unsigned WRITE_TAGS_RESERVED = 16;
+  localparam int unsigned WRITE_TAGS_SMALL = 8;
   localparam int unsigned WRITE_AGE_PERIOD = 64;
   localparam int unsigned WRITE_STALL_TICKS = 7;
   localparam int unsigned WRITE_AGE_W = $clog2(WRITE_STALL_TICKS + 1);

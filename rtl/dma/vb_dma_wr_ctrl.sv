@@ -81,18 +81,18 @@ module vb_dma_wr_ctrl
   retire_t                                      alloc_info;
 
   // job write errors
-  status_e                                      job_error_r        [       MAX_JOBS];
+  status_e                                      job_error_r         [       MAX_JOBS];
 
   // destination requests and segments
   dst_req_t                                     dst_req_in;
   logic                                         dst_req_ready;
   logic         [                NUM_PIPES-1:0] slot_set;
-  slot_wait_t                                   slot_wait_r        [      NUM_PIPES] [OUT_SLOTS];
+  slot_wait_t                                   slot_wait_r         [      NUM_PIPES] [OUT_SLOTS];
   slot_wait_t                                   seg_wait;
-  logic         [                OUT_SLOTS-1:0] seg_seen_r         [      NUM_PIPES];
+  logic         [                OUT_SLOTS-1:0] seg_seen_r          [      NUM_PIPES];
   logic                                         seg_first;
   logic         [            TAKE_RELEASES-1:0] release_valid;
-  queue_t                                       release_queue      [  TAKE_RELEASES];
+  queue_t                                       release_queue       [  TAKE_RELEASES];
   logic                                         seg_valid;
   // segments come back in request order, so their slot is not needed
   /* verilator lint_off UNUSEDSIGNAL */
@@ -110,15 +110,15 @@ module vb_dma_wr_ctrl
   logic                                         desc_ready;
   logic                                         tag_avail;
   write_tag_t                                   tag_id;
-  write_tag_t                                   tag_release        [              1];
-  record_t                                      tag_entry_r        [DATA_WRITE_TAGS];
-  job_t                                         tag_job_r          [DATA_WRITE_TAGS];
-  tenant_t                                      tag_tenant_r       [DATA_WRITE_TAGS];
-  logic         [              TAG_COUNT_W-1:0] tenant_tags_r      [    NUM_TENANTS];
-  logic         [              TAG_COUNT_W-1:0] tenant_tags_nxt    [    NUM_TENANTS];
+  write_tag_t                                   tag_release         [              1];
+  record_t                                      tag_entry_r         [DATA_WRITE_TAGS];
+  job_t                                         tag_job_r           [DATA_WRITE_TAGS];
+  tenant_t                                      tag_tenant_r        [DATA_WRITE_TAGS];
+  logic         [              TAG_COUNT_W-1:0] tenant_tags_r       [    NUM_TENANTS];
+  logic         [              TAG_COUNT_W-1:0] tenant_tags_nxt     [    NUM_TENANTS];
   logic         [              NUM_TENANTS-1:0] tenant_full_nxt;
   logic         [          DATA_WRITE_TAGS-1:0] tag_sent_r;
-  logic         [              WRITE_AGE_W-1:0] tag_age_r          [DATA_WRITE_TAGS];
+  logic         [              WRITE_AGE_W-1:0] tag_age_r           [DATA_WRITE_TAGS];
   logic         [ $clog2(WRITE_AGE_PERIOD)-1:0] age_tick_r;
   logic         [              NUM_TENANTS-1:0] tenant_stalled_nxt;
   logic         [              NUM_TENANTS-1:0] tenant_stalled_r;
@@ -128,12 +128,17 @@ module vb_dma_wr_ctrl
   // destination hold
   logic                                         seg_in;
   tenant_t                                      seg_in_tenant;
-  logic         [              TAG_COUNT_W-1:0] issued_r           [    NUM_TENANTS];
-  logic         [              TAG_COUNT_W-1:0] issued_nxt         [    NUM_TENANTS];
+  logic         [              TAG_COUNT_W-1:0] issued_r            [    NUM_TENANTS];
+  logic         [              TAG_COUNT_W-1:0] issued_nxt          [    NUM_TENANTS];
   logic         [              NUM_TENANTS-1:0] hold_state_r;
   logic         [              NUM_TENANTS-1:0] hold_state_nxt;
   logic         [              NUM_TENANTS-1:0] tenant_hold_nxt;
   logic         [              NUM_TENANTS-1:0] tenant_wait_nxt;
+  logic         [              TAG_COUNT_W-1:0] issued_total_r;
+  logic         [              TAG_COUNT_W-1:0] issued_total_nxt;
+  logic                                         reserve_state_r;
+  logic                                         reserve_state_nxt;
+  logic         [              NUM_TENANTS-1:0] reserve_hold_nxt;
 
   // record table
   logic                                         record_space;
@@ -157,7 +162,7 @@ module vb_dma_wr_ctrl
   logic         [                 AXI_ID_W-1:0] log_id_r;
 
   // tenants
-  logic         [                RECORDS_W-1:0] tenant_records_r   [    NUM_TENANTS];
+  logic         [                RECORDS_W-1:0] tenant_records_r    [    NUM_TENANTS];
   logic         [              NUM_TENANTS-1:0] tenant_busy_r;
   logic         [$clog2(DATA_WRITE_TAGS+1)-1:0] tag_free_count;
 
@@ -456,8 +461,14 @@ module vb_dma_wr_ctrl
       tenant_tags_nxt[t] = tenant_tags_r[t] +
           TAG_COUNT_W'(seg_go && seg_burst && (seg_wait.tenant == tenant_t'(t))) -
           TAG_COUNT_W'(tenant_resp[t]);
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
       tenant_full_nxt[t] = (32'(tenant_tags_nxt[t]) >= TENANT_WRITE_TAGS) ||
-          (tenant_stalled_r[t] && (32'(tenant_tags_nxt[t]) >= STALLED_WRITE_TAGS));
+          (tenant_stalled_r[t] && (32'(tenant_tags_nxt[t]) >= STALLED_WRITE_TAGS)) ||
+          reserve_hold_nxt[t];
     end
   end
 
@@ -469,11 +480,22 @@ module vb_dma_wr_ctrl
   assign seg_in = i_dst_seg_valid && o_dst_seg_ready && !i_dst_seg.error && (i_dst_seg.len != '0);
   assign seg_in_tenant = slot_wait_r[i_dst_seg.slot.pipe][i_dst_seg.slot.index].tenant;
 
+  // Shared reserve. While the issued total leaves WRITE_TAGS_RESERVED or
+  // fewer tags, every tenant with WRITE_TAGS_SMALL or more issued is held and
+  // gets no writing record taken. The reserve is released once the total is
+  // WRITE_HOLD_ROOM below, and a tenant that falls below WRITE_TAGS_SMALL is
+  // released at once.
+  assign issued_total_nxt = issued_total_r + TAG_COUNT_W'(seg_in) - TAG_COUNT_W'(resp_data_hit);
+  assign reserve_state_nxt = (32'(issued_total_nxt) >= DATA_WRITE_TAGS - WRITE_TAGS_RESERVED) ||
+      (reserve_state_r &&
+       (32'(issued_total_nxt) > DATA_WRITE_TAGS - WRITE_TAGS_RESERVED - WRITE_HOLD_ROOM));
+
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
       int unsigned ceiling;
       issued_nxt[t] = issued_r[t] + TAG_COUNT_W'(seg_in && (seg_in_tenant == tenant_t'(t))) -
           TAG_COUNT_W'(tenant_resp[t]);
+      reserve_hold_nxt[t] = reserve_state_nxt && (32'(issued_nxt[t]) >= WRITE_TAGS_SMALL);
       ceiling = tenant_stalled_nxt[t] ? STALLED_WRITE_TAGS + WRITE_TAG_CARRY :
           TENANT_WRITE_TAGS + WRITE_TAG_CARRY;
       hold_state_nxt[t] = (32'(issued_nxt[t]) >= ceiling - 1) ||
@@ -482,7 +504,7 @@ module vb_dma_wr_ctrl
       // decided on the flowing ceiling in the cycle in which the next stall
       // flag rises. It is kept out of the hold state, since most such steps
       // stall nothing.
-      tenant_hold_nxt[t] = hold_state_nxt[t] || (tenant_stall_soon[t] &&
+      tenant_hold_nxt[t] = hold_state_nxt[t] || reserve_hold_nxt[t] || (tenant_stall_soon[t] &&
           (32'(issued_nxt[t]) >= STALLED_WRITE_TAGS + WRITE_TAG_CARRY - 1));
       tenant_wait_nxt[t] = tenant_hold_nxt[t] ||
           (tenant_stalled_r[t] && (32'(tenant_tags_nxt[t]) >= STALLED_WRITE_TAGS));
@@ -497,11 +519,15 @@ module vb_dma_wr_ctrl
       end
       tenant_stalled_r <= '0;
       hold_state_r <= '0;
+      issued_total_r <= '0;
+      reserve_state_r <= 1'b0;
     end else begin
       tenant_tags_r    <= tenant_tags_nxt;
       issued_r         <= issued_nxt;
       tenant_stalled_r <= tenant_stalled_nxt;
       hold_state_r     <= hold_state_nxt;
+      issued_total_r   <= issued_total_nxt;
+      reserve_state_r  <= reserve_state_nxt;
     end
   end
 
@@ -662,6 +688,10 @@ module vb_dma_wr_ctrl
   logic        [ MAX_QUEUES-1:0] queue_hold_seen_r;
   logic        [ MAX_QUEUES-1:0] request_seen_r;
   logic        [NUM_TENANTS-1:0] hold_seen_r;
+  int unsigned                   issued_sum;
+  int unsigned                   large_sum;
+  logic        [NUM_TENANTS-1:0] reserve_check_r;
+  logic        [NUM_TENANTS-1:0] reserve_seen_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -723,6 +753,41 @@ module vb_dma_wr_ctrl
           (seg_in_tenant == tenant_t'(t));
     end
   end
+
+  // Issued total, and the issued counts with the segment in the mapper's
+  // output register of the tenants at WRITE_TAGS_SMALL + 2 or more. A tenant
+  // below WRITE_TAGS_SMALL when the reserve sets reaches at most one more.
+  always_comb begin
+    issued_sum = 0;
+    large_sum  = 0;
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      issued_sum = issued_sum + 32'(issued_r[t]);
+      if (32'(issued_r[t]) + 32'(out_issued[t]) >= WRITE_TAGS_SMALL + 2) begin
+        large_sum = large_sum + 32'(issued_r[t]) + 32'(out_issued[t]);
+      end
+    end
+  end
+
+  // From a cycle with the reserve in use, a tenant at WRITE_TAGS_SMALL or
+  // more gains no segment.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reserve_check_r <= '0;
+      reserve_seen_r  <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        reserve_check_r[t] <= (issued_sum >= DATA_WRITE_TAGS - WRITE_TAGS_RESERVED) &&
+            (32'(issued_r[t]) >= WRITE_TAGS_SMALL);
+      end
+      reserve_seen_r <= reserve_hold_nxt;
+    end
+  end
+
+  a_issued_total :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(issued_total_r) == issued_sum);
+  a_reserve_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      large_sum <= DATA_WRITE_TAGS - WRITE_TAGS_RESERVED + 1);
 
   // From a cycle with the next stall flag set, a stalled tenant at its
   // ceiling gains no segment.
@@ -841,6 +906,12 @@ module vb_dma_wr_ctrl
     a_stalled_ceiling :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         stall_check_r[t] |-> 32'(issued_r[t]) + 32'(out_issued[t]) <= issued_seen_r[t]);
+    a_reserve_ceiling :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        reserve_check_r[t] |-> 32'(issued_r[t]) + 32'(out_issued[t]) <= issued_seen_r[t]);
+    a_reserve_small :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        reserve_seen_r[t] |-> 32'(issued_r[t]) >= WRITE_TAGS_SMALL);
   end
 
   for (genvar q = 0; q < MAX_QUEUES; q++) begin : g_queue_checks

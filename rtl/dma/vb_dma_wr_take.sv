@@ -256,11 +256,12 @@ module vb_dma_wr_take
       end
     end
 
-    // The first record of a queue with nothing listed, requested or in the
-    // take is express and counts as old at once, so a queue that was idle
-    // waits for no backlog of other queues' records.
-    assign append_express[p] = !list_valid_r[i_out_done[p].queue] &&
-        !request_r[i_out_done[p].queue] && !claimed_r[i_out_done[p].queue];
+    // A record of an express chunk, and the first record of a queue with
+    // nothing listed, requested or in the take, counts as old at once, so it
+    // waits for no backlog of other queues' records. Express chunks are the
+    // oldest of their queue, so the queue's order is kept.
+    assign append_express[p] = i_out_done[p].express || (!list_valid_r[i_out_done[p].queue] &&
+        !request_r[i_out_done[p].queue] && !claimed_r[i_out_done[p].queue]);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin

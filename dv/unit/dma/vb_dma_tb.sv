@@ -567,6 +567,29 @@ module vb_dma_tb;
         rgap_pct = 0;
         bgap_pct = 0;
       end
+      // Three slow tenants over small segments beside a fast tenant, and two
+      // slow tenants that start together, both before any is stalled.
+      // +fast_alone gives every job to the fast tenant.
+      "reserve3", "reserve2": begin
+        record_target = 600;
+        record_open_max = 4;
+        out_wr_pct = 100;
+        dst_req_ready_pct = 100;
+        dst_seg_valid_pct = 100;
+        aligned_only = 1'b1;
+        latency_fixed = 30;
+        slow_tenant_b = 2665;
+        slow_tenants = (test_name == "reserve3") ? 3 : 2;
+        slow_tenant_pct = $test$plusargs("fast_alone") ? 0 : 75;
+        reserve_mix = 1'b1;
+        slow_small_segments = 1'b1;
+        dst_interleave = 1'b1;
+        arready_pct = 100;
+        awready_pct = 100;
+        wready_pct = 100;
+        rgap_pct = 0;
+        bgap_pct = 0;
+      end
       "bw_write", "bw_write_short": begin
         record_target = 2000;
         record_open_max = 4;
@@ -735,6 +758,9 @@ module vb_dma_tb;
     end
   end
 
+  // longest wait of a fast segment for its write ID, a few W bursts
+  localparam longint FAST_WAIT_MAX = 200;
+
   // While the slow write response is outstanding, tenant 1 must keep
   // retiring in every window. The W channel carries 125 records of 256 bytes
   // per window and tenant 0 keeps writing, so the bound is 80% of half of it.
@@ -820,10 +846,23 @@ module vb_dma_tb;
       $display("write ID %0d: %0d responses not logged", id, stray_b_expected[id]);
     end
     check_lists_full("end");
-    if (slow_tenant_b != 0) begin
+    if (slow_tenant_b != 0 && slow_tenant_pct != 0) begin
       $display("slow tenant: %0d payload writes outstanding at most, %0d late periods",
                u_write.tenant_writes_max[0], u_write.late_seen);
       check(u_write.late_seen != 0, "the slow tenant never had a late response");
+    end
+    if (reserve_mix) begin
+      $display("fast tenant: %0d segments, %0d cycles from the segment skid to the address at most",
+               fast_segments, fast_wait_max);
+      $display("fast tenant: %0d cycles at most for a segment taken before cycle %0d",
+               fast_start_wait_max, slow_tenant_b);
+      check(fast_segments != 0, "the fast tenant wrote nothing");
+      check(fast_start_wait_max <= FAST_WAIT_MAX, $sformatf(
+            "a segment of the fast tenant taken before the first slow response waited %0d cycles",
+            fast_start_wait_max
+            ));
+      check(fast_wait_max <= FAST_WAIT_MAX, $sformatf(
+            "a segment of the fast tenant waited %0d cycles for its write ID", fast_wait_max));
     end
     check(tenant_busy == '0, "a tenant is busy at the end");
     check(!m_awvalid && !m_wvalid && !m_arvalid, "bus not idle at the end");
@@ -839,7 +878,7 @@ module vb_dma_tb;
     $display("destination requests: %0d parked, %0d taken while one was parked", parks_made,
              requests_past_park);
     $display("destination segments: %0d cycles held for the write tag ceiling", hold_waits);
-    if (slow_small_segments) begin
+    if (slow_small_segments && slow_tenant_pct != 0) begin
       check(hold_waits != 0, "the slow tenant's requests were never held");
     end
     if (dst_park_pct != 0 && record_target >= 1000) begin

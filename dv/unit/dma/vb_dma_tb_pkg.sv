@@ -29,6 +29,10 @@ package vb_dma_tb_pkg;
   // slow region, and the share of jobs given to tenant 0
   int unsigned slow_tenant_b = 0;
   int unsigned slow_tenant_pct = 0;
+  // Slow tenants are 0 to slow_tenants - 1. With reserve_mix every job
+  // belongs to a slow tenant or to the fast tenant slow_tenants.
+  int unsigned slow_tenants = 1;
+  bit reserve_mix = 0;
   bit slow_used;
   bit two_queues = 0;
   int unsigned arready_pct = 100;
@@ -109,6 +113,11 @@ package vb_dma_tb_pkg;
   longint read_window_bytes;
   longint write_window_cycles;
   longint write_window_beats;
+  // cycles from the segment skid to the write address of the fast tenant
+  longint fast_wait_max;
+  longint fast_segments;
+  // the same for segments taken before the first slow response is due
+  longint fast_start_wait_max;
 
   function automatic void fail(input string message);
     errors++;
@@ -170,6 +179,9 @@ package vb_dma_tb_pkg;
     read_window_bytes = 0;
     write_window_cycles = 0;
     write_window_beats = 0;
+    fast_wait_max = 0;
+    fast_segments = 0;
+    fast_start_wait_max = 0;
   endfunction
 
   // xorshift generators, one state per user

@@ -107,6 +107,7 @@ module vb_dma_tb_write
     bit          aw_seen;
     bit          w_done;
     longint      w_done_cycle;
+    longint      accept_cycle;
   endclass
 
   u64_t        rng;
@@ -238,6 +239,10 @@ module vb_dma_tb_write
     j.queue = pick(64 / NUM_PIPES) * NUM_PIPES + pipe;
     if (two_queues) j.queue = (pipe == 0) ? 0 : 3;
     if (chance(slow_tenant_pct)) j.queue = pipe;
+    if (reserve_mix) begin
+      j.tenant = chance(slow_tenant_pct) ? pick(slow_tenants) : slow_tenants;
+      j.queue  = (j.tenant + NUM_TENANTS * pick(64 / NUM_PIPES / NUM_TENANTS)) * NUM_PIPES + pipe;
+    end
     j.tenant = (j.queue / NUM_PIPES) % NUM_TENANTS;
     j.records_total = 1 + pick(6);
     j.records_made = 0;
@@ -426,13 +431,13 @@ module vb_dma_tb_write
         return;
       end
       s.len = (aligned_only || chance(40)) ? remaining : 1 + pick(remaining);
-      if (slow_small_segments && r.job.tenant == 0) begin
+      if (slow_small_segments && r.job.tenant < slow_tenants) begin
         s.len = (remaining < 48) ? remaining : 16 + pick(33);
       end
       region = 0;
       if (write_errors && chance(6)) begin
         region = 1 + pick(2);
-      end else if (slow_tenant_b != 0 && r.job.tenant == 0) begin
+      end else if (slow_tenant_b != 0 && r.job.tenant < slow_tenants) begin
         region = 3;
       end
       s.addr   = place_segment(write_cursor[region], s.len);
@@ -584,6 +589,7 @@ module vb_dma_tb_write
     end
     r.bursts_open++;
     tenant_issued[r.job.tenant]++;
+    s.accept_cycle = cycle;
     segment_by_line[s.addr&~u64_t'(31)] = s;
     if (write_response(s.addr) == RESP_OKAY) begin
       for (int i = 0; i < s.len; i++) begin
@@ -625,11 +631,24 @@ module vb_dma_tb_write
 
   // The write engine holds a tenant before its issued segments and the one
   // presented pass the ceiling of 56. A hold or wait bit never names a queue
-  // whose tenant is far below the lower, stalled ceiling. The engine counts a
-  // response up to two cycles after the bus does.
+  // whose tenant is far below the lower, stalled ceiling, unless the tenant
+  // has 8 or more issued while 16 or fewer of the 64 IDs are left, less the
+  // release room of 4. The engine counts a response up to two cycles after the
+  // bus does.
   localparam int unsigned ISSUED_CEILING = 56;
   localparam int unsigned HOLD_FLOOR = 24 - 1 - 4 + 1;
   localparam int unsigned WAIT_FLOOR = 16;
+  localparam int unsigned RESERVE_SMALL = 8;
+  localparam int unsigned RESERVE_FLOOR = 64 - 16 - 4 + 1;
+
+  function automatic bit reserve_held(input int unsigned tenant);
+    int unsigned total;
+    total = 0;
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      total += tenant_issued[t];
+    end
+    return tenant_issued[tenant] + 2 >= RESERVE_SMALL && total + 2 >= RESERVE_FLOOR;
+  endfunction
 
   function automatic void check_hold();
     int unsigned driven_tenant;
@@ -645,7 +664,7 @@ module vb_dma_tb_write
       int unsigned tenant;
       tenant = (q / NUM_PIPES) % NUM_TENANTS;
       if (i_dst_queue_hold[q]) begin
-        check(tenant_issued[tenant] + 2 >= HOLD_FLOOR, $sformatf(
+        check(tenant_issued[tenant] + 2 >= HOLD_FLOOR || reserve_held(tenant), $sformatf(
               "queue %0d held with %0d segments of tenant %0d issued",
               q,
               tenant_issued[tenant],
@@ -653,7 +672,7 @@ module vb_dma_tb_write
               ));
       end
       if (i_write_wait[q]) begin
-        check(tenant_issued[tenant] + 2 >= WAIT_FLOOR, $sformatf(
+        check(tenant_issued[tenant] + 2 >= WAIT_FLOOR || reserve_held(tenant), $sformatf(
               "queue %0d waits for write IDs with %0d segments of tenant %0d issued",
               q,
               tenant_issued[tenant],
@@ -682,6 +701,16 @@ module vb_dma_tb_write
               "write of %0d beats for %0d bytes at lane %0d", i_awlen + 1, s.len, s.addr[4:0]));
         s.aw_seen = 1'b1;
         write_inflight[tag] = s;
+        if (reserve_mix && s.record.job.tenant == slow_tenants) begin
+          fast_segments++;
+          if (cycle - s.accept_cycle > fast_wait_max) begin
+            fast_wait_max = cycle - s.accept_cycle;
+          end
+          if (s.accept_cycle < longint'(slow_tenant_b) &&
+              cycle - s.accept_cycle > fast_start_wait_max) begin
+            fast_start_wait_max = cycle - s.accept_cycle;
+          end
+        end
         check_write_limits(s.record.job.tenant);
         tenant_writes[s.record.job.tenant]++;
         if (tenant_writes[s.record.job.tenant] > tenant_writes_max[s.record.job.tenant]) begin
