@@ -1067,10 +1067,12 @@ reserve ceiling                             from a cycle in which the issued
                                             total is 48 or more, the count of
                                             a tenant at 8 or more does not
                                             rise
-reserve bound                               the counts of 10 or more add up to
-                                            at most 49
+reserve bound                               the counts of 10 or more of
+                                            tenants not in reset add up to at
+                                            most 49
 reserve small                               a tenant held by the reserve has
-                                            an issued count of 8 or more
+                                            an issued count of 8 or more or a
+                                            late tag
 ==========================================  ==================================
 
 The hold is a stricter form of the ceiling on tags, because the tags a tenant
@@ -1114,9 +1116,16 @@ total is WRITE_HOLD_ROOM below that, at 44. While it is in use, every tenant
 whose next issued count is WRITE_TAGS_SMALL (8) or more is held at the
 destination mapper through the same hold flags, and its records are left out
 of the take through the same limit flags, both formed from the next values
-and registered. A tenant below 8 is never held by the reserve. The rule does
-not depend on the stall flags, so it also bounds slow tenants in the 385 to
-448 cycles before they are stalled.
+and registered. A tenant below 8 is held by the reserve only when one of its
+tags has reached age WRITE_LATE_TICKS (6), 321 to 384 cycles after its data,
+which a write answered in 500 ns never reaches. Without that term, slow
+tenants that each stay below 8 would take the reserve between them, three of
+them one after another up to 8 and 7 beside one held at 49. The late flag of
+a tenant is registered from the tag ages. The rule does not depend on the
+stall flags, so it also bounds slow tenants before they are stalled. A
+tenant whose reset is in progress is never held by the reserve, because it
+takes no new record, and a hold would stretch the drain of its requests in
+the mapper to one round trip per eight bursts.
 
 The mapper decides a segment on the hold bit of the cycle before, so from a
 cycle in which the reserve is in use a tenant at 8 or more gains no segment.
@@ -1125,7 +1134,8 @@ and it then stops at 9. With the reserve released the total is below 48, so
 the issued counts with the segment in the mapper's output register add up to
 at most 49 a cycle later. Together these give the bound that is asserted:
 the tenants whose count with the output register segment is 10 or more hold
-at most 64 - 16 + 1 = 49 issued segments, and so at most 49 tags. The bursts
+at most 64 - 16 + 1 = 49 issued segments, and so at most 49 tags, tenants
+in reset left out of the sum. The bursts
 past the mapper (two in the segment skid, three in the payload burst queue and
 two in the address skid) are inside the issued counts, so only the output
 register adds to the bound. At least 15 tags are therefore left to the
@@ -1139,14 +1149,14 @@ ceiling of 56.
 A held tenant is always released. Its own issued segments are past the
 mapper and are never held, and each of them gets a tag because the tags are
 released by responses of every tenant, so each returns its response. Its
-count then falls below 8, which releases it whatever the total, or the total
-falls to 44. A tenant that the reserve holds near 8 can be released for one
+count then falls below 8 and its late tags are answered, which releases it
+whatever the total, or the total falls to 44. A tenant that the reserve holds near 8 can be released for one
 segment per response of its own, and the hysteresis then does not apply.
 
-The hold keeps per tenant a 7-bit issued count and a hold flag, the issued
-total and the reserve state, and per queue a hold register and a write wait
+The hold keeps per tenant a 7-bit issued count, a hold flag and a late flag,
+the issued total and the reserve state, and per queue a hold register and a write wait
 register in the take and a held bit and a copy of the hold bit in the mapper,
-392 flip-flops in the default build. It needs no RAM and no queue, because a
+408 flip-flops in the default build. It needs no RAM and no queue, because a
 held request keeps its place in the park RAM of the mapper.
 
 

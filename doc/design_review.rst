@@ -25,8 +25,12 @@ room, made before their RTL, and rows S1 to S4 from a second review of the
 waiter, also made before its RTL. Rows C1 to C7 come from a review of the
 completion writer's express class and registered pick, and rows H1 to H4 from
 a review of the hold of destination requests in the mapper, each made before
-its RTL. Each finding below was worked as a concrete case and the plan was
-changed, except C3 and H2, which are recorded without a fix. The last column
+its RTL. Rows E1 to E4 and X1 to X3 come from a review of the express class
+through every stage and of the shared reserve of payload write IDs, made
+before their RTL and folded into it after. Each finding below was worked as
+a concrete case and the plan was changed, except C3 and E3, which are
+recorded without a fix, and the second case of E1. H2 was recorded without a
+fix and is mended by the reserve of X1 to X3. The last column
 names the test or run that covers the case, or says that none does yet.
 
 Findings
@@ -694,14 +698,11 @@ Findings
        queue, and the job of a queue that is really idle waits behind about
        30 express requests.
      - high
-     - A queue that takes a second job before its express run leaves the
-       class at once, and a lone job keeps it. The idle age is cut to 512
-       to 1,024 cycles (a 2-bit age stepped by a 9-bit count), which still
-       keeps out a busy queue whose jobs were all written before its next
-       descriptor read returned.
+     - The class belongs to the express job of the scheduler, and a queue
+       asks in the express class only while it holds at most two jobs, so
+       busy queues that started from idle ask in the normal class (row E1).
      - desc_cmpl_express (63 queues with waiting completions started from
        idle beside one idle queue, checked against the express bound).
-       Assertion a_express_lone in vb_desc_cmpl.
    * - C2
      - The plan made a completion express after an idle time that the
        interface does not state, so no test could derive what an idle
@@ -748,9 +749,10 @@ Findings
      - A claim whose walk found no done job went back to idle and would have
        cleared the queue's express bit, so its job lost the class.
      - medium
-     - ``express_r`` is cleared only in ``CMPL_FINISH``, which a run reaches
-       after taking at least one entry.
-     - None yet. No case makes an express claim whose walk finds nothing.
+     - ``express_r`` is cleared only in ``CMPL_FINISH`` of a run that took
+       the express job, which a run reaches after taking at least one entry.
+     - desc_cmpl_behind (runs that stop before the express job keep the
+       class). No case makes an express claim whose walk finds nothing.
    * - C7
      - The run bound took payload bursts of eight beats and a completion
        burst of nine. Payload bursts to unaligned destinations have nine
@@ -785,10 +787,11 @@ Findings
        tenant then waits at the head of the segment skid for a free tag, and
        the segments of every tenant wait behind it.
      - medium
-     - None. A reserve in the pool (hold any tenant with 16 or more issued
-       while 47 or more tags are issued in all) would need its own review
-       and may cost write bandwidth of flowing tenants.
-     - None.
+     - The shared reserve of 16 write tags (rows X1 to X3): while 48 or
+       more are issued, tenants with 8 or more issued, or with a late write,
+       are held.
+     - dma_p2_reserve3, dma_p2_reserve2, tb_measure_slow_write_sgl_k2, _k3,
+       _k5 and _k5_buf2k. Assertion a_reserve_bound.
    * - H3
      - The interface said that a slow tenant leaves at least 48 IDs to the
        others once stalled and 16 before, against ceilings of 56 and 24. It
@@ -810,3 +813,79 @@ Findings
        is set.
      - Assertion a_stalled_ceiling (vb_dma_wr_ctrl). No test measures the
        hold of a tenant answered in 321 to 384 cycles.
+   * - E1
+     - With the completion class per express job, 63 busy queues rung
+       together after an idle time each start an express job within about
+       540 cycles and keep the class while they hold many jobs, so the job
+       of a queue that is really idle waits behind about 60 express
+       requests (about 13,000 cycles). A tenant with several queues of
+       16-byte jobs that each drain between jobs can also keep an express
+       run at every other claim.
+     - high
+     - A queue asks in the express class only while it holds at most two
+       jobs (``EXPRESS_JOBS``). The per-tenant limit of express completions
+       proposed with it is not built, so the second case stands, bounded by
+       the scheduler's express budget of 512 bytes per tenant and tenant
+       round.
+     - desc_cmpl_express, tb_measure_isolation_pair_256 (two jobs at once).
+       No test measures the second case.
+   * - E2
+     - The isolation budget counted 89 cycles of W channel for the payload
+       burst of the express job, but a payload burst also waits behind the
+       segment skid, the payload burst queue and the address skid, 120 to
+       135 cycles when 63 queues keep them full.
+     - medium
+     - The budget is recomputed, about 1,315 cycles to the completion
+       write's address in the usual case. No express path through the burst
+       queues is built.
+     - tb_measure_isolation_gap_256, _pair_256, _page_4k, _full_256 and
+       the other isolation tests.
+   * - E3
+     - A queue that is idle is refused the scheduler's express class when
+       its tenant's deficit is at or below -256 after a turn that ended near
+       -255 and an earlier express charge in the round, although the
+       tenant's express budget is not spent. Its job then goes through every
+       stage as a normal job.
+     - medium
+     - No fix: the deficit floor of the credit registers (-768) rests on the
+       condition. The interface states the condition under Scheduling and
+       Completions.
+     - None. No test makes the case.
+   * - E4
+     - The broadcast of a second express job of a queue arrives in the cycle
+       in which ``CMPL_FINISH`` of a run that took the first one clears the
+       class, so the second job could lose it.
+     - medium
+     - A run during which the queue's express job number was written again
+       keeps the class.
+     - desc_cmpl_recent (four express jobs each marked while the run of the
+       one before waits for its address). Assertion a_express_ends.
+   * - X1
+     - With the shared reserve held only by tenants at 8 or more issued, a
+       slow tenant held at 49 and two more slow tenants that climb to 8 and
+       7 take all 64 payload write IDs, and a tenant whose writes are
+       answered in 30 cycles waits for a response of 2,665 cycles.
+     - high
+     - While the reserve is in use, a tenant below 8 is also held when one
+       of its writes is unanswered 320 cycles or more after its data.
+     - dma_p2_reserve3, dma_p2_reserve2, tb_measure_slow_write_sgl_k2, _k3,
+       _k5 and _k5_buf2k. Assertion a_reserve_small.
+   * - X2
+     - A tenant reset while the reserve is in use: the resetting tenant's
+       requests in the mapper, with many bursts over small destination
+       elements, drain eight bursts per round trip, about 2,600 cycles for
+       four such requests, against the 3,000 cycles of the reset target.
+     - medium
+     - The reserve never holds a tenant whose reset is in progress, which
+       takes no new record.
+     - The tb_treset tests. No test resets a tenant with the reserve in use.
+   * - X3
+     - At the fairness point of the requirements with 500 ns writes the
+       write IDs are full, so the reserve is in use all the time and the
+       tenants that issue many share 49 IDs, which lowers the aggregate from
+       about 29 to about 24 bytes per cycle.
+     - low
+     - Kept. The late term of X1 leaves tenants answered in 500 ns out of
+       the hold below 8. The cost is stated in the architecture.
+     - tb_measure_fair, tb_measure_fair_writes (listed, figures in the
+       README).

@@ -75,11 +75,17 @@ The last 16 payload write IDs are kept for tenants that issue few. A burst
 counts as issued from the cycle in which the engine takes its destination
 segment to its B response, whether or not it holds its ID yet. While 48 or
 more bursts are issued, a tenant with 8 or more issued has no further chunk
-taken for writing and its bursts are held back, stalled or not. A tenant with
-fewer than 8 issued is never held by this rule. The hold is released when
+taken for writing and its bursts are held back, stalled or not. So is a
+tenant with fewer than 8 issued that has had a payload write without a B
+response for 384 cycles after its last W beat, so that slow tenants that each
+stay below 8 do not share out the last IDs. A tenant whose writes are answered
+within 320 cycles of their last W beat and that has fewer than 8 issued is
+never held by this rule, nor is a tenant whose reset is in progress, which
+takes no new chunk and drains what it has. The hold is released when
 the issued total has fallen to 44, or for one tenant when its own count has
-fallen below 8, so it always ends once responses return. Tenants with 10 or
-more bursts issued then hold at most 49 together, and a tenant that reaches 8
+fallen below 8 and it has no such late write, so it always ends once
+responses return. Tenants with 10 or more bursts issued, other than tenants
+in reset, then hold at most 49 together, and a tenant that reaches 8
 while the rule holds stops at 9. At least 15 IDs are therefore left to the
 tenants below 10, and a tenant whose few writes are answered quickly does not
 wait for the responses of slow tenants, including before they are stalled. A

@@ -38,9 +38,13 @@ package vb_dma_pkg;
   localparam int unsigned WRITE_HOLD_ROOM = 4;
   // While WRITE_TAGS_RESERVED or fewer write tags are left, a tenant with
   // WRITE_TAGS_SMALL or more issued is held, so the last tags go to tenants
-  // that issue few.
+  // that issue few. A tenant with a write unanswered for WRITE_LATE_TICKS age
+  // periods after its data (321 to 384 cycles, past a response in 500 ns) is held as
+  // well, whatever its count, because slow tenants that each stay below
+  // WRITE_TAGS_SMALL would share out the reserve.
   localparam int unsigned WRITE_TAGS_RESERVED = 16;
   localparam int unsigned WRITE_TAGS_SMALL = 8;
+  localparam int unsigned WRITE_LATE_TICKS = 6;
   localparam int unsigned WRITE_AGE_PERIOD = 64;
   localparam int unsigned WRITE_STALL_TICKS = 7;
   localparam int unsigned WRITE_AGE_W = $clog2(WRITE_STALL_TICKS + 1);

@@ -123,6 +123,8 @@ module vb_dma_wr_ctrl
   logic         [              NUM_TENANTS-1:0] tenant_stalled_nxt;
   logic         [              NUM_TENANTS-1:0] tenant_stalled_r;
   logic         [              NUM_TENANTS-1:0] tenant_stall_soon;
+  logic         [              NUM_TENANTS-1:0] tenant_late_nxt;
+  logic         [              NUM_TENANTS-1:0] tenant_late_r;
   logic         [              NUM_TENANTS-1:0] tenant_resp;
 
   // destination hold
@@ -439,8 +441,10 @@ module vb_dma_wr_ctrl
     for (int t = 0; t < NUM_TENANTS; t++) begin
       tenant_stalled_nxt[t] = 1'b0;
       tenant_stall_soon[t]  = 1'b0;
+      tenant_late_nxt[t]    = 1'b0;
       for (int k = 0; k < DATA_WRITE_TAGS; k++) begin
         if (tag_sent_r[k] && (tag_tenant_r[k] == tenant_t'(t))) begin
+          tenant_late_nxt[t] = tenant_late_nxt[t] || (32'(tag_age_r[k]) >= WRITE_LATE_TICKS);
           tenant_stalled_nxt[t] = tenant_stalled_nxt[t] || (32'(tag_age_r[k]) == WRITE_STALL_TICKS);
           tenant_stall_soon[t] = tenant_stall_soon[t] ||
               (32'(tag_age_r[k]) == WRITE_STALL_TICKS - 1);
@@ -495,7 +499,9 @@ module vb_dma_wr_ctrl
       int unsigned ceiling;
       issued_nxt[t] = issued_r[t] + TAG_COUNT_W'(seg_in && (seg_in_tenant == tenant_t'(t))) -
           TAG_COUNT_W'(tenant_resp[t]);
-      reserve_hold_nxt[t] = reserve_state_nxt && (32'(issued_nxt[t]) >= WRITE_TAGS_SMALL);
+      // a tenant in reset takes no new record, and holding it would slow its drain
+      reserve_hold_nxt[t] = reserve_state_nxt && !i_treset_active[t] &&
+          ((32'(issued_nxt[t]) >= WRITE_TAGS_SMALL) || tenant_late_r[t]);
       ceiling = tenant_stalled_nxt[t] ? STALLED_WRITE_TAGS + WRITE_TAG_CARRY :
           TENANT_WRITE_TAGS + WRITE_TAG_CARRY;
       hold_state_nxt[t] = (32'(issued_nxt[t]) >= ceiling - 1) ||
@@ -518,6 +524,7 @@ module vb_dma_wr_ctrl
         issued_r[t] <= '0;
       end
       tenant_stalled_r <= '0;
+      tenant_late_r <= '0;
       hold_state_r <= '0;
       issued_total_r <= '0;
       reserve_state_r <= 1'b0;
@@ -525,6 +532,7 @@ module vb_dma_wr_ctrl
       tenant_tags_r    <= tenant_tags_nxt;
       issued_r         <= issued_nxt;
       tenant_stalled_r <= tenant_stalled_nxt;
+      tenant_late_r <= tenant_late_nxt;
       hold_state_r     <= hold_state_nxt;
       issued_total_r   <= issued_total_nxt;
       reserve_state_r  <= reserve_state_nxt;
@@ -762,7 +770,7 @@ module vb_dma_wr_ctrl
     large_sum  = 0;
     for (int t = 0; t < NUM_TENANTS; t++) begin
       issued_sum = issued_sum + 32'(issued_r[t]);
-      if (32'(issued_r[t]) + 32'(out_issued[t]) >= WRITE_TAGS_SMALL + 2) begin
+      if (!i_treset_active[t] && (32'(issued_r[t]) + 32'(out_issued[t]) >= WRITE_TAGS_SMALL + 2)) begin
         large_sum = large_sum + 32'(issued_r[t]) + 32'(out_issued[t]);
       end
     end
@@ -777,9 +785,9 @@ module vb_dma_wr_ctrl
     end else begin
       for (int t = 0; t < NUM_TENANTS; t++) begin
         reserve_check_r[t] <= (issued_sum >= DATA_WRITE_TAGS - WRITE_TAGS_RESERVED) &&
-            (32'(issued_r[t]) >= WRITE_TAGS_SMALL);
+            !i_treset_active[t] && (32'(issued_r[t]) >= WRITE_TAGS_SMALL);
       end
-      reserve_seen_r <= reserve_hold_nxt;
+      reserve_seen_r <= reserve_hold_nxt & ~tenant_late_r;
     end
   end
 

@@ -672,8 +672,9 @@ module tb_vb_desc_cmpl #(
     $display("pair: worst %0d cycles, %0d completions written", worst, written.sum());
   endtask
 
-  // Behind: an express job behind three normal jobs of its queue that are
-  // done and wait for their completions. The express run writes them all.
+  // Behind: an express job behind a normal job of its queue that is done and
+  // waits for its completion. The express run writes both. A queue with more
+  // than two jobs asks in the normal class.
   task automatic case_behind();
     int worst;
     int waited;
@@ -688,19 +689,19 @@ module tb_vb_desc_cmpl #(
       int earlier;
       rsp_latency = (k % 2 == 0) ? 267 : 20;
       earlier = written[express_queue];
-      for (int n = 0; n < 3; n++) void'(alloc_job(express_queue, cycle + 2 + n));
+      void'(alloc_job(express_queue, cycle + 2));
       busy_wait($urandom_range(20, 60));
       if (written[express_queue] == earlier) waited++;
       j = alloc_job(express_queue, cycle + $urandom_range(100, 300));
       mark_express(j, $urandom_range(2, 40));
       watch(j);
       check_watched($sformatf("trial %0d", k), worst);
-      if (written[express_queue] != earlier + 4)
+      if (written[express_queue] != earlier + 2)
         fail($sformatf("trial %0d: %0d completions of the queue", k,
                        written[express_queue] - earlier));
       busy_wait($urandom_range(200, 1500));
     end
-    // the normal jobs must still wait when the express job comes, or the
+    // the normal job must still wait when the express job comes, or the
     // case does not test the express run that writes them
     if (waited < 3) fail($sformatf("behind: normal jobs waited in %0d of 6 trials", waited));
     wait_empty("behind", 20000);

@@ -632,8 +632,8 @@ module vb_dma_tb_write
   // The write engine holds a tenant before its issued segments and the one
   // presented pass the ceiling of 56. A hold or wait bit never names a queue
   // whose tenant is far below the lower, stalled ceiling, unless the tenant
-  // has 8 or more issued while 16 or fewer of the 64 IDs are left, less the
-  // release room of 4. The engine counts a response up to two cycles after the
+  // has 8 or more issued, or a late write, while 16 or fewer of the 64 IDs
+  // are left, less the release room of 4. The engine counts a response up to two cycles after the
   // bus does.
   localparam int unsigned ISSUED_CEILING = 56;
   localparam int unsigned HOLD_FLOOR = 24 - 1 - 4 + 1;
@@ -641,13 +641,29 @@ module vb_dma_tb_write
   localparam int unsigned RESERVE_SMALL = 8;
   localparam int unsigned RESERVE_FLOOR = 64 - 16 - 4 + 1;
 
+  // A tenant with a write unanswered 321 cycles after its data may be held
+  // below RESERVE_SMALL. The engine ages a tag from its W skid, a cycle or
+  // more before the bus sees the beat, and its flag is registered.
+  localparam int unsigned RESERVE_LATE = 321 - 4;
+
+  function automatic bit tenant_late(input int unsigned tenant);
+    for (int k = 0; k < DATA_WRITE_TAGS; k++) begin
+      if (write_inflight[k] != null && write_inflight[k].record.job.tenant == tenant &&
+          write_inflight[k].w_done && cycle >= write_inflight[k].w_done_cycle + RESERVE_LATE) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   function automatic bit reserve_held(input int unsigned tenant);
     int unsigned total;
     total = 0;
     for (int t = 0; t < NUM_TENANTS; t++) begin
       total += tenant_issued[t];
     end
-    return tenant_issued[tenant] + 2 >= RESERVE_SMALL && total + 2 >= RESERVE_FLOOR;
+    return (tenant_issued[tenant] + 2 >= RESERVE_SMALL || tenant_late(tenant)) &&
+        total + 2 >= RESERVE_FLOOR;
   endfunction
 
   function automatic void check_hold();
