@@ -490,7 +490,12 @@ to vb_dma and vb_sched).
 A chunk claims an output slot (``i_out_avail``, ``i_out_unreserved``,
 ``i_out_slot``, ``o_out_claim``) only once its data has landed and its cache
 entry is ready (``i_entry_ready[e]``), so an output slot is never held by a
-chunk that waits for a key. The claim arbiter serves three classes, and while
+chunk that waits for a key. A chunk that writes, of a tenant whose write wait
+flag from vb_dma (``i_tenant_write_wait``, the registered per-tenant form of
+``o_write_wait``) is set, does not claim either. Its bursts would wait for the
+tenant's slow responses, and its output slot would be held for that long, so
+it waits in its landing slot and leaves the output slots to tenants whose
+writes flow. The claim arbiter serves three classes, and while
 a class has a request the classes below it wait:
 
 1. the streams whose queue is discarded (a queue abort or a tenant reset),
@@ -1717,6 +1722,9 @@ sibling) the terms are ``X = 3``, ``G2 = 8``, ``R = 7``, ``G = 106``,
 ``F = 4``, ``E = 38`` and ``T = 4,068`` cycles.
 
 vb_sched_count keeps the read tags, buffer slots and chunks each tenant holds.
+The buffer cap it reads is registered in vb_top from CAP_BUF_BYTES and the
+late flag of vb_dma (a tag of the tenant at age WRITE_LATE_TICKS), which
+lowers the cap of a late tenant to LATE_BUF_BYTES (2,048).
 The cap room flags are registered from the next counts, so the count adders
 and the compares with the caps stay out of the pick path. The flags are
 computed with the caps of the cycle before. A tenant whose CAP_READ_TAGS or

@@ -79,7 +79,7 @@ vb_csr, 64 queues, hierarchy kept     83,737   +363.8     yes   the same and ``H
 vb_err, hierarchy kept                6,659    +1,043.4   yes   ``UNIT=vb_err HIERARCHY=1``
 vb_inline, hierarchy kept             23,720   +488.0     yes   ``UNIT=vb_inline HIERARCHY=1``
 vb_dma, two pipes, hierarchy kept     215,752  +188.7     yes   ``UNIT=vb_dma HIERARCHY=1``
-vb_dma_wr_take, two pipes,            66,775   +251.2     yes   ``UNIT=vb_dma_wr_take HIERARCHY=1``
+vb_dma_wr_take, two pipes,            68,914   +279.3     yes   ``UNIT=vb_dma_wr_take HIERARCHY=1``
 hierarchy kept
 vb_dma_wr_ctrl, two pipes,            166,563  +228.7     yes   ``UNIT=vb_dma_wr_ctrl HIERARCHY=1``
 hierarchy kept
@@ -88,39 +88,42 @@ vb_sched, 8 queues, one pipe,         24,831   +307.0     yes   ``UNIT=vb_sched 
 hierarchy kept                                                  ``PARAMS="NUM_QUEUES=8 NUM_PIPES=1"``
 vb_sched, 64 queues, two pipes,       91,958   +147.6     yes   ``UNIT=vb_sched HIERARCHY=1``
 hierarchy kept
-vb_mode_dispatch, 65 streams,         75,266   +115.5     yes   ``UNIT=vb_mode_dispatch HIERARCHY=1``
+vb_mode_dispatch, 65 streams,         78,241   +179.3     yes   ``UNIT=vb_mode_dispatch HIERARCHY=1``
 hierarchy kept                                                  ``PARAMS="NUM_STREAMS=65"``
 vb_desc, hierarchy kept                        +146.0     yes   ``UNIT=vb_desc HIERARCHY=1``
 vb_desc_fetch, hierarchy kept                  +158.7     yes   ``UNIT=vb_desc_fetch HIERARCHY=1``
 vb_desc_ctrl_rd, hierarchy kept                +543.7     yes   ``UNIT=vb_desc_ctrl_rd HIERARCHY=1``
 vb_desc_dst, hierarchy kept           29,112   +322.0     yes   ``UNIT=vb_desc_dst HIERARCHY=1``
 vb_desc_cut, hierarchy kept           21,743   +554.4     yes   ``UNIT=vb_desc_cut HIERARCHY=1``
-vb_desc_cmpl, 64 queues, hierarchy    63,088   +194.8     yes   ``UNIT=vb_desc_cmpl HIERARCHY=1``
+vb_desc_cmpl, 64 queues, hierarchy    65,753   +89.2      yes   ``UNIT=vb_desc_cmpl HIERARCHY=1``
 kept
 vb_mode_chunks, 65 streams,                    +304.6     yes   ``UNIT=vb_mode_chunks HIERARCHY=1``
 hierarchy kept                                                  ``PARAMS="NUM_STREAMS=65"``
 ====================================  =======  =========  ====  ==============================================
 
-The rows of vb_csr and vb_err are of the RTL before the register view of a
-queue's error state waited for its log entry, which adds a flip-flop per queue
-to vb_csr and the queues of dropped error events to vb_err, and the rows of vb_sched before a tenant that holds no buffer slot
-was given room under any cap, which adds a compare with zero per tenant count.
-The dispatcher was synthesized before its claim arbiter took the streams of
-discarded queues first, which adds a 2:1 select in front of an arbiter with
-+989 ps of slack, and vb_desc whole before the last change of the fetch
-winners, which touches only the drop of the fetched queue's winner. The
-take of the write engine was synthesized at its default size with the
-hierarchy kept only, and not flat or with one pipe, and alone only before the
-hold of destination requests. In the write control its worst endpoint, a
-write wait register fed from the issued counts, has +309.6 ps, and the
-worst path of the write control runs from its held FIFO into the record
-table. vb_dma and vb_desc were synthesized before the hold, which adds to
-them the wait bits, the issued counts and one more term of the cutter's pick
-mask. Without its request
-stage, on the same tree otherwise, vb_sched missed the clock by 82.6 ps (22,788 cells) at 8 queues
-and by 397.7 ps (87,870 cells) at 64 queues, on paths from the landing slot
-input through both picks into the credit and the candidate. The key cache is
-above the 60,000 cells planned for it.
+Not every row is of the present RTL. The rows of vb_csr and vb_err are of the
+RTL before the register view of a queue's error state waited for its log
+entry (a flip-flop per queue in vb_csr and the queues of dropped error events
+in vb_err). The rows of vb_sched are of the RTL before a tenant that holds no
+buffer slot was given room under any cap and before the room hold of its
+rounds (a compare with zero per tenant count, a registered bit per queue and
+a select of the hold length). The dispatcher was synthesized with its express
+class but before it held back the claims of tenants whose writes wait (a
+16-way select per stream in front of the registered claim requests), the
+take with the express records and the completion writer with its express
+class per job but before the limit of two jobs (one compare per queue in
+front of the registered requests). vb_desc whole was synthesized before the
+last change of the fetch winners and before the express class, the write
+control (+228.7 ps) before the hold of destination requests and the shared
+reserve of write tags, and vb_dma and vb_desc before the hold. In the write
+control of that run the worst endpoint, a write wait register fed from the
+issued counts, had +309.6 ps, and the worst path ran from its held FIFO into
+the record table. The take was synthesized at its default size with the
+hierarchy kept only, and not flat or with one pipe. Without its request
+stage, on the same tree otherwise, vb_sched missed the clock by 82.6 ps
+(22,788 cells) at 8 queues and by 397.7 ps (87,870 cells) at 64 queues, on
+paths from the landing slot input through both picks into the credit and the
+candidate. The key cache is above the 60,000 cells planned for it.
 
 In vb_dma the worst path runs from the held FIFO of the write control into
 the free list of the record table. The landing slot and word of a read beat

@@ -257,6 +257,14 @@ Offset  Name            Access  Fields
 
 The values in parentheses are those of the default build.
 
+While a tenant has had a payload write without a B response for 384 cycles
+after its last W beat, its CAP_BUF_BYTES counts as 2,048, or as the
+register's value when that is lower and not 0, from two cycles after the
+write reaches that age to two cycles after the response, and the cap settle
+below applies to each change. Otherwise the chunks of several tenants whose
+writes are answered slowly would fill the landing and output slots while they
+wait for write IDs.
+
 Scheduling
 ~~~~~~~~~~
 
@@ -357,7 +365,9 @@ express chunks ahead of the others, so two chunks that land in the same pipe
 close together may leave in either order. Of the 48 output slots of a pipe, 4
 are kept for express chunks, so an express chunk that has landed and whose key
 is ready starts while the other chunks of the pipe hold every slot they may
-take. A queue whose ring holds descriptors while it holds fewer than
+take. A landed chunk that writes does not start in its pipe while the
+bursts of its tenant are held back by the payload write ID limits or the
+reserve. A queue whose ring holds descriptors while it holds fewer than
 ``NUM_JOBS / NUM_QUEUES`` job entries gets the next free entry and its
 descriptor read before any queue that holds more.
 
