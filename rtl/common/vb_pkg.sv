@@ -53,10 +53,17 @@ package vb_pkg;
   localparam int unsigned OUT_SLOTS = 48;
   localparam int unsigned OUT_EXPRESS_SLOTS = 4;
   localparam int unsigned OUT_W = 6;
+  // Output slots one tenant holds after hand-over before it claims only while
+  // more than OUT_SPARE_SLOTS are free, so that tenants whose chunks wait
+  // long for their writes leave slots to the others.
+  localparam int unsigned OUT_TENANT_SLOTS = 4;
+  localparam int unsigned OUT_SPARE_SLOTS = 12;
   localparam int unsigned OUT_SLOT_BLOCKS = 18;
   localparam int unsigned OUT_BLOCK_W = 5;
   localparam int unsigned OUT_LEN_W = 9;
   localparam int unsigned SLOT_CHARGE_BYTES = 256;
+  // buffer cap of a tenant with a late payload write
+  localparam int unsigned LATE_BUF_BYTES = 2048;
   localparam int unsigned BUF_BYTES_W = 20;
 
   // axi ids

@@ -70,6 +70,8 @@ module vb_dma
     // output buffer
     output logic       [  NUM_PIPES-1:0] o_out_avail,
     output logic       [  NUM_PIPES-1:0] o_out_unreserved,
+    output logic       [  NUM_PIPES-1:0] o_out_spare,
+    output logic       [NUM_TENANTS-1:0] o_out_many       [NUM_PIPES],
     output out_t                         o_out_slot       [NUM_PIPES],
     input  logic       [  NUM_PIPES-1:0] i_out_claim,
     input  logic       [  NUM_PIPES-1:0] i_out_wr_valid,
@@ -88,6 +90,8 @@ module vb_dma
     input  logic       [      QUEUE_W:0] i_dst_park_count,
     output logic       [ NUM_QUEUES-1:0] o_dst_queue_hold,
     output logic       [ NUM_QUEUES-1:0] o_write_wait,
+    output logic       [NUM_TENANTS-1:0] o_tenant_wait,
+    output logic       [NUM_TENANTS-1:0] o_tenant_slow,
     input  logic                         i_dst_seg_valid,
     output logic                         o_dst_seg_ready,
     input  dst_seg_t                     i_dst_seg,
@@ -129,6 +133,7 @@ module vb_dma
   localparam int unsigned PIPE_SHIFT = $clog2(TAGS_PER_PIPE);
   localparam logic [2:0] BEAT_SIZE = 3'(BEAT_SHIFT);
   localparam logic [1:0] BURST_INCR = 2'b01;
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_SLOTS + 1);
   localparam logic [3:0] CACHE_MODIFIABLE_BUFFERABLE = 4'b0011;
 
   // read engine
@@ -202,9 +207,14 @@ module vb_dma
   // per-pipe free lists and buffers
   for (genvar p = 0; p < NUM_PIPES; p++) begin : g_pipe
     logic      [                        1:0] out_push;
-    out_t                                    out_push_id     [2];
-    land_t                                   land_push_id    [1];
-    read_tag_t                               tag_push_id     [1];
+    tenant_t                                 out_tenant_r    [  OUT_SLOTS];
+    logic      [            OUT_COUNT_W-1:0] out_held_r      [NUM_TENANTS];
+    logic      [            OUT_COUNT_W-1:0] out_held_nxt    [NUM_TENANTS];
+    logic      [            NUM_TENANTS-1:0] out_many_r;
+    logic                                    out_spare_r;
+    out_t                                    out_push_id     [          2];
+    land_t                                   land_push_id    [          1];
+    read_tag_t                               tag_push_id     [          1];
     logic      [$clog2(TAGS_PER_PIPE+1)-1:0] tag_free_count;
     logic      [   $clog2(LAND_SLOTS+1)-1:0] land_free_count;
     logic      [    $clog2(OUT_SLOTS+1)-1:0] out_free_count;
@@ -321,6 +331,41 @@ module vb_dma
 
     assign o_out_unreserved[p] = unreserved_r && i_rst_n;
 
+    // handed-over output slots per tenant, released by either free port
+    always_ff @(posedge i_clk) begin
+      if (i_out_done_valid[p]) begin
+        out_tenant_r[i_out_done[p].slot] <= i_out_done[p].tenant;
+      end
+    end
+
+    always_comb begin
+      for (int t = 0; t < NUM_TENANTS; t++) begin
+        out_held_nxt[t] = out_held_r[t] +
+            OUT_COUNT_W'(i_out_done_valid[p] && (i_out_done[p].tenant == tenant_t'(t))) -
+            OUT_COUNT_W'(out_push[0] && (out_tenant_r[out_push_id[0]] == tenant_t'(t))) -
+            OUT_COUNT_W'(out_push[1] && (out_tenant_r[out_push_id[1]] == tenant_t'(t)));
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        out_spare_r <= 1'b1;
+        out_many_r  <= '0;
+        for (int t = 0; t < NUM_TENANTS; t++) begin
+          out_held_r[t] <= '0;
+        end
+      end else begin
+        out_spare_r <= out_free_next > OUT_SPARE_SLOTS;
+        for (int t = 0; t < NUM_TENANTS; t++) begin
+          out_held_r[t] <= out_held_nxt[t];
+          out_many_r[t] <= 32'(out_held_nxt[t]) >= OUT_TENANT_SLOTS;
+        end
+      end
+    end
+
+    assign o_out_spare[p] = out_spare_r;
+    assign o_out_many[p]  = out_many_r;
+
     vb_dma_land_buf u_land_buf (
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
@@ -368,6 +413,11 @@ module vb_dma
     a_out_avail_count :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_out_avail[p] == (out_free_count != '0));
+    for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_out_held_check
+      a_out_held_underflow :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          32'(out_held_nxt[t]) <= OUT_SLOTS && out_held_r[t] <= OUT_COUNT_W'(OUT_SLOTS));
+    end
     a_out_unreserved_count :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_out_unreserved[p] == (32'(out_free_count) > OUT_EXPRESS_SLOTS));
@@ -457,6 +507,8 @@ module vb_dma
       .i_dst_queue_ready(dst_queue_ready),
       .i_dst_park_count (i_dst_park_count),
       .o_dst_queue_hold (dst_queue_hold),
+      .o_tenant_wait    (o_tenant_wait),
+      .o_tenant_slow    (o_tenant_slow),
       .i_dst_seg_valid  (i_dst_seg_valid),
       .o_dst_seg_ready  (o_dst_seg_ready),
       .i_dst_seg        (i_dst_seg),

@@ -18,6 +18,8 @@ module vb_dma_wr_ctrl
     input  logic         [ MAX_QUEUES-1:0] i_dst_queue_ready,
     input  logic         [      QUEUE_W:0] i_dst_park_count,
     output logic         [ MAX_QUEUES-1:0] o_dst_queue_hold,
+    output logic         [NUM_TENANTS-1:0] o_tenant_wait,
+    output logic         [NUM_TENANTS-1:0] o_tenant_slow,
     input  logic                           i_dst_seg_valid,
     output logic                           o_dst_seg_ready,
     input  dst_seg_t                       i_dst_seg,
@@ -125,6 +127,8 @@ module vb_dma_wr_ctrl
   logic         [              NUM_TENANTS-1:0] tenant_stall_soon;
   logic         [              NUM_TENANTS-1:0] tenant_late_nxt;
   logic         [              NUM_TENANTS-1:0] tenant_late_r;
+  logic         [              NUM_TENANTS-1:0] tenant_slow_nxt;
+  logic         [              NUM_TENANTS-1:0] tenant_slow_r;
   logic         [              NUM_TENANTS-1:0] tenant_resp;
 
   // destination hold
@@ -136,6 +140,7 @@ module vb_dma_wr_ctrl
   logic         [              NUM_TENANTS-1:0] hold_state_nxt;
   logic         [              NUM_TENANTS-1:0] tenant_hold_nxt;
   logic         [              NUM_TENANTS-1:0] tenant_wait_nxt;
+  logic         [              NUM_TENANTS-1:0] tenant_wait_r;
   logic         [              TAG_COUNT_W-1:0] issued_total_r;
   logic         [              TAG_COUNT_W-1:0] issued_total_nxt;
   logic                                         reserve_state_r;
@@ -452,6 +457,12 @@ module vb_dma_wr_ctrl
       end
       tenant_stall_soon[t] = tenant_stall_soon[t] && (age_tick_r == '1);
       tenant_resp[t] = resp_data_hit && (tag_tenant_r[resp_tag] == tenant_t'(t));
+      // The slow flag outlives the late tags, so that a slow tenant keeps its
+      // lower buffer cap between the waves of its responses. A response
+      // within WRITE_LATE_TICKS age periods of its data, or a reset of the
+      // tenant, clears it.
+      tenant_slow_nxt[t] = tenant_late_nxt[t] || (tenant_slow_r[t] && !i_treset_active[t] &&
+          !(tenant_resp[t] && (32'(tag_age_r[resp_tag]) < WRITE_LATE_TICKS)));
     end
   end
 
@@ -481,6 +492,9 @@ module vb_dma_wr_ctrl
   // than the carry allows, so the mapper parks the requests of a tenant near
   // its ceiling. The mapper's output register holds one segment not yet
   // counted, so the hold is set one below the ceiling.
+  assign o_tenant_wait = tenant_wait_r;
+  assign o_tenant_slow = tenant_slow_r;
+
   assign seg_in = i_dst_seg_valid && o_dst_seg_ready && !i_dst_seg.error && (i_dst_seg.len != '0);
   assign seg_in_tenant = slot_wait_r[i_dst_seg.slot.pipe][i_dst_seg.slot.index].tenant;
 
@@ -525,6 +539,8 @@ module vb_dma_wr_ctrl
       end
       tenant_stalled_r <= '0;
       tenant_late_r <= '0;
+      tenant_slow_r <= '0;
+      tenant_wait_r <= '0;
       hold_state_r <= '0;
       issued_total_r <= '0;
       reserve_state_r <= 1'b0;
@@ -533,6 +549,8 @@ module vb_dma_wr_ctrl
       issued_r         <= issued_nxt;
       tenant_stalled_r <= tenant_stalled_nxt;
       tenant_late_r <= tenant_late_nxt;
+      tenant_slow_r <= tenant_slow_nxt;
+      tenant_wait_r <= tenant_wait_nxt;
       hold_state_r     <= hold_state_nxt;
       issued_total_r   <= issued_total_nxt;
       reserve_state_r  <= reserve_state_nxt;

@@ -22,6 +22,9 @@ module vb_mode_dispatch
     // output slot claims
     input  logic                                            i_out_avail,
     input  logic                                            i_out_unreserved,
+    input  logic       [   NUM_TENANTS-1:0]                 i_tenant_write_wait,
+    input  logic                                            i_out_spare,
+    input  logic       [   NUM_TENANTS-1:0]                 i_tenant_out_many,
     input  out_t                                            i_out_slot,
     output logic                                            o_out_claim,
     output logic                                            o_claim_express,
@@ -209,11 +212,19 @@ module vb_mode_dispatch
     end
   end
 
+  // A chunk of a tenant that the write engine holds would sit in its output
+  // slot until the tenant's slow responses return, so it waits in its landing
+  // slot instead and leaves the output slots to tenants whose writes flow. A
+  // chunk that writes nothing or brings its own slot is not held. A tenant
+  // with OUT_TENANT_SLOTS handed over and not yet written claims only while
+  // more than OUT_SPARE_SLOTS are free, unless the chunk is express.
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
       issue_req[s] = loaded_r[s] && claimed_r[s] && !waiting_r[s] && cap_ok[plan_r[s].tenant] &&
           key_ok[s] && !xts_hold[s];
-      claim_req[s] = loaded_r[s] && !claimed_r[s] && i_head_landed[s] && key_ok[s];
+      claim_req[s] = loaded_r[s] && !claimed_r[s] && i_head_landed[s] && key_ok[s] &&
+          (skip_now[s] || own_out[s] || (!i_tenant_write_wait[plan_r[s].tenant] &&
+          (express_r[s] || i_out_spare || !i_tenant_out_many[plan_r[s].tenant])));
     end
   end
 

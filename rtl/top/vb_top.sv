@@ -240,6 +240,10 @@ module vb_top
   tenant_t                                          land_free_tenant      [  NUM_PIPES];
   logic        [    NUM_PIPES-1:0]                  out_avail;
   logic        [    NUM_PIPES-1:0]                  out_unreserved;
+  logic        [    NUM_PIPES-1:0]                  out_spare;
+  logic        [  NUM_TENANTS-1:0]                  out_many              [  NUM_PIPES];
+  logic        [  NUM_TENANTS-1:0]                  tenant_wait;
+  logic        [  NUM_TENANTS-1:0]                  tenant_slow;
   out_t                                             out_slot              [  NUM_PIPES];
   logic        [    NUM_PIPES-1:0]                  out_claim;
   logic        [    NUM_PIPES-1:0]                  out_wr_valid;
@@ -542,7 +546,27 @@ module vb_top
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_sched_tenant
     assign sched_tenant_weight[t] = tenant_cfg[t].weight;
     assign sched_cap_read_tags[t] = tenant_cfg[t].cap_read_tags;
-    assign sched_cap_buf_bytes[t] = tenant_cfg[t].cap_buf_bytes;
+  end
+
+  // A tenant with slow payload writes is held to LATE_BUF_BYTES of landing
+  // and output slots whatever its cap, because the chunks of slow tenants
+  // would otherwise fill the output slots while they wait for write IDs. The
+  // cap is registered, since it feeds the scheduler's cap compare, and a
+  // change of it starts the scheduler's cap settle like a register write.
+  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_sched_buf_cap
+    logic late_cap;
+
+    assign late_cap = tenant_slow[t] && ((tenant_cfg[t].cap_buf_bytes == '0) ||
+        (32'(tenant_cfg[t].cap_buf_bytes) > LATE_BUF_BYTES));
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        sched_cap_buf_bytes[t] <= '0;
+      end else begin
+        sched_cap_buf_bytes[t] <= late_cap ? BUF_BYTES_W'(LATE_BUF_BYTES) :
+            tenant_cfg[t].cap_buf_bytes;
+      end
+    end
   end
 
   vb_sched #(
@@ -759,6 +783,9 @@ module vb_top
         .o_land_free_tenant     (land_free_tenant[p]),
         .i_out_avail            (out_avail[p]),
         .i_out_unreserved       (out_unreserved[p]),
+        .i_tenant_write_wait    (tenant_wait),
+        .i_out_spare            (out_spare[p]),
+        .i_tenant_out_many      (out_many[p]),
         .i_out_slot             (out_slot[p]),
         .o_out_claim            (out_claim[p]),
         .o_out_wr_valid         (out_wr_valid[p]),
@@ -870,6 +897,8 @@ module vb_top
       .i_land_free_slot (land_free_slot),
       .o_out_avail      (out_avail),
       .o_out_unreserved (out_unreserved),
+      .o_out_spare      (out_spare),
+      .o_out_many       (out_many),
       .o_out_slot       (out_slot),
       .i_out_claim      (out_claim),
       .i_out_wr_valid   (dma_out_wr_valid),
@@ -886,6 +915,8 @@ module vb_top
       .i_dst_park_count (dst_park_count),
       .o_dst_queue_hold (dst_queue_hold),
       .o_write_wait     (write_wait),
+      .o_tenant_wait    (tenant_wait),
+      .o_tenant_slow    (tenant_slow),
       .i_dst_seg_valid  (dst_seg_valid),
       .o_dst_seg_ready  (dst_seg_ready),
       .i_dst_seg        (dst_seg),
