@@ -1807,9 +1807,9 @@ M012   vb_dma_free_list.sv:102          push count plus to minus        killed b
 M013   vb_dma_records.sv:89             oldest term dropped             killed by dma_p2_mixed_s1
 M014   vb_dma_ram_fifo.sv:68            in-flight test inverted         killed by dma_p2_mixed_s1
 M015   vb_dma_free_list.sv:77           base offset plus to minus       equivalent, ``M015.eqy``
-M016   vb_dma_wr_ctrl.sv:562            response hit AND to OR          killed by dma_p2_mixed_s1
+M016   vb_dma_wr_ctrl.sv:580            response hit AND to OR          killed by dma_p2_mixed_s1
 M017   vb_mode_post.sv:139              write valid cleared to set      killed by mode_mixed_s1
-M018   vb_mode.sv:395                   tenant compare == to !=         killed by mode_mixed_s1
+M018   vb_mode.sv:401                   tenant compare == to !=         killed by mode_mixed_s1
 M021   vb_mode_dispatch_issue.sv:104    slot merge OR to AND            killed by mode_mixed_s1
 M022   vb_desc_jobs.sv:251              release test inverted           killed by desc_smoke_s1
 M023   vb_desc.sv:273                   discard settle test inverted    killed by desc_smoke_s1
@@ -1830,7 +1830,7 @@ M038   vb_mode_tweak.sv:146             engine busy != to ==            killed b
 M039   vb_inline_land.sv:65             free part test inverted         killed by inline_s1
 M040   vb_inline.sv:202                 no-cap compare == to !=         killed by inline_s1
 M041   vb_inline.sv:199                 frame error != to ==            killed by inline_s1
-M042   vb_top.sv:712                    read owner inversion dropped    killed by tb_ecb_one_s1
+M042   vb_top.sv:736                    read owner inversion dropped    killed by tb_ecb_one_s1
 =====  ===============================  ==============================  ====================================
 
 ``M006.sby`` holds ``vb_keystore`` at 4 key slots and two pipes. Besides the
