@@ -495,7 +495,18 @@ flag from vb_dma (``i_tenant_write_wait``, the registered per-tenant form of
 ``o_write_wait``) is set, does not claim either. Its bursts would wait for the
 tenant's slow responses, and its output slot would be held for that long, so
 it waits in its landing slot and leaves the output slots to tenants whose
-writes flow. The claim arbiter serves three classes, and while
+writes flow. A chunk that is neither express nor discarded, of a tenant that
+holds OUT_TENANT_SLOTS (2) or more of the pipe's output slots, claims only
+while more than OUT_SPARE_SLOTS (12) are free (``i_tenant_out_many``,
+``i_out_spare``). vb_dma counts the slots of each tenant per pipe from the
+claim, whose tenant the dispatcher sends with it (``o_claim_tenant``) and
+which vb_dma registers first, to the release by either free port, keeps the
+tenant of every slot for the release, and registers both flags. Sixteen
+tenants at the limit hold 32 slots and leave the 12 spare and 4 express slots
+free, so the tenants whose chunks wait for slow writes hold at most 36 slots
+of a pipe together, and a tenant alone still has 36. The flags trail the
+claims by two cycles, so a tenant can claim up to two slots past the limit.
+The claim arbiter serves three classes, and while
 a class has a request the classes below it wait:
 
 1. the streams whose queue is discarded (a queue abort or a tenant reset),
@@ -1128,9 +1139,11 @@ tenants that each stay below 8 would take the reserve between them, three of
 them one after another up to 8 and 7 beside one held at 49. The late flag of
 a tenant is registered from the tag ages. The rule does not depend on the
 stall flags, so it also bounds slow tenants before they are stalled. A
-tenant whose reset is in progress is never held by the reserve, because it
-takes no new record, and a hold would stretch the drain of its requests in
-the mapper to one round trip per eight bursts.
+tenant whose reset is in progress takes no new record, and a hold at 8 would
+stretch the drain of its requests in the mapper to one round trip per eight
+bursts, so the reserve holds it only at STALLED_WRITE_TAGS (16) or more, and
+a tenant in reset still leaves the others about 30 tags. The late flag also
+lowers the tenant's buffer cap (Scheduler).
 
 The mapper decides a segment on the hold bit of the cycle before, so from a
 cycle in which the reserve is in use a tenant at 8 or more gains no segment.

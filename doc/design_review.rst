@@ -27,7 +27,10 @@ completion writer's express class and registered pick, and rows H1 to H4 from
 a review of the hold of destination requests in the mapper, each made before
 its RTL. Rows E1 to E4 and X1 to X3 come from a review of the express class
 through every stage and of the shared reserve of payload write IDs, made
-before their RTL and folded into it after. Each finding below was worked as
+before their RTL and folded into it after. Rows O1 to O5 come from a review
+of the claim holds of the dispatcher, the share of output slots and the
+buffer cap of tenants with slow writes, made after their RTL was written.
+Each finding below was worked as
 a concrete case and the plan was changed, except C3 and E3, which are
 recorded without a fix, and the second case of E1. H2 was recorded without a
 fix and is mended by the reserve of X1 to X3. The last column
@@ -876,8 +879,8 @@ Findings
        elements, drain eight bursts per round trip, about 2,600 cycles for
        four such requests, against the 3,000 cycles of the reset target.
      - medium
-     - The reserve never holds a tenant whose reset is in progress, which
-       takes no new record.
+     - The reserve holds a tenant whose reset is in progress only at 16 or
+       more issued (row O5).
      - The tb_treset tests. No test resets a tenant with the reserve in use.
    * - X3
      - At the fairness point of the requirements with 500 ns writes the
@@ -889,3 +892,44 @@ Findings
        the hold below 8. The cost is stated in the architecture.
      - tb_measure_fair, tb_measure_fair_writes (listed, figures in the
        README).
+   * - O1
+     - The share of output slots per tenant was in no document, which still
+       let a normal chunk claim while more than four slots were free.
+     - medium
+     - The interface (Payload write order) and the architecture (Mode unit)
+       state the rule, its exemptions and the lag of its flags.
+     - tb_measure_slow_write_sgl_k3 and _k5.
+   * - O2
+     - Counted from the hand-over, the share let tenants with many streams
+       claim every slot of a pipe before any of their chunks was counted:
+       three slow tenants of 15 queues each claim 44 slots in 44 cycles, the
+       first hand-overs come about 740 cycles later, and a flowing tenant
+       then waits about 1,000 cycles at a time for a normal slot.
+     - high
+     - The slots are counted from the claim, whose tenant the dispatcher
+       sends with it.
+     - tb_measure_slow_write_sgl_k3 and _k5. No test gives a slow tenant
+       15 queues on one pipe.
+   * - O3
+     - With four slots per tenant, eleven slow tenants at four each hold 44
+       slots of a pipe and leave four, so the per-tenant limit never acts.
+     - high
+     - OUT_TENANT_SLOTS is 2, so sixteen tenants at the limit hold 32 and
+       leave the 12 spare and 4 express slots free.
+     - tb_measure_slow_write_sgl_k5. No test has more than five slow
+       tenants.
+   * - O4
+     - The lower buffer cap of a slow tenant was kept by a flag that a late
+       response did not clear and a fast response cleared while another
+       write of the tenant was still late, against the interface's rule.
+     - medium
+     - The cap follows the late flag itself, set while the tenant has a tag
+       at age 6 or more.
+     - tb_measure_slow_write_sgl_k3 and _k5.
+   * - O5
+     - With the reset exemption a resetting tenant with many bursts over
+       small destination elements rose to its flowing ceiling of 56 and left
+       the others 8 write tags until its slow responses returned.
+     - medium
+     - A tenant in reset is held by the reserve at 16 or more issued.
+     - None. No test resets a tenant with the reserve in use.

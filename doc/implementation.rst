@@ -350,21 +350,33 @@ Each row is from ``make pnr-report`` after ``make pnr UNIT=<unit>``. Slacks
 are in ps and cells are the count after the flow's synthesis. The flow time
 is the sum of the stage times on a machine shared with other jobs.
 
-The rows below are of the present constraints, with ``NUM_CORES`` of 6 while
-the load average of the eight cores was about 4 to 29. vb_dma_axi_wr needed no
-hold buffer. vb_err, vb_desc_fetch, vb_desc_offer, vb_mode_post,
-vb_mode_dispatch, vb_desc_cmpl and vb_sched were laid out on the present RTL,
-which has changed since only in the assertions of vb_err and vb_desc_fetch.
-vb_desc_admit, vb_dma_rd and vb_dma_axi_wr were laid out on the RTL before the
-completion writer's express class and the destination hold, and have changed
-since only in assertions and in two package parameters that they do not read.
+The rows below are of the present constraints, with ``NUM_CORES`` of 4 to 6
+while the load average of the eight cores was about 4 to 29. vb_dma_axi_wr
+needed no hold buffer. The first seven rows were laid out on the present
+RTL of their units, whose files have not changed since, and the packages they
+read have gained only types and parameters that they do not use. vb_err,
+vb_desc_fetch and vb_dma_rd have changed since their runs only in
+assertions and in a list of unused bits. vb_desc_admit was laid out on the
+RTL before the completion writer's express class and the destination hold,
+and has changed since only in assertions and in two package parameters that
+it does not read. vb_desc_offer, vb_mode_post, vb_mode_dispatch,
+vb_desc_cmpl and vb_sched have changed since their runs (the express class
+of every stage, the claim holds of the dispatcher and the room hold of the
+scheduler), so their rows are not a sign-off of the present RTL.
 
 ===================  ======  =========  =======  =========  =======  ===  ========  =========  ======
 Unit                 Cells   WC setup   WC hold  BC setup   BC hold  DRC  Unrouted  Flow time  Result
 ===================  ======  =========  =======  =========  =======  ===  ========  =========  ======
+vb_sm4_round         1,784   +367.8     +87.6    +984.5     +89.9    0    0         5 min      pass
+vb_dma_axi_wr        5,001   +660.7     +104.0   +921.6     +48.2    0    0         9 min      pass
+vb_dma_wr_data       8,307   +601.5     +104.1   +978.7     +51.5    0    0         14 min     pass
+vb_desc_ctrl_rd      28,903  +272.4     +74.9    +817.4     +37.8    0    0         65 min     pass
+vb_keystore, 64      7,857   +466.6     +84.5    +955.0     +14.4    0    0         16 min     pass
+slots
+vb_dma_land_buf      6,300   +671.6     +104.1   +1,061.8   +50.9    0    0         24 min     pass
+vb_desc_store        3,093   +538.4     +104.4   +955.2     +23.3    0    0         14 min     pass
 vb_desc_admit        1,225   +706.0     +60.0    +1,019.9   +33.5    0    0         12 min     pass
 vb_dma_rd            10,561  +577.1     +79.2    +981.9     +10.5    0    0         56 min     pass
-vb_dma_axi_wr        5,001   +660.7     +104.0   +921.6     +48.2    0    0         13 min     pass
 vb_err               7,861   +723.9     +85.2    +943.1     +41.8    0    0         69 min     pass
 vb_desc_fetch        12,641  +246.3     +73.7    +757.5     +38.4    0    0         48 min     pass
 vb_desc_offer        14,359  +468.1     +102.7   +843.7     +50.8    0    0         21 min     pass
@@ -385,28 +397,19 @@ present RTL.
 ===================  ======  =========  =======  =========  =======  ===  ========  =========  ======
 Unit                 Cells   WC setup   WC hold  BC setup   BC hold  DRC  Unrouted  Flow time  Result
 ===================  ======  =========  =======  =========  =======  ===  ========  =========  ======
-vb_sm4_round         1,784   +475.2     +5.3     +1,045.2   +46.9    0    0         23 min     pass
 vb_sm4_iter          4,997   +584.9     +8.6     +1,242.8   +47.9    0    0         97 min     pass
-vb_desc_store        3,093   +725.7     +14.6    +961.8     +16.4    0    0         129 min    pass
-vb_dma_land_buf      6,300   +671.7     +77.8    +1,107.0   +51.5    0    0         73 min     pass
-vb_dma_wr_data       8,307   +478.0     +31.9    +984.9     +48.3    0    0         31 min     pass
 vb_dma_out_buf       4,192   +425.3     +85.6    +927.7     +41.1    0    0         25 min     pass
-vb_desc_ctrl_rd      28,903  +65.2      +63.8    +809.3     +37.8    0    0         27 min     pass
 vb_mode_chunks       20,078  +45.5      +71.2    +634.0     +51.5    0    0         20 min     pass
 vb_keycache          28,765                                                         3 h 13     stopped
                                                                                     min
 vb_keystore, 1,024   67,569                                                         30 min     stopped
 slots
-vb_keystore, 64      7,844   +382.2     +40.4    +958.8     +13.2    0    0         50 min     pass
-slots
 vb_inline, 140 by    23,265                                                         28 min     stopped
 140 µm
 ===================  ======  =========  =======  =========  =======  ===  ========  =========  ======
 
-vb_keystore at 64 slots and the five descriptor and mode rows from
-vb_desc_fetch to vb_mode_chunks were run with the hold margin of 20 ps, the last five
-with ``NUM_CORES`` of 6. The other passing runs of this
-table were made without it.
+vb_mode_chunks was run with the hold margin of 20 ps and ``NUM_CORES`` of 6,
+and the other passing runs of this table without it.
 
 vb_keycache (4 cache entries) spent 62 minutes in global routing and was
 stopped in detailed routing at 30% of a later pass with 9,736 violations and
@@ -423,13 +426,13 @@ delays from the clock port nearly every such input bit took hold buffers.
 been run.
 
 Not laid out with the present constraints are vb_csr (on its 180 µm die),
-vb_inline (on its 200 µm die), vb_ghash, vb_keycache, vb_keystore,
-vb_sm4_round, vb_sm4_iter, vb_desc_store, vb_desc_ctrl_rd, vb_desc_dst,
-vb_desc_cut, vb_desc_jobs, vb_dma_out_buf, vb_dma_land_buf, vb_dma_wr_data,
-vb_dma_wr_take, vb_dma_records, the rest of vb_dma_wr_ctrl, every part of
-vb_mode but vb_mode_post and vb_mode_dispatch, and the small whole build. The
-small build, at about 700,000 cells, needs more memory than the machine had
-free beside the other runs.
+vb_inline (on its 200 µm die), vb_ghash (its run was paused during the CI
+run and had not finished), vb_keycache, vb_sm4_iter, vb_desc_dst,
+vb_desc_cut, vb_desc_jobs, vb_dma_out_buf, vb_dma_wr_take, vb_dma_records,
+the rest of vb_dma_wr_ctrl, vb_mode_chunks, vb_mode_tweak, vb_mode_pre,
+vb_mode_gcm and the small whole build. Nor are the five units and parts
+named above that changed after their runs. The small build, at about 700,000
+cells, needs more memory than the machine had free beside the other runs.
 
 Gate-level checks
 -----------------

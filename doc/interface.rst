@@ -80,8 +80,8 @@ tenant with fewer than 8 issued that has had a payload write without a B
 response for 384 cycles after its last W beat, so that slow tenants that each
 stay below 8 do not share out the last IDs. A tenant whose writes are answered
 within 320 cycles of their last W beat and that has fewer than 8 issued is
-never held by this rule, nor is a tenant whose reset is in progress, which
-takes no new chunk and drains what it has. The hold is released when
+never held by this rule. A tenant whose reset is in progress, which takes no
+new chunk and drains what it has, is held by it only at 16 or more issued. The hold is released when
 the issued total has fallen to 44, or for one tenant when its own count has
 fallen below 8 and it has no such late write, so it always ends once
 responses return. Tenants with 10 or more bursts issued, other than tenants
@@ -257,11 +257,11 @@ Offset  Name            Access  Fields
 
 The values in parentheses are those of the default build.
 
-While a tenant has had a payload write without a B response for 384 cycles
-after its last W beat, its CAP_BUF_BYTES counts as 2,048, or as the
-register's value when that is lower and not 0, from two cycles after the
-write reaches that age to two cycles after the response, and the cap settle
-below applies to each change. Otherwise the chunks of several tenants whose
+While a tenant has a payload write without a B response 384 cycles after its
+last W beat, its CAP_BUF_BYTES counts as 2,048, or as the register's value
+when that is lower and not 0. The lower cap starts between 321 and 386 cycles
+after the write's last W beat and ends two cycles after the last such write
+of the tenant is answered, and the cap settle below applies to each change. Otherwise the chunks of several tenants whose
 writes are answered slowly would fill the landing and output slots while they
 wait for write IDs.
 
@@ -367,7 +367,13 @@ are kept for express chunks, so an express chunk that has landed and whose key
 is ready starts while the other chunks of the pipe hold every slot they may
 take. A landed chunk that writes does not start in its pipe while the
 bursts of its tenant are held back by the payload write ID limits or the
-reserve. A queue whose ring holds descriptors while it holds fewer than
+reserve. Nor does a chunk other than an express chunk start while its tenant
+holds 2 or more of the pipe's output slots and 12 or fewer are free, so that
+chunks waiting for slow writes leave output slots to the other tenants. A
+slot is held from the chunk's start to its last W beat or its release
+without writes, and both rules act on flags up to two cycles old, so a tenant
+can start up to two chunks past them. Chunks of the inline port and chunks
+that write nothing are exempt from both. A queue whose ring holds descriptors while it holds fewer than
 ``NUM_JOBS / NUM_QUEUES`` job entries gets the next free entry and its
 descriptor read before any queue that holds more.
 

@@ -1014,22 +1014,17 @@ sample of each run:
 ====================================  ====  =====================  ======
 Test                                  Seed  Cycles                 Met
 ====================================  ====  =====================  ======
-tb_measure_isolation_gap_256          1     1,014 to 3,040         no
-tb_measure_isolation_gap_256          2     1,041 to 2,888         no
-tb_measure_isolation_gap_1k_w100      1     917 to 1,421           yes
-tb_measure_isolation_gap_1k_w100      2     880 to 1,260           yes
-tb_measure_isolation_pair_256         1     1,001 to 3,607         no
-tb_measure_isolation_pair_256         2     981 to 3,723           no
-tb_measure_isolation_page_1k_w100     1     915 to 963             yes
-tb_measure_isolation_page_1k_w100     2     925 to 990             yes
-tb_measure_isolation_page_4k          1     1,043 to 1,532         no
-tb_measure_isolation_page_4k          2     1,084 to 1,389         yes
+tb_measure_isolation_gap_256          1     969 to 1,047           yes
+tb_measure_isolation_gap_256          2     986 to 1,081           yes
+tb_measure_isolation_gap_1k_w100      1     877 to 947             yes
+tb_measure_isolation_gap_1k_w100      2     885 to 943             yes
+tb_measure_isolation_pair_256         1     972 to 1,197           yes
+tb_measure_isolation_pair_256         2     1,015 to 1,153         yes
+tb_measure_isolation_page_1k_w100     1     920 to 988             yes
+tb_measure_isolation_page_1k_w100     2     943 to 1,011           yes
+tb_measure_isolation_page_4k          1     1,057 to 1,353         yes
+tb_measure_isolation_page_4k          2     1,061 to 1,128         yes
 ====================================  ====  =====================  ======
-
-In the ``_gap_256`` runs only the first sample, rung on a queue that had
-held no job since it was enabled, meets the target. The idle times before the
-later samples were 66 to 362 cycles. The misses are listed in
-``dv/known_issues.txt``.
 
 The ``_k`` window tests replace S by two, three or five tenants like it, all
 at weight 1 and rung 3,000 cycles before F, and give F its share
@@ -1807,9 +1802,9 @@ M012   vb_dma_free_list.sv:102          push count plus to minus        killed b
 M013   vb_dma_records.sv:89             oldest term dropped             killed by dma_p2_mixed_s1
 M014   vb_dma_ram_fifo.sv:68            in-flight test inverted         killed by dma_p2_mixed_s1
 M015   vb_dma_free_list.sv:77           base offset plus to minus       equivalent, ``M015.eqy``
-M016   vb_dma_wr_ctrl.sv:580            response hit AND to OR          killed by dma_p2_mixed_s1
+M016   vb_dma_wr_ctrl.sv:572            response hit AND to OR          killed by dma_p2_mixed_s1
 M017   vb_mode_post.sv:139              write valid cleared to set      killed by mode_mixed_s1
-M018   vb_mode.sv:401                   tenant compare == to !=         killed by mode_mixed_s1
+M018   vb_mode.sv:403                   tenant compare == to !=         killed by mode_mixed_s1
 M021   vb_mode_dispatch_issue.sv:104    slot merge OR to AND            killed by mode_mixed_s1
 M022   vb_desc_jobs.sv:251              release test inverted           killed by desc_smoke_s1
 M023   vb_desc.sv:273                   discard settle test inverted    killed by desc_smoke_s1
@@ -1830,7 +1825,7 @@ M038   vb_mode_tweak.sv:146             engine busy != to ==            killed b
 M039   vb_inline_land.sv:65             free part test inverted         killed by inline_s1
 M040   vb_inline.sv:202                 no-cap compare == to !=         killed by inline_s1
 M041   vb_inline.sv:199                 frame error != to ==            killed by inline_s1
-M042   vb_top.sv:736                    read owner inversion dropped    killed by tb_ecb_one_s1
+M042   vb_top.sv:737                    read owner inversion dropped    killed by tb_ecb_one_s1
 =====  ===============================  ==============================  ====================================
 
 ``M006.sby`` holds ``vb_keystore`` at 4 key slots and two pipes. Besides the

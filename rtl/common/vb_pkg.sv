@@ -53,10 +53,11 @@ package vb_pkg;
   localparam int unsigned OUT_SLOTS = 48;
   localparam int unsigned OUT_EXPRESS_SLOTS = 4;
   localparam int unsigned OUT_W = 6;
-  // Output slots one tenant holds after hand-over before it claims only while
-  // more than OUT_SPARE_SLOTS are free, so that tenants whose chunks wait
-  // long for their writes leave slots to the others.
-  localparam int unsigned OUT_TENANT_SLOTS = 4;
+  // Output slots one tenant holds before it claims only while more than
+  // OUT_SPARE_SLOTS are free, so that tenants whose chunks wait long for their
+  // writes leave slots to the others. Sixteen tenants at the limit leave the
+  // spare slots and the express slots free.
+  localparam int unsigned OUT_TENANT_SLOTS = 2;
   localparam int unsigned OUT_SPARE_SLOTS = 12;
   localparam int unsigned OUT_SLOT_BLOCKS = 18;
   localparam int unsigned OUT_BLOCK_W = 5;

@@ -74,6 +74,7 @@ module vb_dma
     output logic       [NUM_TENANTS-1:0] o_out_many       [NUM_PIPES],
     output out_t                         o_out_slot       [NUM_PIPES],
     input  logic       [  NUM_PIPES-1:0] i_out_claim,
+    input  tenant_t                      i_claim_tenant   [NUM_PIPES],
     input  logic       [  NUM_PIPES-1:0] i_out_wr_valid,
     input  out_t                         i_out_wr_slot    [NUM_PIPES],
     input  logic       [OUT_BLOCK_W-1:0] i_out_wr_block   [NUM_PIPES],
@@ -212,6 +213,9 @@ module vb_dma
     logic      [            OUT_COUNT_W-1:0] out_held_nxt    [NUM_TENANTS];
     logic      [            NUM_TENANTS-1:0] out_many_r;
     logic                                    out_spare_r;
+    logic                                    claim_r;
+    tenant_t                                 claim_tenant_r;
+    out_t                                    claim_slot_r;
     out_t                                    out_push_id     [          2];
     land_t                                   land_push_id    [          1];
     read_tag_t                               tag_push_id     [          1];
@@ -331,17 +335,29 @@ module vb_dma
 
     assign o_out_unreserved[p] = unreserved_r && i_rst_n;
 
-    // handed-over output slots per tenant, released by either free port
+    // Output slots held per tenant, from the claim to the release by either
+    // free port. The claim is registered first, because it is late in its
+    // cycle, so the flags trail the claims by two cycles.
     always_ff @(posedge i_clk) begin
-      if (i_out_done_valid[p]) begin
-        out_tenant_r[i_out_done[p].slot] <= i_out_done[p].tenant;
+      if (!i_rst_n) begin
+        claim_r <= 1'b0;
+      end else begin
+        claim_r <= i_out_claim[p];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      claim_tenant_r <= i_claim_tenant[p];
+      claim_slot_r   <= o_out_slot[p];
+      if (claim_r) begin
+        out_tenant_r[claim_slot_r] <= claim_tenant_r;
       end
     end
 
     always_comb begin
       for (int t = 0; t < NUM_TENANTS; t++) begin
         out_held_nxt[t] = out_held_r[t] +
-            OUT_COUNT_W'(i_out_done_valid[p] && (i_out_done[p].tenant == tenant_t'(t))) -
+            OUT_COUNT_W'(claim_r && (claim_tenant_r == tenant_t'(t))) -
             OUT_COUNT_W'(out_push[0] && (out_tenant_r[out_push_id[0]] == tenant_t'(t))) -
             OUT_COUNT_W'(out_push[1] && (out_tenant_r[out_push_id[1]] == tenant_t'(t)));
       end

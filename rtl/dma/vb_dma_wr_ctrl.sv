@@ -127,8 +127,6 @@ module vb_dma_wr_ctrl
   logic         [              NUM_TENANTS-1:0] tenant_stall_soon;
   logic         [              NUM_TENANTS-1:0] tenant_late_nxt;
   logic         [              NUM_TENANTS-1:0] tenant_late_r;
-  logic         [              NUM_TENANTS-1:0] tenant_slow_nxt;
-  logic         [              NUM_TENANTS-1:0] tenant_slow_r;
   logic         [              NUM_TENANTS-1:0] tenant_resp;
 
   // destination hold
@@ -457,12 +455,6 @@ module vb_dma_wr_ctrl
       end
       tenant_stall_soon[t] = tenant_stall_soon[t] && (age_tick_r == '1);
       tenant_resp[t] = resp_data_hit && (tag_tenant_r[resp_tag] == tenant_t'(t));
-      // The slow flag outlives the late tags, so that a slow tenant keeps its
-      // lower buffer cap between the waves of its responses. A response
-      // within WRITE_LATE_TICKS age periods of its data, or a reset of the
-      // tenant, clears it.
-      tenant_slow_nxt[t] = tenant_late_nxt[t] || (tenant_slow_r[t] && !i_treset_active[t] &&
-          !(tenant_resp[t] && (32'(tag_age_r[resp_tag]) < WRITE_LATE_TICKS)));
     end
   end
 
@@ -493,7 +485,7 @@ module vb_dma_wr_ctrl
   // its ceiling. The mapper's output register holds one segment not yet
   // counted, so the hold is set one below the ceiling.
   assign o_tenant_wait = tenant_wait_r;
-  assign o_tenant_slow = tenant_slow_r;
+  assign o_tenant_slow = tenant_late_r;
 
   assign seg_in = i_dst_seg_valid && o_dst_seg_ready && !i_dst_seg.error && (i_dst_seg.len != '0);
   assign seg_in_tenant = slot_wait_r[i_dst_seg.slot.pipe][i_dst_seg.slot.index].tenant;
@@ -513,9 +505,11 @@ module vb_dma_wr_ctrl
       int unsigned ceiling;
       issued_nxt[t] = issued_r[t] + TAG_COUNT_W'(seg_in && (seg_in_tenant == tenant_t'(t))) -
           TAG_COUNT_W'(tenant_resp[t]);
-      // a tenant in reset takes no new record, and holding it would slow its drain
-      reserve_hold_nxt[t] = reserve_state_nxt && !i_treset_active[t] &&
-          ((32'(issued_nxt[t]) >= WRITE_TAGS_SMALL) || tenant_late_r[t]);
+      // A tenant in reset takes no new record, and holding it at the small
+      // count would stretch its drain, so it is held at the stalled count.
+      reserve_hold_nxt[t] = reserve_state_nxt && (i_treset_active[t] ?
+          (32'(issued_nxt[t]) >= STALLED_WRITE_TAGS) :
+          ((32'(issued_nxt[t]) >= WRITE_TAGS_SMALL) || tenant_late_r[t]));
       ceiling = tenant_stalled_nxt[t] ? STALLED_WRITE_TAGS + WRITE_TAG_CARRY :
           TENANT_WRITE_TAGS + WRITE_TAG_CARRY;
       hold_state_nxt[t] = (32'(issued_nxt[t]) >= ceiling - 1) ||
@@ -539,7 +533,6 @@ module vb_dma_wr_ctrl
       end
       tenant_stalled_r <= '0;
       tenant_late_r <= '0;
-      tenant_slow_r <= '0;
       tenant_wait_r <= '0;
       hold_state_r <= '0;
       issued_total_r <= '0;
@@ -549,7 +542,6 @@ module vb_dma_wr_ctrl
       issued_r         <= issued_nxt;
       tenant_stalled_r <= tenant_stalled_nxt;
       tenant_late_r <= tenant_late_nxt;
-      tenant_slow_r <= tenant_slow_nxt;
       tenant_wait_r <= tenant_wait_nxt;
       hold_state_r     <= hold_state_nxt;
       issued_total_r   <= issued_total_nxt;

@@ -28,6 +28,7 @@ module vb_mode_dispatch
     input  out_t                                            i_out_slot,
     output logic                                            o_out_claim,
     output logic                                            o_claim_express,
+    output tenant_t                                         o_claim_tenant,
     output logic                                            o_own_claim,
     output out_t                                            o_own_slot,
     // pipe exits
@@ -348,6 +349,13 @@ module vb_mode_dispatch
 
   assign o_out_claim = claim_avail && claim_valid;
   assign o_claim_express = (claim_grant & express_r) != '0;
+
+  always_comb begin
+    o_claim_tenant = '0;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      o_claim_tenant |= plan_r[s].tenant & {TENANT_W{claim_grant[s]}};
+    end
+  end
 
   vb_mode_dispatch_issue #(
       .NUM_STREAMS(NUM_STREAMS)

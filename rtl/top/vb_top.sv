@@ -241,6 +241,7 @@ module vb_top
   logic        [    NUM_PIPES-1:0]                  out_avail;
   logic        [    NUM_PIPES-1:0]                  out_unreserved;
   logic        [    NUM_PIPES-1:0]                  out_spare;
+  tenant_t                                          out_claim_tenant      [  NUM_PIPES];
   logic        [  NUM_TENANTS-1:0]                  out_many              [  NUM_PIPES];
   logic        [  NUM_TENANTS-1:0]                  tenant_wait;
   logic        [  NUM_TENANTS-1:0]                  tenant_slow;
@@ -786,6 +787,7 @@ module vb_top
         .i_tenant_write_wait    (tenant_wait),
         .i_out_spare            (out_spare[p]),
         .i_tenant_out_many      (out_many[p]),
+        .o_out_claim_tenant     (out_claim_tenant[p]),
         .i_out_slot             (out_slot[p]),
         .o_out_claim            (out_claim[p]),
         .o_out_wr_valid         (out_wr_valid[p]),
@@ -901,6 +903,7 @@ module vb_top
       .o_out_many       (out_many),
       .o_out_slot       (out_slot),
       .i_out_claim      (out_claim),
+      .i_claim_tenant   (out_claim_tenant),
       .i_out_wr_valid   (dma_out_wr_valid),
       .i_out_wr_slot    (out_wr_slot),
       .i_out_wr_block   (out_wr_block),
