@@ -1736,8 +1736,13 @@ sibling) the terms are ``X = 3``, ``G2 = 8``, ``R = 7``, ``G = 106``,
 
 vb_sched_count keeps the read tags, buffer slots and chunks each tenant holds.
 The buffer cap it reads is registered in vb_top from CAP_BUF_BYTES and the
-late flag of vb_dma (a tag of the tenant at age WRITE_LATE_TICKS), which
-lowers the cap of a late tenant to LATE_BUF_BYTES (2,048).
+slow flag of vb_dma, which lowers the cap of a slow tenant to LATE_BUF_BYTES
+(2,048). The flag is set while a tag of the tenant is at age WRITE_LATE_TICKS
+or more and stays set until a response of the tenant arrives within that age
+or the tenant is reset. A slow tenant answers in waves, and with the cap
+following the late tags alone it rose back to the register value between
+them, so that F beside three slow tenants completed 27 jobs against a share
+of 30 (``tb_measure_slow_write_sgl_k3_s2``).
 The cap room flags are registered from the next counts, so the count adders
 and the compares with the caps stay out of the pick path. The flags are
 computed with the caps of the cycle before. A tenant whose CAP_READ_TAGS or

@@ -920,11 +920,14 @@ Findings
        tenants.
    * - O4
      - The lower buffer cap of a slow tenant was kept by a flag that a late
-       response did not clear and a fast response cleared while another
-       write of the tenant was still late, against the interface's rule.
+       response did not clear, against the interface's rule, and was taken
+       to clear on a fast response while another write of the tenant was
+       still late.
      - medium
-     - The cap follows the late flag itself, set while the tenant has a tag
-       at age 6 or more.
+     - The interface states the flag as built: set while the tenant has a
+       tag at age 6 or more, and cleared only once none is late and a
+       response arrives within five age periods or the tenant is reset. The
+       second case does not occur, because a late tag keeps the flag set.
      - tb_measure_slow_write_sgl_k3 and _k5.
    * - O5
      - With the reset exemption a resetting tenant with many bursts over

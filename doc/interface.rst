@@ -257,11 +257,13 @@ Offset  Name            Access  Fields
 
 The values in parentheses are those of the default build.
 
-While a tenant has a payload write without a B response 384 cycles after its
-last W beat, its CAP_BUF_BYTES counts as 2,048, or as the register's value
-when that is lower and not 0. The lower cap starts between 321 and 386 cycles
-after the write's last W beat and ends two cycles after the last such write
-of the tenant is answered, and the cap settle below applies to each change. Otherwise the chunks of several tenants whose
+A tenant is slow from the time one of its payload writes has had no B
+response for 321 to 384 cycles after its last W beat until, with no such
+write left, one of its payload writes is answered within 320 cycles of its
+last W beat or its reset starts. While it is slow, its CAP_BUF_BYTES counts
+as 2,048, or as the register's value when that is lower and not 0, from two
+cycles after the flag sets to two cycles after it clears, and the cap settle
+below applies to each change. Otherwise the chunks of several tenants whose
 writes are answered slowly would fill the landing and output slots while they
 wait for write IDs.
 

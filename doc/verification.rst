@@ -1802,7 +1802,7 @@ M012   vb_dma_free_list.sv:102          push count plus to minus        killed b
 M013   vb_dma_records.sv:89             oldest term dropped             killed by dma_p2_mixed_s1
 M014   vb_dma_ram_fifo.sv:68            in-flight test inverted         killed by dma_p2_mixed_s1
 M015   vb_dma_free_list.sv:77           base offset plus to minus       equivalent, ``M015.eqy``
-M016   vb_dma_wr_ctrl.sv:572            response hit AND to OR          killed by dma_p2_mixed_s1
+M016   vb_dma_wr_ctrl.sv:582            response hit AND to OR          killed by dma_p2_mixed_s1
 M017   vb_mode_post.sv:139              write valid cleared to set      killed by mode_mixed_s1
 M018   vb_mode.sv:403                   tenant compare == to !=         killed by mode_mixed_s1
 M021   vb_mode_dispatch_issue.sv:104    slot merge OR to AND            killed by mode_mixed_s1

@@ -127,6 +127,8 @@ module vb_dma_wr_ctrl
   logic         [              NUM_TENANTS-1:0] tenant_stall_soon;
   logic         [              NUM_TENANTS-1:0] tenant_late_nxt;
   logic         [              NUM_TENANTS-1:0] tenant_late_r;
+  logic         [              NUM_TENANTS-1:0] tenant_slow_nxt;
+  logic         [              NUM_TENANTS-1:0] tenant_slow_r;
   logic         [              NUM_TENANTS-1:0] tenant_resp;
 
   // destination hold
@@ -455,6 +457,12 @@ module vb_dma_wr_ctrl
       end
       tenant_stall_soon[t] = tenant_stall_soon[t] && (age_tick_r == '1);
       tenant_resp[t] = resp_data_hit && (tag_tenant_r[resp_tag] == tenant_t'(t));
+      // The slow flag is set while a tag of the tenant is late and outlives
+      // it, so that a slow tenant keeps its lower buffer cap between the waves
+      // of its responses. A response within WRITE_LATE_TICKS age periods of
+      // its data or a reset of the tenant clears it once no tag is late.
+      tenant_slow_nxt[t] = tenant_late_nxt[t] || (tenant_slow_r[t] && !i_treset_active[t] &&
+          !(tenant_resp[t] && (32'(tag_age_r[resp_tag]) < WRITE_LATE_TICKS)));
     end
   end
 
@@ -485,7 +493,7 @@ module vb_dma_wr_ctrl
   // its ceiling. The mapper's output register holds one segment not yet
   // counted, so the hold is set one below the ceiling.
   assign o_tenant_wait = tenant_wait_r;
-  assign o_tenant_slow = tenant_late_r;
+  assign o_tenant_slow = tenant_slow_r;
 
   assign seg_in = i_dst_seg_valid && o_dst_seg_ready && !i_dst_seg.error && (i_dst_seg.len != '0);
   assign seg_in_tenant = slot_wait_r[i_dst_seg.slot.pipe][i_dst_seg.slot.index].tenant;
@@ -533,6 +541,7 @@ module vb_dma_wr_ctrl
       end
       tenant_stalled_r <= '0;
       tenant_late_r <= '0;
+      tenant_slow_r <= '0;
       tenant_wait_r <= '0;
       hold_state_r <= '0;
       issued_total_r <= '0;
@@ -542,6 +551,7 @@ module vb_dma_wr_ctrl
       issued_r         <= issued_nxt;
       tenant_stalled_r <= tenant_stalled_nxt;
       tenant_late_r <= tenant_late_nxt;
+      tenant_slow_r <= tenant_slow_nxt;
       tenant_wait_r <= tenant_wait_nxt;
       hold_state_r     <= hold_state_nxt;
       issued_total_r   <= issued_total_nxt;
