@@ -1041,28 +1041,24 @@ The figures of ``make test`` on the present tree:
 =====================================  ==============================================  ======
 Test                                   Figure                                          Met
 =====================================  ==============================================  ======
-tb_measure_slow_write_sgl_k2           F 19 jobs (seed 1) and 25 (seed 2) against 122  no
+tb_measure_slow_write_sgl_k2           F 63 jobs (seed 1) and 68 (seed 2) against 122  yes
                                        alone, share 40
-tb_measure_slow_write_sgl_k3           F 0 and 1 jobs against 122, share 30            no
-tb_measure_slow_write_sgl_k5           F 0 and 0 jobs against 122, share 20            no
-tb_measure_slow_write_sgl_k5_buf2k     F 9 and 6 jobs against 122, share 20            no
-tb_measure_fair_full_one_queue_s1      38,425 windows, over the span weight 1 -57.6%,  no
-                                       weight 2 +35.7%, weight 4 +32.5%, weight 8
-                                       -18.0%, weight 1 between -59.4% and -55.9% in
-                                       every window, 25.9 bytes per cycle
-tb_measure_fair_full_one_queue_min_s1  39,869 windows, weight 1 -31.8%, weight 2       no
-                                       +27.9%, weight 4 +27.7%, weight 8 -16.8%,
-                                       weight 1 between -36.5% and -27.9% in every
-                                       window, 15.0 bytes per cycle
-tb_measure_fair_full_two_queues_s1     37,525 windows, weight 1 -33.8%, weight 2       no
-                                       +7.0%, weight 4 +6.9%, weight 8 -1.0%, weight
-                                       1 between -39.2% and -29.2% and weights 2 and
-                                       4 up to +13.5% in a window, 25.0 bytes per
-                                       cycle
+tb_measure_slow_write_sgl_k3           F 58 and 26 jobs against 122, share 30          no
+tb_measure_slow_write_sgl_k5           F 24 and 22 jobs against 122, share 20          yes
+tb_measure_slow_write_sgl_k5_buf2k     F 119 and 76 jobs against 122, share 20         yes
+tb_measure_fair_full_one_queue_s1      38,376 windows, over the span weight 1 -57.6%,  no
+                                       weight 2 +35.7%, weight 4 +32.8%, weight 8
+                                       -18.1%, weight 1 between -58.9% and -56.4% in
+                                       every window
+tb_measure_fair_full_one_queue_min_s1  41,562 windows, weight 1 -34.8%, weight 2       no
+                                       +30.5%, weight 4 +30.4%, weight 8 -18.5%,
+                                       weight 1 between -40.1% and -28.0% in every
+                                       window
+tb_measure_fair_full_two_queues_s1     34,509 windows, weight 1 -30.7%, weight 2       no
+                                       +2.9%, weight 4 +2.9%, weight 8 +1.7%, weight
+                                       1 between -40.4% and -19.7% and the others
+                                       within 6.9% in every window
 =====================================  ==============================================  ======
-
-The bytes per cycle are the span's tracked bytes over the cycles from its
-first beat to the first backlog end.
 
 The slow tenant tests time each job of the six tenants from its doorbell to
 its completion entry. The throughput of a run is its payload bytes over the
@@ -1961,6 +1957,9 @@ The scheduler harness puts queues 0 and 1 in tenant 0 and queue 2 in tenant
 one, the pin retry period is six cycles (``2 * NUM_QUEUES``, as in the
 design) and the round hold three, as long as the offer hazard after a grant,
 and the round-key cache may refuse the pins of queues 1 and 2 in any cycle.
+The room hold of the rounds (``ROOM_HOLD_CYCLES``, 32 in the design) is set
+to the round hold, so the proofs do not cover a room hold longer than the
+round hold, and the room-hold path is proved only at that length.
 ``sched_safety`` proves the invariants by induction, and ``sched``,
 ``sched_share`` and ``sched_bound`` take them as assumptions and assert only
 their own properties. The results in the table are for the scheduler with the

@@ -184,16 +184,18 @@ Each line is explained in `dv/known_issues.txt`, `doc/verification.rst` or
 
 | Issue | Listed as |
 |---|---|
-| The tenant of 16-byte jobs gets less than its weighted share, 40.1% less at weight 1, where the read tags are not handed out in the scheduler's order, and 87.4% less at weight 8, where the job cap and the limit of 12 descriptor reads sit below its need. With one queue per tenant the shares miss by up to 58.2% in the default build and 33.8% with one pipe. | tb_measure_fair, tb_measure_fair_w8, tb_measure_fair_one_queue, _min |
+| The tenants' bytes miss their weighted shares at weights 1:2:4:8. With two queues per tenant the tenant of 16-byte jobs at weight 1 gets 30.7% to 32.1% less than its share, held by its job entries (64 per queue) and the payload read tags of its pipe, and with one queue per tenant 57.6% less in the default build and 28.8% to 34.8% less with one pipe, where the first grants bind the weight-8 tenant to the pipe of the weight-1 tenant. At weight 8 the 16-byte tenant gets 89.5% less, where its job cap and the limit of 12 descriptor reads sit below its need. | tb_measure_fair, tb_measure_fair_full_two_queues, tb_measure_fair_full_one_queue, _min, tb_measure_fair_one_queue, _min, tb_measure_fair_w8 |
 | Payload writes are not shared by weight when they are the bottleneck. | tb_measure_fair_writes |
-| Beside two, three or five tenants of weight 1 whose writes are answered after 5 us, a tenant of weight 1 completes 0 to 25 jobs in 6,000 cycles against a share of 20 to 40 of its 122 alone, and 6 to 9 with CAP_BUF_BYTES of 2,048 on the five. With every submission ring filled to capacity the weighted shares miss by up to 59.4% with one queue per tenant, 36.5% with one pipe and 39.2% with two queues per tenant. | tb_measure_slow_write_sgl_k2, _k3, _k5, _k5_buf2k, tb_measure_fair_full_one_queue, _min, _two_queues |
-| The inline port gets 41.6% less than its share beside four weighted tenants, because each pipe serves its landed chunks round robin by stream. | tb_measure_inline_fair |
+| The inline port gets 38.1% less than its share beside four weighted tenants, because each pipe serves its landed chunks round robin by stream. | tb_measure_inline_fair |
+| Beside three tenants whose writes are answered after 5 us into small destination elements, a tenant of weight 1 completes 26 jobs in 6,000 cycles at seed 2 against a share of 30 (58 at seed 1), because the output slots above two per tenant go to whichever tenant claims first. | tb_measure_slow_write_sgl_k3 |
 | A queue refused only by its pipe's room does not keep the pipe's next slot. | sched_q64_hold, sched_q8p1_hold |
-| A 64-byte GCM job from an idle queue beside 63 full queues misses 1,500 cycles when the queue's previous job completed 50 to 400 cycles before (up to 3,040 cycles), when it is the first of two jobs of one doorbell (up to 3,723), and once in eight samples with a source across a 4 KiB boundary beside 4 KiB jobs (1,532). | tb_measure_isolation_gap_256, _pair_256, _page_4k |
 | The order proof's induction step fails on a state not known to be reachable. The bounded proof of whole jobs in all five modes reaches 20 steps, which holds one whole job per queue but not two. | formal:order/order |
 | The scheduler's unbounded wait proof is undecided within its time limit. | formal:sched/sched_bound |
 | The default whole build misses the clock by 264.2 ps in two runs, on the path from the inline port through the chunk head lookup into the dispatcher of pipe 0, and by up to 193.9 ps in vb_keycache, vb_dma and vb_sched. Both runs are of an earlier tree. The small build misses it by 16.8 ps on the same path (present tree before the key store's admission lookup was written as one function). | `doc/implementation.rst` |
-| Two tenants whose writes are answered slowly can take all 64 payload write IDs before either is marked stalled, and three stalled tenants' ceilings add up to 72, so the segments of every other tenant can wait at the segment skid for a free ID for up to one write latency. No test measures it. | `doc/design_review.rst`, H2 |
 | One queue whose completion writes are answered slowly can hold seven of the eight completion write IDs, so the completions of other queues outside the express class wait for its responses. No test measures it. | `doc/design_review.rst`, C3 |
-| `make pnr` with the present constraints has laid out ten units and parts. The other units and parts and the small whole build have not been laid out with them, and vb_keycache, vb_keystore at 1,024 slots and vb_inline on a 140 µm die were stopped under the former constraints. | `doc/implementation.rst` |
+| `make pnr` with the present constraints has laid out seventeen units and parts, of which five have changed since their runs (vb_desc_offer, vb_mode_post, vb_mode_dispatch, vb_desc_cmpl, vb_sched). The changed units, the other units and parts and the small whole build have not been laid out with them, and vb_keycache, vb_keystore at 1,024 slots and vb_inline on a 140 µm die were stopped under the former constraints. | `doc/implementation.rst` |
+| The completion class per express job keeps busy queues out by their job count only. A tenant whose queues each drain between jobs can take an express completion run at every other claim, within the scheduler's express budget of 512 bytes per tenant and tenant round. No test measures it. | `doc/design_review.rst`, E1 |
+| A queue that is idle gets no express job while its tenant's deficit is at or below -256 bytes, and its job then takes the normal class in every stage. No test makes the case. | `doc/design_review.rst`, E3 |
+| The scheduler's proofs run with the room hold of the rounds equal to the round hold (8 cycles), not with its 32 cycles. | `doc/verification.rst` |
+| The default build is at 120.2 Gb/s of SM4-XTS with 16 queues, above the 100 Gb/s target, against 133.3 Gb/s before the room hold of the rounds, which keeps rounds open while a pipe's pools are full. | `doc/architecture.rst` |
 | Caps left at their reset values keep a quarter of each pool from any one tenant. Software writes 0 to a cap to lift it. | `doc/interface.rst` |
