@@ -37,7 +37,8 @@ $(RESULTS)/dma_take_express.result: $(DMA_BUILD)/take/build.rc
 
 $(DMA_BUILD)/take/build.rc: FORCE
 	@mkdir -p $(@D)
-	@if verilator $(DMA_TAKE_FLAGS) -Mdir $(@D) > $(@D)/build.log 2>&1; then \
+	@if verilator $(DMA_TAKE_FLAGS) $(if $(COVERAGE),$(COVERAGE_FLAGS)) -Mdir $(@D) \
+	    > $(@D)/build.log 2>&1; then \
 	  echo 0 > $@; echo "built   dma_take"; \
 	else \
 	  echo 1 > $@; tail -n 30 $(@D)/build.log; echo "BUILD FAILED dma_take, see $(@D)/build.log"; \
@@ -49,7 +50,9 @@ $(RESULTS)/dma_take_express.result: FORCE
 	if [ "$$(cat $(DMA_BUILD)/take/build.rc)" != 0 ]; then \
 	  status="FAIL build"; \
 	else \
-	  rc=0; timeout -k 10 $(DMA_TIMEOUT) $(DMA_BUILD)/take/vb_dma_take_tb > $$log 2>&1 || rc=$$?; \
+	  rc=0; timeout -k 10 $(DMA_TIMEOUT) $(DMA_BUILD)/take/vb_dma_take_tb \
+	    $(if $(COVERAGE),+verilator+coverage+file+$(RESULTS)/dma_take_express.dat) \
+	    > $$log 2>&1 || rc=$$?; \
 	  if [ $$rc = 124 ] || [ $$rc = 137 ]; then status="FAIL timeout"; \
 	  elif [ $$rc != 0 ]; then status="FAIL exit $$rc"; \
 	  elif grep -qE '^ERROR|%Error|Assertion failed' $$log; then status="FAIL error"; \

@@ -190,6 +190,7 @@ module vb_dma_tb_write
     end
     for (int t = 0; t < NUM_TENANTS; t++) begin
       tenant_issued[t] = 0;
+      late_until[t] = -1;
     end
     segment_by_line.delete();
     segment_driven = null;
@@ -646,28 +647,35 @@ module vb_dma_tb_write
   // more before the bus sees the beat, and its flag is registered.
   localparam int unsigned RESERVE_LATE = 321 - 4;
 
-  function automatic bit tenant_late(input int unsigned tenant);
+  // Late flags and the issued total, formed once per cycle. A late write
+  // keeps its tenant late for a few cycles after its response, because the
+  // engine's flag is registered behind the tag it clears.
+  longint      late_until    [NUM_TENANTS];
+  bit          tenant_late   [NUM_TENANTS];
+  int unsigned issued_total;
+
+  function automatic void update_late();
+    issued_total = 0;
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      issued_total += tenant_issued[t];
+      tenant_late[t] = cycle <= late_until[t];
+    end
     for (int k = 0; k < DATA_WRITE_TAGS; k++) begin
-      if (write_inflight[k] != null && write_inflight[k].record.job.tenant == tenant &&
-          write_inflight[k].w_done && cycle >= write_inflight[k].w_done_cycle + RESERVE_LATE) begin
-        return 1'b1;
+      if (write_inflight[k] != null && write_inflight[k].w_done &&
+          cycle >= write_inflight[k].w_done_cycle + RESERVE_LATE) begin
+        tenant_late[write_inflight[k].record.job.tenant] = 1'b1;
       end
     end
-    return 1'b0;
   endfunction
 
   function automatic bit reserve_held(input int unsigned tenant);
-    int unsigned total;
-    total = 0;
-    for (int t = 0; t < NUM_TENANTS; t++) begin
-      total += tenant_issued[t];
-    end
-    return (tenant_issued[tenant] + 2 >= RESERVE_SMALL || tenant_late(tenant)) &&
-        total + 2 >= RESERVE_FLOOR;
+    return (tenant_issued[tenant] + 2 >= RESERVE_SMALL || tenant_late[tenant]) &&
+        issued_total + 2 >= RESERVE_FLOOR;
   endfunction
 
   function automatic void check_hold();
     int unsigned driven_tenant;
+    update_late();
     if (segment_driven != null && !segment_driven.error) begin
       driven_tenant = segment_driven.record.job.tenant;
       check(tenant_issued[driven_tenant] + 1 <= ISSUED_CEILING, $sformatf(
@@ -775,6 +783,9 @@ module vb_dma_tb_write
     if (i_bvalid && i_bready && i_bid[AXI_ID_W-1:WRITE_TAG_W] == '0 && write_inflight[tag] != null) begin
       s = write_inflight[tag];
       write_inflight[tag] = null;
+      if (s.w_done && cycle >= s.w_done_cycle + RESERVE_LATE) begin
+        late_until[s.record.job.tenant] = cycle + 6;
+      end
       tenant_writes[s.record.job.tenant]--;
       tenant_issued[s.record.job.tenant]--;
       r = s.record;

@@ -126,8 +126,8 @@ is the test run of `make coverage` in the last `.ci/run` on the current RTL.
 
 | Result | Figure | Requirement | Measured by |
 |---|---|---|---|
-| SM4-XTS, 16 queues, 4 KiB sectors, 500 ns reads, 4 MiB | 133.3 Gb/s | 100 Gb/s | CI run, tb_measure_xts16 |
-| ECB, 16 queues of 4 KiB jobs, 500 ns reads, 1 MiB | 130.2 Gb/s | none | CI run, tb_measure_ecb16 |
+| SM4-XTS, 16 queues, 4 KiB sectors, 500 ns reads, 4 MiB | 120.2 Gb/s | 100 Gb/s | CI run, tb_measure_xts16 |
+| ECB, 16 queues of 4 KiB jobs, 500 ns reads, 1 MiB | 129.8 Gb/s | none | CI run, tb_measure_ecb16 |
 | CBC encryption, 16 tenants of two queues of 4 KiB jobs, 500 ns reads, 1 MiB | 60.5 Gb/s | none | CI run, tb_measure_cbc32 |
 | Inline port alone, 4 KiB sectors, no output backpressure | 11.29 bytes per cycle (70.6% of pipe 0), 48.1 Gb/s | none | CI run, tb_measure_inline |
 | Payload read bandwidth, 500 ns reads, 16 reads per pipe | 27.8 bytes per cycle | 23.5 bytes per cycle for 100 Gb/s | `make test`, dma_p2_bw_read_s1 |
@@ -135,47 +135,51 @@ is the test run of `make coverage` in the last `.ci/run` on the current RTL.
 | XTS pipe occupancy, 16 streams of 4 KiB sectors on one pipe | 100.0% | none | `make test`, mode_xts_load_16_s1 |
 | CBC encryption pipe occupancy, 32 and 48 streams on one pipe | 91.3% and 99.1% | none | `make test`, mode_cbc_load_32_s1, mode_cbc_load_48_s1 |
 | GCM encryption pipe occupancy, 32 streams of 2 KiB jobs on one pipe | 97.5% payload blocks | none | `make test`, mode_gcm_load_s1 |
-| Tenant reset, min build | 357 cycles | 3,000 cycles | CI run, tb_treset_min |
-| Tenant reset, 32 queues of 16 tenants busy, 500 ns reads and writes | 355 cycles, other tenants' output unchanged | 3,000 cycles | CI run, tb_measure_treset |
-| Tenant reset, 64 queues of 16 tenants busy, W stalled in 30% of the cycles, writes answered after 250 cycles | 410 cycles, other tenants' output unchanged, the same with the tenant's queue written in the first cycle after the reset | 3,000 cycles | CI run, tb_treset_writes, tb_treset_writes_access |
-| The same with 500 ns writes and no W stall | 665 cycles, other tenants' output unchanged | 3,000 cycles | CI run, tb_treset_writes_500ns |
-| Tenant reset requested 3,000 to 4,000 cycles into traffic of 16 queues of 8 tenants, W stalled, first host access right after the reset | 511 cycles, other tenants' output unchanged | 3,000 cycles | CI run, tb_treset_stages |
-| Tenant reset of a tenant whose 4-entry completion ring is full with five done jobs waiting, beside a tenant of 40 jobs, default and min builds, seeds 1 to 3 | 23 to 27 cycles, the other tenant's output unchanged | 3,000 cycles | CI run, tb_treset_cq_full, _min |
-| Bytes per tenant over the span, weights 1:2:4:8, 16-byte jobs at weight 1, two queues per tenant | weight 1 -40.1% (-45.1% to -35.1% in the windows), weight 2 +6.3%, weight 4 +5.9%, weight 8 +0.5%, missed | within 5% of the share in every 256 KiB window | CI run, tb_measure_fair |
-| The same with the 16-byte jobs at weight 8 | weight 8 -87.4%, weight 1 +169.1%, weight 2 +169.1%, weight 4 +47.9%, missed | within 5% in every window | CI run, tb_measure_fair_w8 |
-| The same weights with one queue per tenant, 16-byte jobs at weight 1, reads after 267 cycles | default build: weight 1 -58.2%, weight 2 +43.6%, weight 4 +29.1%, weight 8 -18.2%; one pipe and 4 queues: -33.8%, +31.6%, +31.6%, -19.5%, missed | within 5% in every window | CI run, tb_measure_fair_one_queue, _min |
-| Bytes written per tenant, weights 1:2:4:8, 4 KiB jobs, W stalled in 30% of the cycles | 12,894 windows, weight 8 -48.7% over the span (-54.8% to -38.1% in the windows), weight 1 +129.4%, weight 2 +116.0%, weight 4 +7.1%, missed | within 5% in every window | CI run, tb_measure_fair_writes |
-| Inline port at weight 4 beside four tenants weighted 1, 2, 4 and 8 | port -41.6% over the span and -48.1% to -34.7% in the windows, weight 1 +136.9%, weight 2 +123.9%, weight 4 +30.7%, weight 8 -42.7%, missed | within 5% in every window | CI run, tb_measure_inline_fair |
-| 64-byte GCM encryption from an idle queue, 63 queues of ECB and CTR | 1,026 cycles at seed 1, 1,063 at seed 4 | 1,500 cycles | CI run, tb_measure_isolation_gcm |
-| The same beside 63 queues of XTS, of GCM and of CBC encryption | XTS 1,026 and 1,063 (seeds 1 and 4), GCM 1,111 and 1,068 (seeds 1 and 6), CBC 1,052 and 1,045 (seeds 1 and 2) | 1,500 cycles | CI run, tb_measure_isolation_gcm_xts, _gcm_gcm, _gcm_cbc |
-| 64-byte ECB job, then 64-byte CTR job, from an idle queue, 63 queues of ECB and CTR | 1,004 and 1,018 cycles at seed 1, 1,022 and 1,039 at seed 4 | 1,500 cycles (for GCM) | CI run, tb_measure_isolation_ecb |
-| The same beside 63 queues of CBC encryption | 1,008 and 989 cycles at seed 1, 968 and 959 at seed 2 | 1,500 cycles (for GCM) | CI run, tb_measure_isolation_cbc |
-| The same beside 63 queues of 16 tenants kept full of 256-byte ECB and CTR jobs, writes answered after 267 cycles, after 100 cycles, and with 4 KiB jobs | 1,014, 1,072 and 1,066 cycles | 1,500 cycles | CI run, tb_measure_isolation_full_256, _full_256_w100, _full_4k |
+| Tenant reset, min build | 339 cycles | 3,000 cycles | CI run, tb_treset_min |
+| Tenant reset, 32 queues of 16 tenants busy, 500 ns reads and writes | 359 cycles, other tenants' output unchanged | 3,000 cycles | CI run, tb_measure_treset |
+| Tenant reset, 64 queues of 16 tenants busy, W stalled in 30% of the cycles, writes answered after 250 cycles | 366 cycles, other tenants' output unchanged, the same with the tenant's queue written in the first cycle after the reset | 3,000 cycles | CI run, tb_treset_writes, tb_treset_writes_access |
+| The same with 500 ns writes and no W stall | 940 cycles, other tenants' output unchanged | 3,000 cycles | CI run, tb_treset_writes_500ns |
+| Tenant reset requested 3,000 to 4,000 cycles into traffic of 16 queues of 8 tenants, W stalled, first host access right after the reset | 488 cycles, other tenants' output unchanged | 3,000 cycles | CI run, tb_treset_stages |
+| Tenant reset of a tenant whose 4-entry completion ring is full with five done jobs waiting, beside a tenant of 40 jobs, default and min builds, seeds 1 to 3 | 26 to 31 cycles, the other tenant's output unchanged | 3,000 cycles | CI run, tb_treset_cq_full, _min |
+| Bytes per tenant over the span, weights 1:2:4:8, 16-byte jobs at weight 1, two queues per tenant | weight 1 -32.1% (-34.9% to -27.0% in the windows), weight 2 +14.6%, weight 4 +14.6%, weight 8 -6.9%, missed | within 5% of the share in every 256 KiB window | CI run, tb_measure_fair |
+| The same with every ring filled to capacity, reads after 267 cycles and writes after 20 | two queues per tenant: weight 1 -30.7% (-40.4% to -19.7%), weights 2 and 4 +2.9%, weight 8 +1.7%, the three within 6.9% in every window; one queue per tenant: weight 1 -57.6%, weight 2 +35.7%, weight 4 +32.8%, weight 8 -18.1%; one queue per tenant with one pipe and 4 queues: -34.8%, +30.5%, +30.4%, -18.5%, missed | within 5% in every window | CI run, tb_measure_fair_full_two_queues, _one_queue, _one_queue_min |
+| The same with the 16-byte jobs at weight 8 | weight 8 -89.5%, weight 1 +197.6%, weight 2 +174.6%, weight 4 +42.2%, missed | within 5% in every window | CI run, tb_measure_fair_w8 |
+| The same weights with one queue per tenant, 16-byte jobs at weight 1, reads after 267 cycles | default build: weight 1 -57.6%, weight 2 +39.1%, weight 4 +30.6%, weight 8 -17.9%; one pipe and 4 queues: -28.8%, +26.7%, +25.1%, -15.6%, missed | within 5% in every window | CI run, tb_measure_fair_one_queue, _min |
+| Bytes written per tenant, weights 1:2:4:8, 4 KiB jobs, W stalled in 30% of the cycles | 30,374 windows, weight 8 -35.2% over the span (-37.6% to -31.7% in the windows), weight 1 +51.1%, weight 2 +44.2%, weight 4 +35.6%, missed | within 5% in every window | CI run, tb_measure_fair_writes |
+| Inline port at weight 4 beside four tenants weighted 1, 2, 4 and 8 | port -38.1% over the span and -46.8% to -33.2% in the windows, weight 1 +58.4%, weight 2 +54.7%, weight 4 +48.8%, weight 8 -26.3%, missed | within 5% in every window | CI run, tb_measure_inline_fair |
+| 64-byte GCM encryption from an idle queue, 63 queues of ECB and CTR | 1,017 cycles at seed 1, 1,020 at seed 4 | 1,500 cycles | CI run, tb_measure_isolation_gcm |
+| The same beside 63 queues of XTS, of GCM and of CBC encryption | XTS 1,017 and 1,020 (seeds 1 and 4), GCM 1,040 and 1,028 (seeds 1 and 6), CBC 998 and 1,019 (seeds 1 and 2) | 1,500 cycles | CI run, tb_measure_isolation_gcm_xts, _gcm_gcm, _gcm_cbc |
+| 64-byte ECB job, then 64-byte CTR job, from an idle queue, 63 queues of ECB and CTR | 1,001 and 1,007 cycles at seed 1, 994 and 1,023 at seed 4 | 1,500 cycles (for GCM) | CI run, tb_measure_isolation_ecb |
+| The same beside 63 queues of CBC encryption | 1,004 and 1,011 cycles at seed 1, 960 and 1,073 at seed 2 | 1,500 cycles (for GCM) | CI run, tb_measure_isolation_cbc |
+| The same beside 63 queues of 16 tenants kept full of 256-byte ECB and CTR jobs, writes answered after 267 cycles, after 100 cycles, and with 4 KiB jobs | 1,036, 1,022 and 1,026 cycles | 1,500 cycles | CI run, tb_measure_isolation_full_256, _full_256_w100, _full_4k |
+| 64-byte GCM encryption from an idle queue beside 63 full queues, eight samples a run at seeds 1 and 2: rung 66 to 400 cycles after the queue's last completion (256-byte busy jobs, writes after 267 cycles; 1 KiB jobs, writes after 100), the first of two jobs of one doorbell, a source 14 bytes before a 4 KiB boundary (1 KiB jobs, writes after 100; 4 KiB jobs, writes after 267) | worst 1,081, 947, 1,197, 1,011 and 1,128 cycles | 1,500 cycles | CI run, tb_measure_isolation_gap_256, _gap_1k_w100, _pair_256, _page_1k_w100, _page_4k |
 | 64-byte ECB job, then 64-byte CTR job, idle engine | 926 and 926 cycles | none | CI run, tb_measure_latency_idle |
-| Six tenants beside a tenant whose destination SGL tables answer after 5 us | throughput +19.8%, mean completion latency -4.5% | -10% and +20% | CI run, tb_measure_slow_sgl |
-| Six tenants beside a tenant whose writes are answered after 5 us | throughput +4.7%, mean completion latency +2.2% | -10% and +20% | CI run, tb_measure_slow_write |
-| Jobs a tenant of 1 KiB CTR jobs completes in 6,000 cycles beside a tenant whose writes are answered after 5 us into 16 to 48-byte destination elements, against alone | 121 of 122 (99.2%) | at least 50%, the case's limit for no tenant slowing another past its share | CI run, tb_measure_slow_write_sgl |
-| RTL lines and branch arms hit, 320 tests with coverage data | 99.6% of lines, 99.7% of branch arms | 90% each | CI run |
+| Six tenants beside a tenant whose destination SGL tables answer after 5 us | throughput +19.5%, mean completion latency -5.6% | -10% and +20% | CI run, tb_measure_slow_sgl |
+| Six tenants beside a tenant whose writes are answered after 5 us | throughput +11.0%, mean completion latency -3.6% | -10% and +20% | CI run, tb_measure_slow_write |
+| Jobs a tenant of 1 KiB CTR jobs completes in 6,000 cycles beside a tenant whose writes are answered after 5 us into 16 to 48-byte destination elements, against alone | 122 of 122 (100.0%) | at least 50%, the case's limit for no tenant slowing another past its share | CI run, tb_measure_slow_write_sgl |
+| The same beside two, three and five such tenants, and five with CAP_BUF_BYTES of 2,048, seeds 1 and 2 | 63 and 68 jobs (share 40), 58 and 26 (share 30, missed at seed 2), 24 and 22 (share 20), 119 and 76 (share 20) | the tenant's share of its jobs alone | CI run, tb_measure_slow_write_sgl_k2, _k3, _k5, _k5_buf2k |
+| RTL lines and branch arms hit, 405 tests with coverage data | 99.7% of lines, 99.7% of branch arms | 90% each | CI run |
 | Covergroup bins hit | 179 of 179 | every bin | CI run |
 | Proofs | keystore (abc pdr, unbounded), ownership at 2, 4 and 8 cache entries (k-induction, depth 3), sched_safety (k-induction, depth 4), sched (bmc, 60 cycles), sched_share (bmc, 40 cycles), order_jobs over whole jobs of all five modes (bmc, 20 steps), order_jobs_output (bmc, 23 steps) and order_jobs_cover pass; the induction of order fails in its step and sched_bound is undecided, both listed | every proof passes | `make formal` in `.ci/run` |
-| Mutants, 39 rows | 36 killed by their tests, M006, M015 and M032 proved equivalent | every row killed or proved | `make mutants` in `.ci/run` |
-| CI times on 8 cores | lint 44 s, elab 1 min 25 s, coverage 27 min 44 s, formal 3 min 57 s, mutants 7 min 43 s, 41 min 33 s in all, 288 CPU minutes, `make test` alone not timed, missed | lint, elab and test in 10 min, all six in 30 min | `.ci/run` |
+| Mutants, 39 rows | 36 reported killed, M006 and M032 proved equivalent, M014 not built (its test's build was killed); the kills of M012, M013, M015 and M016 do not count, because their test dma_p2_mixed_s1 also failed on the unchanged tree in that run (M015 was proved equivalent before) | every row killed or proved | `make mutants` in `.ci/run` |
+| CI times on 8 cores | lint 44 s, elab 1 min 12 s, coverage 65 min 7 s, formal 3 min 0 s, mutants 5 min 12 s, 75 min 15 s in all, 339 CPU minutes, on a tree whose data mover testbench took 64 minutes to compile, missed | lint, elab and test in 10 min, all six in 30 min | `.ci/run` |
 | CI times on 2 cores (`taskset -c 0,1`), on an earlier tree with fewer test runs, not measured on this one | lint 1 min 15 s, elab 1 min 17 s, coverage 43 min 12 s, formal 3 min 36 s, mutants 9 min 38 s, 59 min 1 s in all, 116 CPU minutes | 110 minutes, about 180 CPU minutes | `.ci/run` |
 | SM4 pipe, slow corner | +447 ps, 46,916 cells | 1,875 ps | `make synth UNIT=vb_sm4_pipe` |
-| Scheduler, dispatcher and descriptor engine alone at the default size, hierarchy kept | vb_sched +147.6 ps (91,958 cells), vb_mode_dispatch +115.5 ps, vb_desc +146.0 ps (fetch +158.7, control reads +543.7, destination mapper +322.0, cutter +554.4, completion writer +194.8) | 1,875 ps | `make synth UNIT=<unit> HIERARCHY=1` |
-| Data mover, key cache, register block, inline port, key store and error log alone at the default size, hierarchy kept | vb_dma +188.7 ps (215,752 cells, its take alone +251.2 ps), vb_keycache +288.0 ps, vb_csr +363.8 ps, vb_inline +488.0 ps, vb_keystore +704.7 ps, vb_err +1,043.4 ps | 1,875 ps | `make synth UNIT=<unit> HIERARCHY=1` (vb_csr with `PARAMS="NUM_QUEUES=64"`) |
+| Scheduler, dispatcher and descriptor engine alone at the default size, hierarchy kept | vb_sched +147.6 ps (91,958 cells), vb_mode_dispatch +179.3 ps, vb_desc +146.0 ps (fetch +158.7, control reads +543.7, destination mapper +322.0, cutter +554.4, completion writer +89.2) | 1,875 ps | `make synth UNIT=<unit> HIERARCHY=1` |
+| Data mover, key cache, register block, inline port, key store and error log alone at the default size, hierarchy kept | vb_dma +188.7 ps (215,752 cells, its take alone +279.3 ps), vb_keycache +288.0 ps, vb_csr +363.8 ps, vb_inline +488.0 ps, vb_keystore +704.7 ps, vb_err +1,043.4 ps | 1,875 ps | `make synth UNIT=<unit> HIERARCHY=1` (vb_csr with `PARAMS="NUM_QUEUES=64"`) |
 | Default whole build, hierarchy kept | 1,644,367 cells, -264.2 ps on 2,769 endpoints (vb_mode of pipe 0 -264.2, vb_keycache -193.9, vb_dma -166.6, vb_sched -66.0), missed | 1,875 ps | `make synth UNIT=vb_top HIERARCHY=1` |
 | Small whole build, hierarchy kept | 700,266 cells, -16.8 ps on 40 of 110,660 endpoints (all in the dispatcher), missed | 1,875 ps | `make synth UNIT=vb_top HIERARCHY=1 SYNTH_NAME=vb_top_small PARAMS=...` |
-| Layout with the present constraints of vb_desc_admit, vb_dma_rd, vb_dma_axi_wr, vb_err, vb_desc_fetch, vb_desc_offer, vb_mode_post, vb_mode_dispatch, vb_desc_cmpl and vb_sched at 8 queues and one pipe | no negative slack at either corner, no DRC violation, no unrouted net | no violation | `make pnr UNIT=...`, `make pnr-report` |
+| Layout with the present constraints of vb_sm4_round, vb_dma_axi_wr, vb_dma_wr_data, vb_desc_ctrl_rd, vb_keystore at 64 slots, vb_dma_land_buf, vb_desc_store, vb_desc_admit, vb_dma_rd, vb_err and vb_desc_fetch on their present RTL (assertions aside), and of vb_desc_offer, vb_mode_post, vb_mode_dispatch, vb_desc_cmpl and vb_sched at 8 queues and one pipe on earlier RTL | no negative slack at either corner, no DRC violation, no unrouted net | no violation | `make pnr UNIT=...`, `make pnr-report` |
 | Small whole build as gates | `smoke_regs_small` passes in Verilator, all 26 control outputs known after reset from X and from random starts (seeds 1 to 8), 1,010 reset bits of the take proved | every control output known | `make gls` |
 
 Not measured on the current RTL: the synthesis of the default whole build,
-the gate-level checks, the layout of every unit and part other
-than those named above, and the seeds of `make sweep`. The synthesis rows of
-vb_sched, vb_csr, vb_err, vb_dma and of vb_desc as a whole, the whole-build
-rows and the gate-level row are of earlier trees, and `doc/implementation.rst`
-says what has changed since. The layouts made with the former constraints are
-listed there apart.
+the gate-level checks, the layout of every unit and part other than the
+eleven named above as on their present RTL, and the seeds of `make sweep`. The
+synthesis rows of vb_sched, vb_csr, vb_err, vb_dma, vb_desc as a whole and
+the dispatcher and completion writer, the whole-build rows and the
+gate-level row are of earlier trees, and `doc/implementation.rst` says what
+has changed since. The layouts made with the former constraints are listed
+there apart.
 
 ## Known issues
 
@@ -193,7 +197,7 @@ Each line is explained in `dv/known_issues.txt`, `doc/verification.rst` or
 | The scheduler's unbounded wait proof is undecided within its time limit. | formal:sched/sched_bound |
 | The default whole build misses the clock by 264.2 ps in two runs, on the path from the inline port through the chunk head lookup into the dispatcher of pipe 0, and by up to 193.9 ps in vb_keycache, vb_dma and vb_sched. Both runs are of an earlier tree. The small build misses it by 16.8 ps on the same path (present tree before the key store's admission lookup was written as one function). | `doc/implementation.rst` |
 | One queue whose completion writes are answered slowly can hold seven of the eight completion write IDs, so the completions of other queues outside the express class wait for its responses. No test measures it. | `doc/design_review.rst`, C3 |
-| `make pnr` with the present constraints has laid out seventeen units and parts, of which five have changed since their runs (vb_desc_offer, vb_mode_post, vb_mode_dispatch, vb_desc_cmpl, vb_sched). The changed units, the other units and parts and the small whole build have not been laid out with them, and vb_keycache, vb_keystore at 1,024 slots and vb_inline on a 140 µm die were stopped under the former constraints. | `doc/implementation.rst` |
+| `make pnr` with the present constraints has laid out sixteen units and parts, of which five have changed since their runs (vb_desc_offer, vb_mode_post, vb_mode_dispatch, vb_desc_cmpl, vb_sched). The changed units, the other units and parts and the small whole build have not been laid out with them, and vb_keycache, vb_keystore at 1,024 slots and vb_inline on a 140 µm die were stopped under the former constraints. | `doc/implementation.rst` |
 | The completion class per express job keeps busy queues out by their job count only. A tenant whose queues each drain between jobs can take an express completion run at every other claim, within the scheduler's express budget of 512 bytes per tenant and tenant round. No test measures it. | `doc/design_review.rst`, E1 |
 | A queue that is idle gets no express job while its tenant's deficit is at or below -256 bytes, and its job then takes the normal class in every stage. No test makes the case. | `doc/design_review.rst`, E3 |
 | The scheduler's proofs run with the room hold of the rounds equal to the round hold (8 cycles), not with its 32 cycles. | `doc/verification.rst` |
