@@ -709,15 +709,15 @@ The figures of the CI run (``make coverage`` in ``.ci/run``) at seed 1:
 =============================  ============================================================  ======
 Test                           Figure                                                        Met
 =============================  ============================================================  ======
-tb_measure_fair_s1             over the span weight 1 -44.7%, weight 2 +35.9%, weight 4       no
-                               +35.2%, weight 8 -21.0%, weight 1 between -48.5% and -38.2%
+tb_measure_fair_s1             over the span weight 1 -32.1%, weight 2 +14.6%, weight 4       no
+                               +14.6%, weight 8 -6.9%, weight 1 between -34.9% and -27.0%
                                in every window
-tb_measure_latency_idle_s1     ECB 921 cycles, CTR 921 cycles                                (none)
-tb_measure_isolation_ecb_s1    ECB 1,063 cycles, CTR 1,101 cycles                            yes
-tb_measure_isolation_cbc_s1    ECB 957 cycles, CTR 946 cycles                                yes
-tb_measure_isolation_gcm_s1    1,079 cycles                                                  yes
-tb_measure_treset_s1           704 cycles, other tenants' output unchanged                   yes
-tb_measure_xts16_s1            132.7 Gb/s                                                    yes
+tb_measure_latency_idle_s1     ECB 926 cycles, CTR 926 cycles                                (none)
+tb_measure_isolation_ecb_s1    ECB 1,001 cycles, CTR 1,007 cycles                            yes
+tb_measure_isolation_cbc_s1    ECB 1,004 cycles, CTR 1,011 cycles                            yes
+tb_measure_isolation_gcm_s1    1,017 cycles                                                  yes
+tb_measure_treset_s1           359 cycles, other tenants' output unchanged                   yes
+tb_measure_xts16_s1            120.2 Gb/s                                                    yes
 =============================  ============================================================  ======
 
 tb_measure_isolation_ecb and tb_measure_isolation_gcm also run at seed 4.
@@ -726,7 +726,7 @@ between seeds. The engine keeps at most 312 payload read beats in
 flight (Interface, AXI IDs), close to the 267 that the R channel returns in
 one latency, and the memory of the target measurements returns ready reads
 oldest first, so a new read waits behind few others. At seed 4 of
-tb_measure_isolation_ecb the ECB job takes 1,002 cycles and the CTR job 1,023
+tb_measure_isolation_ecb the ECB job takes 994 cycles and the CTR job 1,023
 (1,321 and 1,711 before the bound, with the random order). The other seeds
 are under Isolation over seeds.
 
