@@ -161,8 +161,8 @@ is the test run of `make coverage` in the last `.ci/run` on the current RTL.
 | RTL lines and branch arms hit, 405 tests with coverage data | 99.7% of lines, 99.7% of branch arms | 90% each | CI run |
 | Covergroup bins hit | 179 of 179 | every bin | CI run |
 | Proofs | keystore (abc pdr, unbounded), ownership at 2, 4 and 8 cache entries (k-induction, depth 3), sched_safety (k-induction, depth 4), sched (bmc, 60 cycles), sched_share (bmc, 40 cycles), order_jobs over whole jobs of all five modes (bmc, 20 steps), order_jobs_output (bmc, 23 steps) and order_jobs_cover pass; the induction of order fails in its step and sched_bound is undecided, both listed | every proof passes | `make formal` in `.ci/run` |
-| Mutants, 39 rows | 36 reported killed, M006 and M032 proved equivalent, M014 not built (its test's build was killed); the kills of M012, M013, M015 and M016 do not count, because their test dma_p2_mixed_s1 also failed on the unchanged tree in that run (M015 was proved equivalent before) | every row killed or proved | `make mutants` in `.ci/run` |
-| CI times on 8 cores | lint 44 s, elab 1 min 12 s, coverage 65 min 7 s, formal 3 min 0 s, mutants 5 min 12 s, 75 min 15 s in all, 339 CPU minutes, on a tree whose data mover testbench took 64 minutes to compile, missed | lint, elab and test in 10 min, all six in 30 min | `.ci/run` |
+| Mutants, 39 rows | 36 killed by their tests, M006, M015 and M032 proved equivalent | every row killed or proved | `make mutants` on the present tree, outside `.ci/run` |
+| CI times on 8 cores | lint 44 s, elab 1 min 12 s, coverage 65 min 7 s, formal 3 min 0 s, mutants 5 min 12 s, 75 min 15 s in all, 339 CPU minutes, on the tree before the data mover testbench formed its late flags once per cycle, when that testbench took 64 minutes to compile and 37 s after, missed | lint, elab and test in 10 min, all six in 30 min | `.ci/run` |
 | CI times on 2 cores (`taskset -c 0,1`), on an earlier tree with fewer test runs, not measured on this one | lint 1 min 15 s, elab 1 min 17 s, coverage 43 min 12 s, formal 3 min 36 s, mutants 9 min 38 s, 59 min 1 s in all, 116 CPU minutes | 110 minutes, about 180 CPU minutes | `.ci/run` |
 | SM4 pipe, slow corner | +447 ps, 46,916 cells | 1,875 ps | `make synth UNIT=vb_sm4_pipe` |
 | Scheduler, dispatcher and descriptor engine alone at the default size, hierarchy kept | vb_sched +147.6 ps (91,958 cells), vb_mode_dispatch +179.3 ps, vb_desc +146.0 ps (fetch +158.7, control reads +543.7, destination mapper +322.0, cutter +554.4, completion writer +89.2) | 1,875 ps | `make synth UNIT=<unit> HIERARCHY=1` |
