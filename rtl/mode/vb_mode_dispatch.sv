@@ -217,7 +217,7 @@ module vb_mode_dispatch
   // slot until the tenant's slow responses return, so it waits in its landing
   // slot instead and leaves the output slots to tenants whose writes flow. A
   // chunk that writes nothing or brings its own slot is not held. A tenant
-  // with OUT_TENANT_SLOTS handed over and not yet written claims only while
+  // that holds OUT_TENANT_SLOTS of the pipe's output slots claims only while
   // more than OUT_SPARE_SLOTS are free, unless the chunk is express.
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
@@ -350,12 +350,7 @@ module vb_mode_dispatch
   assign o_out_claim = claim_avail && claim_valid;
   assign o_claim_express = (claim_grant & express_r) != '0;
 
-  always_comb begin
-    o_claim_tenant = '0;
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      o_claim_tenant |= plan_r[s].tenant & {TENANT_W{claim_grant[s]}};
-    end
-  end
+  assign o_claim_tenant = plan_r[claim_grant_index].tenant;
 
   vb_mode_dispatch_issue #(
       .NUM_STREAMS(NUM_STREAMS)
