@@ -1637,16 +1637,23 @@ A client gains no rank by turning backlogged. When room is scarce, grants go
 out one at a time as landing slots and read tags free, and a rank given on
 every rising edge of the backlog would let a queue that pauses between jobs
 take each free slot ahead of a sibling that stays backlogged. Only the express
-rule below serves a newly active queue early, and it is limited per round.
+rule below serves a newly active queue early, and it is limited per budget
+period.
 
 An express job starts on a queue that offers the first chunk of a job, has run
 out of work at least once since its last grant, has no granted chunk that has
-not retired and a deficit above -256. The later chunks
-of that job stay express until the queue gets a grant outside the express
-class. A queue that is idle therefore gets a whole short job ahead of the
-round, such as a 64-byte GCM decryption whose tag is a second chunk, or GCM
-with additional data in its own chunk. Skipping the tenant round saves up to
-15 tenant quanta behind busy tenants.
+not retired and a deficit above -256. A queue drops its debt as soon as it has
+neither backlog nor a chunk in flight, so a queue that is idle at its doorbell
+meets the last condition whatever express jobs it took before. The later
+chunks of the job stay express while the queue's deficit is above -256 and
+its tenant's budget is open, so one express job takes about 512 bytes at
+most. The job ends at a grant of the queue outside the express class, at a
+discard or tenant clear, or when one of its chunks is eligible while the
+queue owes a chunk or more or the budget is closed. It does not resume when
+a later period opens the budget again. A queue that is idle therefore gets a whole short job ahead of
+the round, such as a 64-byte GCM decryption whose tag is a second chunk, or
+GCM with additional data in its own chunk. Skipping the tenant round saves up
+to 15 tenant quanta behind busy tenants.
 
 The rule about running out of work keeps backlogged queues out of the express
 class. A queue of low weight beside heavier siblings is granted rarely, so its
@@ -1654,17 +1661,27 @@ chunks retire between its turns, and without the rule every job it starts
 would go ahead of the round. Its share over a window would then swing by the
 express budget, while an idle queue that receives a doorbell always qualifies.
 
-Express grants are limited by a budget per tenant and tenant round. A tenant
+Express grants are limited by a budget per tenant and budget period. A tenant
 may take an express grant while it has spent at most 256 bytes of express
-grants in the round, so a round holds at most 512 bytes of them per tenant,
+grants in the period, so a period holds at most 512 bytes of them per tenant,
 both levels together. An express chunk whose commit fails, such as for a
 refused pin, is charged to the budget as well, because it has taken the
-commit slot ahead of the round. At level one a tenant is an express client if one of
-its queues is express and, for a new express job, its own deficit is above
--256. The tenant being committed sits out a cycle, because its charge is not
-yet known. Express grants are charged to both deficits like any other. They
-start no turn, move no round pointer and do not restart the hold counters, so
-the holder keeps its turn.
+commit slot ahead of the round. A period ends for all tenants at every tenant
+round end and when the refill counter of the request stage, which adds the
+charge of every grant outside the express class (inline grants included),
+reaches ``EXPRESS_REFILL_BYTES`` (16,384, in vb_pkg). The counter restarts at
+every period end, and its flag is the top bit of the registered count, so the
+refill adds nothing to the select. A budget per tenant round would not do at
+high weights. With 16 tenants at weight 32 a round carries 16 quanta of 16 KiB,
+thousands of cycles, and an idle queue that rings a few times in that time
+would spend its tenant's budget on its first jobs. At 16 to 32 bytes of grants per
+cycle a period lasts 512 to 1,024 cycles, whatever the weights.
+
+At level one a tenant is an express client if one of its queues is express,
+whatever its deficit. The tenant being committed sits out a cycle, because its
+charge is not yet known. Express grants are charged to both deficits like any
+other. They start no turn, move no round pointer and do not restart the hold
+counters, so the holder keeps its turn.
 
 The inline port's level-one client is never express. Its parts come from
 sectors of 512 bytes or 4 KiB that arrive as a stream, with no job start the
@@ -1675,9 +1692,16 @@ The express term of the service bound therefore counts the 16 tenants only.
 
 A client that is not backlogged at the end of a round drops its debt, as it
 drops positive credit at once. A queue also drops it at the end of a tenant
-round, because a tenant whose only queue is idle ends no queue rounds.
-Otherwise a queue whose jobs all go out as express grants would carry their
-charge forever and never be express again.
+round, because a tenant whose only queue is idle ends no queue rounds, and
+as soon as it has no chunk in flight. Its tenant's turns can be thousands of
+cycles apart at high weights, and an idle queue that kept the debt of its
+express jobs until a round end would fall below -256 after a few of them and
+lose the express class. A queue that runs dry while its chunks are in flight
+keeps its debt until a round end. It has run out of work since its last
+grant, and when it posts its next job right after each grant, the job waits
+behind the chunk in flight and finds the queue idle when that chunk retires.
+Without the debt every such job would be express, and the ringing queue of
+``sched_q64_late_s1`` took 34% of its tenant's bytes against a share of 11%.
 
 The credit logic, the hold of the round end and the express rule's record of
 running out of work count a client as backlogged in the two cycles after each
@@ -1692,9 +1716,21 @@ clears the credit as before. Eligibility and the commit still need a real
 offer. The queue's enable has no part in them, because a disabled queue
 offers only the chunks of the jobs it fetched before, which the interface
 lets run to their end.
-The deficit stays above -768 (one chunk for the start of an express job and
-the 512-byte budget), which is the floor the credit registers are sized and
-asserted for.
+Express grants are charged without a credit check, so the tenant level
+clamps the debt. vb_sched_credit, built with ``DEBT_CLAMP`` for the tenant
+level, registers a floor of ``-(512 * W + 256)`` per client from the weights
+(``W`` of 0 counts as 1) and raises a deficit below it to the floor in the
+next cycle in which the client is not granted. The compare reads registers and
+sits in the branch of the next state without a grant, off the grant path. A
+tenant's express grants are never committed in two cycles in a row, so the
+deficit stays within one chunk of the floor. ``a_deficit_floor`` allows a
+budget and a chunk below the floor of weight 255, which also covers a weight
+lowered while the tenant is in debt. A tenant reaches the floor only when its
+express grants outrun its credit by more than a quantum and a chunk. The bytes
+of the clamp are the only bytes a tenant gets beyond its share, at most 512
+per budget period. A queue's deficit stays above -512, because it starts and
+continues an express job only above -256 and ends a turn less than a chunk
+below zero.
 
 Service bound
 ~~~~~~~~~~~~~
@@ -1708,12 +1744,19 @@ A turn starts with at most two quanta and lasts while the deficit is
 positive, so a queue turn holds at most ``ceil(512 * w / L)`` grants and a
 tenant turn at most ``ceil(1024 * W / L)``. Ahead of ``x`` each sibling takes
 at most the rest of a turn under way and one turn in the next queue round
-(``G2``). At level one every other tenant and the inline port take at most
-one turn in each tenant round, and every tenant at most ``X`` express picks,
-granted or not. Tenant ``t`` is charged at least ``512 * W_t`` bytes in each
-tenant round in which it is ready. It starts above -768 and must pay for its
-siblings' turns (``B2``) and the chunk of ``x``, which takes the ``R`` rounds
-of the table, and the round under way adds one. Together these give ``G``.
+(``G2``). Tenant ``t`` takes a turn in every tenant round in which it is
+ready, and the first grant of a turn needs no credit, so ``t`` has at least
+one grant outside the express class per round whatever its debt. The
+``G2 + 1`` such grants that reach ``x`` take ``G2 + 1`` rounds at most, and
+the round under way adds one (``R``). The bound does not count on the
+tenant's credit, which express grants of its siblings may take down to the
+clamp floor. At level one every other tenant and the inline port take at
+most one turn in each tenant round, which with ``G2`` gives the grants
+outside the express class (``G_N``). Every tenant takes at most ``X``
+express picks, granted or not, in each budget period. A wait holds the
+periods of its ``R`` rounds and one more per 16,384 bytes of grants outside
+the express class, each of which charges at most 256 bytes, so at most
+``ceil(G_N / 64)`` more. Together these give ``G``.
 
 In a cycle of the wait without a grant the select picks a client whose
 commit then fails, or it picks none, because every ready client has spent its
@@ -1731,8 +1774,8 @@ wait ``T`` is at most ``G + 1`` such gaps after the pick delay.
 
 At the scheduler harness's size (three queues in two tenants, every weight
 1, ``L = 128``, ``H = 3`` for both holds, ``P = 6``, ``x`` queue 0 beside one
-sibling) the terms are ``X = 3``, ``G2 = 8``, ``R = 7``, ``G = 106``,
-``F = 4``, ``E = 38`` and ``T = 4,068`` cycles.
+sibling) the terms are ``X = 3``, ``G2 = 8``, ``R = 10``, ``G_N = 88``,
+``G = 160``, ``F = 4``, ``E = 38`` and ``T = 6,120`` cycles.
 
 vb_sched_count keeps the read tags, buffer slots and chunks each tenant holds.
 The buffer cap it reads is registered in vb_top from CAP_BUF_BYTES and the
@@ -1767,8 +1810,7 @@ Commit    vb_sched          checks the candidate again, grants, and updates the
 
 At the end of every cycle the request stage registers, for every queue,
 whether the queue may be picked in the next cycle and in which classes it
-is: credit left from a turn, a fresh turn, express, and the continuation of
-an express job. A queue may be picked when it is not discarded, offers a
+is: credit left from a turn, a fresh turn and express. A queue may be picked when it is not discarded, offers a
 chunk, has room under its tenant's caps, finds a landing slot (and a read
 tag unless the chunk is of length zero) on its pipe in the next cycle, and
 is outside the offer hazard and the pin retry. The credit, express and

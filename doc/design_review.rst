@@ -31,8 +31,8 @@ before their RTL and folded into it after. Rows O1 to O5 come from a review
 of the claim holds of the dispatcher, the share of output slots and the
 buffer cap of tenants with slow writes, made after their RTL was written.
 Each finding below was worked as
-a concrete case and the plan was changed, except C3 and E3, which are
-recorded without a fix, and the second case of E1. H2 was recorded without a
+a concrete case and the plan was changed, except C3, which is recorded
+without a fix, and the second case of E1. H2 was recorded without a
 fix and is mended by the reserve of X1 to X3. The last column
 names the test or run that covers the case, or says that none does yet.
 
@@ -341,9 +341,9 @@ Findings
        cycles.
      - missed target
      - An express job keeps its later chunks express, within a budget of 512
-       bytes of express grants per tenant and tenant round. A client idle at
-       a round end drops its debt, so the budget is not spent once and then
-       lost. The service bounds and the deficit floor grow with the budget.
+       bytes of express grants per tenant and budget period. A queue drops
+       its debt as soon as it is idle, so the budget is not spent once and
+       then lost. The service bounds grow with the budget.
        An express job also needs its queue to have had no backlog since its
        last grant, so a backlogged queue of low weight does not start every
        job ahead of the round.
@@ -368,7 +368,7 @@ Findings
      - missed target
      - No rank for turning backlogged. An idle queue is served early only by
        the express rule, which needs no chunk in flight and is limited per
-       round.
+       budget period.
      - tb_queues64_one_pipe, scheduler unit test scenarios late and isolate.
    * - W1
      - The flight budget applies only while bursts wait in the burst FIFO.
@@ -442,7 +442,7 @@ Findings
      - minor
      - An express candidate is charged to its tenant's express budget whether
        or not its commit succeeds, so a tenant takes at most
-       ``256 / L + 1`` express picks per tenant round. The wait bound of the
+       ``256 / L + 1`` express picks per budget period. The wait bound of the
        interface specification counts these picks and the refused picks of
        the other clients.
      - sched proof with the old harness bound of 36 cycles (no longer wait
@@ -850,10 +850,11 @@ Findings
        tenant's express budget is not spent. Its job then goes through every
        stage as a normal job.
      - medium
-     - No fix: the deficit floor of the credit registers (-768) rests on the
-       condition. The interface states the condition under Scheduling and
-       Completions.
-     - None. No test makes the case.
+     - A tenant is an express client whatever its deficit, and the tenant
+       level raises a debt beyond ``512 * W + 256`` bytes to that floor
+       (Scheduler), so the credit registers keep their bound.
+     - sched_q64_express_debt, where each 256-byte express job leaves the
+       tenant at or below -256 until its next turn.
    * - E4
      - The broadcast of a second express job of a queue arrives in the cycle
        in which ``CMPL_FINISH`` of a run that took the first one clears the

@@ -275,14 +275,33 @@ over tenants (quantum 512 bytes times the tenant weight) and, inside a tenant,
 over its queues (quantum 256 bytes times the queue weight). A chunk of length
 zero is charged 16 bytes. A queue that has run out of work since its last
 grant and has no granted chunk outstanding gets its next job ahead of the
-round, while its own and its tenant's deficits are above -256 bytes, up to
-512 bytes of such grants per tenant and tenant round, and the chunks are
-charged as usual. Such a job is an express job. Its chunks granted ahead of
-the round are express chunks, and they keep that class through the pipe, the
-payload write order and the completion (Payload write order, Completions). The inline port is one more client at the tenant
-level (Inline port, Scheduling and caps) and is never served ahead of the
-round. A tenant gets no grant in the cycle its CAP_READ_TAGS or
-CAP_BUF_BYTES changes value and in the two cycles after it.
+round while its deficit is above -256 bytes, and the chunks are charged as
+usual. Such a job is an express job. Its
+chunks granted ahead of the round are express chunks, and they keep that class
+through the pipe, the payload write order and the completion (Payload write
+order, Completions). The inline port is one more client at the tenant level
+(Inline port, Scheduling and caps) and is never served ahead of the round. A
+tenant gets no grant in the cycle its CAP_READ_TAGS or CAP_BUF_BYTES changes
+value and in the two cycles after it.
+
+A tenant takes express grants, whatever its deficit, while it has spent at
+most 256 bytes of them in the present budget period, so a period holds at most
+512 bytes of them per tenant. A budget period ends for all tenants at every
+tenant round end and whenever 16,384 bytes have been granted outside the
+express class (queue and inline grants, counted by their charge) since the
+last period end. The later chunks of an express job are express while the
+queue's deficit is above -256 bytes and its tenant may take express grants.
+The job ends at a grant of the queue outside the express class, at a discard
+or tenant reset, or when one of its chunks is offered while the queue's
+deficit is at or below -256 bytes or the tenant's budget is spent. A queue
+that has run out of work and has no granted chunk outstanding drops its debt
+at once, so a queue that is idle at its doorbell starts its job without debt.
+A queue counts as having work in the two cycles after each of its grants. A
+tenant's deficit is kept at or
+above ``-(512 * W + 256)`` bytes, where ``W`` is its weight (0 counts as 1),
+and a deficit below that is raised to it. A tenant whose express grants exceed
+its share by more than a quantum per tenant round is therefore not charged the
+excess, which is at most 512 bytes per budget period.
 
 A queue is ready while the engine offers a chunk of it, the queue's pipe has a
 landing slot and a read tag, and its tenant is under its caps. It also counts
@@ -316,20 +335,21 @@ hold of 32 cycles), ``P`` is ``PIN_RETRY_CYCLES``
 the other tenants with queues and the inline port, with weights ``W_u``. A
 weight of 0 counts as 1.
 
-======  ==========================================================================
-Term    Value
-======  ==========================================================================
-``X``   ``floor(C / L) + 1``, express picks per tenant and tenant round
-``G2``  sum over ``S`` of ``2 * ceil(512 * w_k / L)``
-``B2``  sum over ``S`` of ``2 * (512 * w_k + C - 1)``
-``R``   ``ceil((B2 + 2 * C + 768) / (512 * W_t)) + 1``, tenant rounds
-``G``   ``G2 + R * (sum over U of ceil(1024 * W_u / L) + (|U| + 1) * X)``
-``D``   2, the readiness stage and the select ahead of the commit
-``F``   ``N + |S|``, refused picks and sit-outs in one retry period
-``E``   ``P * (ceil(2 * (H + 1) / (P - F)) + 1) + 2 * X + D``, cycles between
-        two grants in the wait
-``T``   ``D + E * (G + 1)``
-======  ==========================================================================
+=======  =========================================================================
+Term     Value
+=======  =========================================================================
+``X``    ``floor(C / L) + 1``, express picks per tenant and budget period
+``G2``   sum over ``S`` of ``2 * ceil(512 * w_k / L)``
+``R``    ``G2 + 2``, tenant rounds
+``G_N``  ``G2 + R * sum over U of ceil(1024 * W_u / L)``, grants outside the
+         express class
+``G``    ``G_N + (R + ceil(G_N / 64)) * (|U| + 1) * X``
+``D``    2, the readiness stage and the select ahead of the commit
+``F``    ``N + |S|``, refused picks and sit-outs in one retry period
+``E``    ``P * (ceil(2 * (H + 1) / (P - F)) + 1) + 2 * X + D``, cycles between
+         two grants in the wait
+``T``    ``D + E * (G + 1)``
+=======  =========================================================================
 
 Caps bound a tenant whose work is stalled (slow SGL tables, slow write
 responses, a reset). The reset value of every cap is above what a tenant needs
@@ -592,9 +612,9 @@ write response leave entries to the other tenants.
 A completion is express when it is the completion of an express job, a job
 whose first chunk the scheduler grants ahead of the round (Scheduling), while
 its queue holds at most two jobs. The 64-byte GCM job of a queue that is idle
-at its doorbell is an express job unless its tenant has spent its 512 bytes of
-such grants in the tenant round or the tenant's deficit is at or below -256
-bytes. Completions of the queue that are due ahead of an express job's
+at its doorbell is an express job unless its tenant has spent more than 256
+bytes of express grants in the present budget period (Scheduling).
+Completions of the queue that are due ahead of an express job's
 completion are written with it, in order. Express completions are written
 ahead of the others. While no other express completion waits, fewer than four
 express completion writes are out and a completion write ID is free, at most

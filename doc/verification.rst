@@ -1804,7 +1804,7 @@ M018   vb_mode.sv:403                   tenant compare == to !=         killed b
 M021   vb_mode_dispatch_issue.sv:104    slot merge OR to AND            killed by mode_mixed_s1
 M022   vb_desc_jobs.sv:251              release test inverted           killed by desc_smoke_s1
 M023   vb_desc.sv:273                   discard settle test inverted    killed by desc_smoke_s1
-M024   vb_sched_credit.sv:134           ample flag on clear 0 to 1      killed by sched_q4p1_legal_s1
+M024   vb_sched_credit.sv:170           ample flag on clear 0 to 1      killed by sched_q4p1_legal_s1
 M025   vb_desc_admit.sv:73              GCM compare == to !=            killed by desc_smoke_s1
 M026   vb_desc_fetch.sv:333             normal claim term dropped       killed by desc_fetch_s1
 M027   vb_desc_fetch.sv:210             no-cap compare == to !=         killed by desc_fetch_s1
@@ -1917,21 +1917,22 @@ Proof                   Property                            Size                
                         queue
 ``sched_safety``        grants go only to offering queues,  3 queues in 2 tenants       k-induction, depth 4
                         a pin is committed exactly with
-                        its grant, deficits stay above
-                        -768 bytes and within two quanta,
-                        express bytes and hold counters
-                        stay in range
+                        its grant, tenant deficits stay at
+                        or above -1,024 bytes and queue
+                        deficits above -512, both within
+                        two quanta, express bytes and
+                        hold counters stay in range
 ``sched``               while queue 0 is ready, a grant     3 queues in 2 tenants,      bounded, 60 cycles from
                         comes at least every ``E`` (38)     chunks of 128 to 256 bytes  reset (abc bmc3), passes
                         cycles, other clients get at most
-                        ``G`` (106) grants and the wait is
-                        at most ``T`` (4,068) cycles
+                        ``G`` (160) grants and the wait is
+                        at most ``T`` (6,120) cycles
 ``sched_share``         queues 0 and 1, ready over an       3 queues in 2 tenants,      bounded, 40 cycles from
                         interval, are granted source bytes  chunks of 128 to 256 bytes  reset (abc bmc3), passes
                         that differ by at most 1,536
 ``sched_bound``         the three properties of ``sched``   3 queues in 2 tenants,      abc pdr, unbounded,
-                        (``E`` = 36, ``G`` = 60,            chunks of 256 bytes         undecided in 10 minutes,
-                        ``T`` = 2,198)                                                  listed as a known issue
+                        (``E`` = 36, ``G`` = 56,            chunks of 256 bytes         undecided in 10 minutes,
+                        ``T`` = 2,054)                                                  listed as a known issue
 ======================  ==================================  ==========================  ========================
 
 The key store harness takes tweak requests per pipe for slots with a job in the
@@ -1965,13 +1966,15 @@ round hold, and the room-hold path is proved only at that length.
 their own properties. The results in the table are for the scheduler with the
 express rule.
 
-The invariants of ``sched_safety`` keep every deficit above -768 bytes and
-the express bytes of a tenant in a round at 512 or less. A queue with an
-express job, or with an express chunk being committed, owes less than one
-chunk plus its tenant's express bytes of the round, and so does a tenant
-with an express job among its queues. These relations close the induction,
-because an express chunk may be charged to a deficit that is already
-negative.
+The invariants of ``sched_safety`` keep the express bytes of a tenant in a
+budget period at 512 or less, every queue deficit above -512 bytes and every
+tenant deficit at or above -1,024 bytes, one chunk below the clamp floor of
+-768 at weight 1. A tenant below the clamp floor has no express chunk of its
+own as the candidate, because its deficit went there by the express chunk
+committed in the cycle before. A queue with an express request or with an
+express chunk being committed owes less than one chunk. These relations
+close the induction, because an express chunk may be charged to a deficit
+that is already negative.
 
 The service bound of the interface specification is given in bytes.
 ``sched_share`` checks its first row for queues 0 and 1 at weight 1, which is
@@ -2025,6 +2028,22 @@ binding check of every run lets a queue free to take either pipe avoid a
 pipe that a refused queue may hold. The refused queue is known there only by
 its key slot and tenant, so every queue offering that key counts. The hold
 runs fail on the present scheduler (known issues).
+
+The express runs (``sched_q64_express_w32`` and ``sched_q64_express_debt``)
+give 16 tenants three saturated queues of 1 KiB jobs each and put one more
+queue in tenant 0 that posts a one-chunk job 100 to 200 cycles (64-byte
+chunks, every weight 32) or 150 to 300 cycles (256-byte chunks, every weight
+16) after its last grant, once its chunk has retired. A tenant round then
+holds many of its jobs. Every job must be granted in the express class with
+at most six grants to other queues ahead of it, the three in flight and
+three for the cycles in which one of its siblings is being committed. The
+check applies whenever the rule leaves the budget open, that is, when
+16,640 bytes or more of normal grants lie between the grant of the job
+before the last one and the new job, and at least 90% of the jobs must
+qualify. The debt run must also find tenant 0 at or below -256 at 50 of its
+doorbells or more. In ``sched_q64_express_w32_s1`` all 638 jobs were
+checked and in ``sched_q64_express_debt_s1`` all 427, 182 of them with tenant
+0 at or below -256, and at most four grants passed a job in either.
 
 The small cap runs (``sched_q64_small_cap``, ``sched_q8p1_small_cap`` and
 ``sched_q4p1_small_cap``) use the layout of the service runs and give tenant

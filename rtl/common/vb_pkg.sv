@@ -52,6 +52,8 @@ package vb_pkg;
   localparam int unsigned LAND_W = 6;
   localparam int unsigned OUT_SLOTS = 48;
   localparam int unsigned OUT_EXPRESS_SLOTS = 4;
+  // normal grant bytes between two refills of the express budgets
+  localparam int unsigned EXPRESS_REFILL_BYTES = 16384;
   localparam int unsigned OUT_W = 6;
   // Output slots one tenant holds before it claims only while more than
   // OUT_SPARE_SLOTS are free, so that tenants whose chunks wait long for their

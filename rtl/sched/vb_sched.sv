@@ -119,7 +119,6 @@ module vb_sched
   queue_vec_t                  request_credit;
   queue_vec_t                  request_fresh;
   queue_vec_t                  request_express;
-  queue_vec_t                  request_express_more;
   queue_vec_t                  request_room_wait;
   logic                        inline_eligible;
 
@@ -284,7 +283,6 @@ module vb_sched
       .o_credit             (request_credit),
       .o_fresh              (request_fresh),
       .o_express            (request_express),
-      .o_express_more       (request_express_more),
       .o_room_wait          (request_room_wait),
       .o_inline_eligible    (inline_eligible)
   );
@@ -302,7 +300,6 @@ module vb_sched
       .i_credit             (request_credit),
       .i_fresh              (request_fresh),
       .i_express            (request_express),
-      .i_express_more       (request_express_more),
       .i_room_wait          (request_room_wait),
       .i_inline_eligible    (inline_eligible),
       .i_queue_backlog_held (queue_backlog_held),
@@ -445,8 +442,9 @@ module vb_sched
   // open.
   /* verilator lint_off PINCONNECTEMPTY */
   vb_sched_credit #(
-      .CLIENTS(NUM_CLIENTS),
-      .QUANTUM(TENANT_QUANTUM)
+      .CLIENTS   (NUM_CLIENTS),
+      .QUANTUM   (TENANT_QUANTUM),
+      .DEBT_CLAMP(1'b1)
   ) u_tenant_credit (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -454,6 +452,7 @@ module vb_sched
       .i_round_clear  ({NUM_CLIENTS{tenant_round_end}}),
       .i_forgive      ({NUM_CLIENTS{tenant_round_end}}),
       .i_clear        (client_clear),
+      .i_weight       ({i_inline_weight, i_tenant_weight}),
       .i_grant        (grant),
       .i_grant_express(cand_tenant_express_r),
       .i_grant_client (cand_client_oh_r),
@@ -473,8 +472,10 @@ module vb_sched
 
   // Every queue is charged with the same chunk, and a queue is never the
   // candidate in two cycles in a row, so its ample flag is not needed. A
-  // tenant whose only queue is idle has no level two round ends, so an idle
-  // queue's debt is also dropped at the level one round end.
+  // queue without backlog drops its debt once no chunk of it is in flight,
+  // so an idle queue starts its next express job without debt. A queue that
+  // runs dry while its chunks are out keeps the debt until a round end, or
+  // every job it posts behind a chunk in flight would be express.
   vb_sched_credit #(
       .CLIENTS(NUM_QUEUES),
       .QUANTUM(QUEUE_QUANTUM)
@@ -483,8 +484,9 @@ module vb_sched
       .i_rst_n        (i_rst_n),
       .i_backlog      (queue_backlog_held),
       .i_round_clear  (queue_round_clear),
-      .i_forgive      (queue_round_clear | {NUM_QUEUES{tenant_round_end}}),
+      .i_forgive      (queue_idle | queue_round_clear | {NUM_QUEUES{tenant_round_end}}),
       .i_clear        (queue_clear),
+      .i_weight       (i_queue_weight),
       .i_grant        (queue_grant),
       .i_grant_express(cand_queue_express_r),
       .i_grant_client (cand_queue_oh_r),
@@ -624,9 +626,9 @@ module vb_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       request_room_wait == (ready_ref_r & ~room_ref & ~(granted1_r | granted2_r | granted3_ref_r) &
       ~pin_wait_r));
-  a_request_express_more :
+  a_request_express :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (request_express_more & ~(eligible_ref & ~first_ref_r)) == '0);
+      (request_express & ~(eligible_ref & (~first_ref_r | queue_idle))) == '0);
 
   initial begin
     a_pipes_supported : assert (NUM_PIPES >= 1 && NUM_PIPES <= MAX_PIPES);

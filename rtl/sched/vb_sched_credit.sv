@@ -3,33 +3,35 @@ module vb_sched_credit
 #(
     parameter int unsigned CLIENTS = 16,
     parameter int unsigned QUANTUM = 512,
+    parameter bit DEBT_CLAMP = 1'b0,
     localparam int unsigned QUANTUM_MAX = QUANTUM * ((1 << WEIGHT_W) - 1),
     localparam int unsigned DEFICIT_W = $clog2(2 * QUANTUM_MAX + 1) + 1
 ) (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
-    input  logic [    CLIENTS-1:0] i_backlog,
-    input  logic [    CLIENTS-1:0] i_round_clear,
-    input  logic [    CLIENTS-1:0] i_forgive,
-    input  logic [    CLIENTS-1:0] i_clear,
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    input  logic [    CLIENTS-1:0]               i_backlog,
+    input  logic [    CLIENTS-1:0]               i_round_clear,
+    input  logic [    CLIENTS-1:0]               i_forgive,
+    input  logic [    CLIENTS-1:0]               i_clear,
+    input  logic [    CLIENTS-1:0][WEIGHT_W-1:0] i_weight,
     // grant
-    input  logic                   i_grant,
-    input  logic                   i_grant_express,
-    input  logic [    CLIENTS-1:0] i_grant_client,
-    input  logic [   WEIGHT_W-1:0] i_grant_weight,
-    input  logic [CHUNK_LEN_W-1:0] i_grant_charge,
-    input  logic [    CLIENTS-1:0] i_pointer_group,
+    input  logic                                 i_grant,
+    input  logic                                 i_grant_express,
+    input  logic [    CLIENTS-1:0]               i_grant_client,
+    input  logic [   WEIGHT_W-1:0]               i_grant_weight,
+    input  logic [CHUNK_LEN_W-1:0]               i_grant_charge,
+    input  logic [    CLIENTS-1:0]               i_pointer_group,
     // round state
-    output logic [    CLIENTS-1:0] o_had,
-    output logic [    CLIENTS-1:0] o_solvent,
-    output logic [    CLIENTS-1:0] o_positive,
-    output logic [    CLIENTS-1:0] o_ample,
-    output logic [    CLIENTS-1:0] o_after,
-    output logic [    CLIENTS-1:0] o_last,
+    output logic [    CLIENTS-1:0]               o_had,
+    output logic [    CLIENTS-1:0]               o_solvent,
+    output logic [    CLIENTS-1:0]               o_positive,
+    output logic [    CLIENTS-1:0]               o_ample,
+    output logic [    CLIENTS-1:0]               o_after,
+    output logic [    CLIENTS-1:0]               o_last,
     // round state of the next cycle, the credit flags for a backlogged client
-    output logic [    CLIENTS-1:0] o_had_nxt,
-    output logic [    CLIENTS-1:0] o_solvent_nxt,
-    output logic [    CLIENTS-1:0] o_positive_nxt
+    output logic [    CLIENTS-1:0]               o_had_nxt,
+    output logic [    CLIENTS-1:0]               o_solvent_nxt,
+    output logic [    CLIENTS-1:0]               o_positive_nxt
 );
 
   typedef logic signed [DEFICIT_W-1:0] deficit_t;
@@ -53,6 +55,8 @@ module vb_sched_credit
   logic     [ CLIENTS-1:0] last_r;
   logic     [ CLIENTS-1:0] last_nxt;
   logic     [ CLIENTS-1:0] hit;
+  logic     [ CLIENTS-1:0] below_floor;
+  deficit_t                debt_floor       [CLIENTS];
   logic     [ CLIENTS-1:0] granted_below;
   logic                    pointer_move;
 
@@ -112,10 +116,52 @@ module vb_sched_credit
     end
   end
 
+  // debt floor
+  // Express grants are charged without a credit check, so the tenant level
+  // raises a debt of more than a quantum and a chunk to that floor in the next
+  // cycle without a grant. The compare reads registers only and stays off the
+  // grant path.
+  if (DEBT_CLAMP) begin : g_clamp
+    deficit_t floor_r  [CLIENTS];
+    deficit_t floor_nxt[CLIENTS];
+
+    always_comb begin
+      for (int i = 0; i < CLIENTS; i++) begin
+        if (i_weight[i] == '0) begin
+          floor_nxt[i] = -(QUANTUM_STEP + deficit_t'(CHUNK_MAX_BYTES));
+        end else begin
+          floor_nxt[i] = -(deficit_t'(i_weight[i]) * QUANTUM_STEP + deficit_t'(CHUNK_MAX_BYTES));
+        end
+        debt_floor[i]  = floor_r[i];
+        below_floor[i] = deficit_r[i] < floor_r[i];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        for (int i = 0; i < CLIENTS; i++) begin
+          floor_r[i] <= -(QUANTUM_STEP + deficit_t'(CHUNK_MAX_BYTES));
+        end
+      end else begin
+        floor_r <= floor_nxt;
+      end
+    end
+  end else begin : g_no_clamp
+    logic unused_weight;
+    assign unused_weight = ^i_weight;
+
+    always_comb begin
+      for (int i = 0; i < CLIENTS; i++) begin
+        debt_floor[i]  = '0;
+        below_floor[i] = 1'b0;
+      end
+    end
+  end
+
   // next state
   // A client that is idle drops its credit at once and its debt when it is
-  // forgiven at a round end, so debt from express grants does not outlive the
-  // client's idle time.
+  // forgiven, so debt from express grants does not outlive the client's idle
+  // time.
   always_comb begin
     for (int i = 0; i < CLIENTS; i++) begin
       if (i_clear[i]) begin
@@ -133,6 +179,11 @@ module vb_sched_credit
         positive_nxt[i] = 1'b0;
         ample_nxt[i]    = 1'b0;
         solvent_nxt[i]  = 1'b1;
+      end else if (below_floor[i]) begin
+        deficit_nxt[i]  = debt_floor[i];
+        positive_nxt[i] = 1'b0;
+        ample_nxt[i]    = 1'b0;
+        solvent_nxt[i]  = 1'b0;
       end else begin
         deficit_nxt[i]  = deficit_r[i];
         positive_nxt[i] = positive_r[i];
@@ -203,10 +254,15 @@ module vb_sched_credit
   end
 
 `ifndef SYNTHESIS
+  // A tenant is at most a budget and a chunk below its floor before the
+  // clamp. A queue starts an express job without debt and continues it while
+  // it owes less than a chunk.
+  localparam int unsigned FLOOR_MIN = DEBT_CLAMP ? QUANTUM_MAX + 4 * CHUNK_MAX_BYTES :
+      2 * CHUNK_MAX_BYTES;
+
   for (genvar i = 0; i < CLIENTS; i++) begin : g_check
     a_deficit_floor :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        deficit_r[i] > -deficit_t'(3 * CHUNK_MAX_BYTES));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) deficit_r[i] > -deficit_t'(FLOOR_MIN));
     a_deficit_ceiling :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         deficit_r[i] <= deficit_t'(2 * QUANTUM_MAX));

@@ -59,12 +59,12 @@ module vb_sched_request
     output logic       [ NUM_QUEUES-1:0] o_credit,
     output logic       [ NUM_QUEUES-1:0] o_fresh,
     output logic       [ NUM_QUEUES-1:0] o_express,
-    output logic       [ NUM_QUEUES-1:0] o_express_more,
     output logic       [ NUM_QUEUES-1:0] o_room_wait,
     output logic                         o_inline_eligible
 );
 
   localparam int unsigned EXPRESS_W = $clog2(2 * CHUNK_MAX_BYTES + 1);
+  localparam int unsigned REFILL_W = $clog2(EXPRESS_REFILL_BYTES + CHUNK_MAX_BYTES);
 
   typedef logic [NUM_QUEUES-1:0] queue_vec_t;
   typedef logic [NUM_TENANTS-1:0] tenant_vec_t;
@@ -76,6 +76,8 @@ module vb_sched_request
   queue_vec_t                  room_wait;
   queue_vec_t                  express_start;
   queue_vec_t                  express_more;
+  queue_vec_t                  express_chunk;
+  queue_vec_t                  express_stop;
   queue_vec_t                  express_room;
   logic        [NUM_PIPES-1:0] land_room;
   logic        [NUM_PIPES-1:0] tag_room;
@@ -91,12 +93,16 @@ module vb_sched_request
   logic        [EXPRESS_W-1:0] express_bytes_nxt [NUM_TENANTS];
   logic        [EXPRESS_W-1:0] express_bytes_kept[NUM_TENANTS];
   tenant_vec_t                 express_open;
+  logic        [ REFILL_W-1:0] refill_bytes_r;
+  logic        [ REFILL_W-1:0] refill_bytes_nxt;
+  logic        [ REFILL_W-1:0] refill_sum;
+  logic                        refill;
+  logic                        period_end;
   tenant_vec_t                 queue_tenant_r    [ NUM_QUEUES];
   queue_vec_t                  eligible_r;
   queue_vec_t                  credit_r;
   queue_vec_t                  fresh_r;
   queue_vec_t                  express_r;
-  queue_vec_t                  express_more_r;
   queue_vec_t                  room_wait_r;
   logic                        inline_eligible_r;
 
@@ -145,23 +151,30 @@ module vb_sched_request
   // express state
   // A queue that stays backlogged but is granted rarely retires its chunks
   // between turns. It must have run dry since its last grant to start an
-  // express job, or every job of it would go ahead of the round. An express
-  // job ends with a grant outside the express class or with the tenant round
-  // it started in, so its debt stays within one budget.
+  // express job, or every job of it would go ahead of the round.
   assign queue_dry_nxt = (queue_dry_r & ~(i_grant_queue & {NUM_QUEUES{i_queue_grant}})) |
       ~i_queue_backlog_held;
 
+  // budget period
+  // The budgets are refilled at every tenant round end and after every
+  // EXPRESS_REFILL_BYTES of normal grants, so a long round at high weights
+  // still leaves express room for an idle queue.
+  assign refill = refill_bytes_r >= REFILL_W'(EXPRESS_REFILL_BYTES);
+  assign period_end = i_tenant_round_end || refill;
+
+  // The sum is formed from registers, and the grant and the late round end
+  // only select the result.
+  assign refill_sum = refill_bytes_r + REFILL_W'(i_grant_charge);
+
   always_comb begin
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      if (i_queue_clear[q] || i_queue_discard[q]) begin
-        express_job_kept[q] = 1'b0;
-      end else if (i_queue_grant && i_grant_queue[q]) begin
-        express_job_kept[q] = i_grant_express;
-      end else begin
-        express_job_kept[q] = express_job_r[q];
-      end
-      express_job_nxt[q] = express_job_kept[q] && !i_tenant_round_end;
+    if (i_grant && !i_grant_express) begin
+      refill_bytes_nxt = period_end ? REFILL_W'(i_grant_charge) : refill_sum;
+    end else begin
+      refill_bytes_nxt = period_end ? '0 : refill_bytes_r;
     end
+  end
+
+  always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
       // An express candidate spends the budget also when its commit fails. A
       // refused pin would otherwise let the queue take the commit slot ahead of
@@ -171,37 +184,59 @@ module vb_sched_request
       end else begin
         express_bytes_kept[t] = express_bytes_r[t];
       end
-      express_bytes_nxt[t] = (i_tenant_round_end || i_tenant_clear[t]) ? '0 : express_bytes_kept[t];
-      express_open[t] = i_tenant_clear[t] || express_bytes_kept[t] <= EXPRESS_W'(CHUNK_MAX_BYTES);
+      express_bytes_nxt[t] = (period_end || i_tenant_clear[t]) ? '0 : express_bytes_kept[t];
+      express_open[t] = i_tenant_clear[t] || refill ||
+          express_bytes_kept[t] <= EXPRESS_W'(CHUNK_MAX_BYTES);
     end
     for (int q = 0; q < NUM_QUEUES; q++) begin
       express_room[q] = |(i_queue_tenant[q] & express_open);
     end
   end
 
+  // level two classes
+  // An express job starts on a queue with nothing in flight that offers the
+  // first chunk of a job and owes less than a chunk. Its later chunks stay
+  // express while the queue owes less than a chunk and the tenant's budget
+  // is open. A tenant round end, which comes late from the select, opens
+  // every budget, so it only selects between the results.
+  assign express_start = eligible & i_offer_first & i_queue_idle_nxt & queue_dry_nxt &
+      i_queue_solvent_nxt;
+  assign express_chunk = eligible & ~i_offer_first & express_job_kept;
+  assign express_more = express_chunk & i_queue_solvent_nxt;
+  assign express_stop = express_chunk & ~(i_queue_solvent_nxt &
+      (express_room | {NUM_QUEUES{i_tenant_round_end}}));
+
+  // A job that finds its queue in debt or the budget closed is over, so it
+  // never resumes after the round or period end.
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (i_queue_clear[q] || i_queue_discard[q]) begin
+        express_job_kept[q] = 1'b0;
+      end else if (i_queue_grant && i_grant_queue[q]) begin
+        express_job_kept[q] = i_grant_express;
+      end else begin
+        express_job_kept[q] = express_job_r[q];
+      end
+    end
+  end
+
+  assign express_job_nxt = express_job_kept & ~express_stop;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      queue_dry_r   <= '1;
-      express_job_r <= '0;
+      queue_dry_r    <= '1;
+      express_job_r  <= '0;
+      refill_bytes_r <= '0;
       for (int t = 0; t < NUM_TENANTS; t++) begin
         express_bytes_r[t] <= '0;
       end
     end else begin
       queue_dry_r     <= queue_dry_nxt;
       express_job_r   <= express_job_nxt;
+      refill_bytes_r  <= refill_bytes_nxt;
       express_bytes_r <= express_bytes_nxt;
     end
   end
-
-  // level two classes
-  // An express job starts on a queue with nothing in flight that offers the
-  // first chunk of a job and owes less than a chunk. Its later chunks stay
-  // express while the tenant's express budget for the round lasts. A tenant
-  // round end, which comes late from the select, clears every budget and
-  // ends every express job, so it only selects between the two results.
-  assign express_start = eligible & i_offer_first & i_queue_idle_nxt & queue_dry_nxt &
-      i_queue_solvent_nxt;
-  assign express_more = eligible & ~i_offer_first & express_job_kept;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -209,7 +244,6 @@ module vb_sched_request
       credit_r <= '0;
       fresh_r <= '0;
       express_r <= '0;
-      express_more_r <= '0;
       room_wait_r <= '0;
       inline_eligible_r <= 1'b0;
       for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -219,8 +253,8 @@ module vb_sched_request
       eligible_r <= eligible;
       credit_r <= eligible & i_queue_had_nxt & i_queue_positive_nxt;
       fresh_r <= eligible & ~i_queue_had_nxt;
-      express_r <= i_tenant_round_end ? express_start : (express_start | express_more) & express_room;
-      express_more_r <= express_more & ~{NUM_QUEUES{i_tenant_round_end}};
+      express_r <= (express_start | express_more) &
+          (express_room | {NUM_QUEUES{i_tenant_round_end}});
       room_wait_r <= room_wait;
       inline_eligible_r <= inline_eligible;
       queue_tenant_r <= i_queue_tenant;
@@ -232,7 +266,6 @@ module vb_sched_request
   assign o_credit = credit_r;
   assign o_fresh = fresh_r;
   assign o_express = express_r;
-  assign o_express_more = express_more_r;
   assign o_room_wait = room_wait_r;
   assign o_inline_eligible = inline_eligible_r;
 
@@ -252,10 +285,19 @@ module vb_sched_request
       32'(express_bytes_r[grant_tenant_index]) <= CHUNK_MAX_BYTES);
   a_request_classes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (credit_r & fresh_r) == '0 && ((credit_r | fresh_r | express_r | express_more_r) &
-      ~eligible_r) == '0);
+      (credit_r & fresh_r) == '0 && ((credit_r | fresh_r | express_r) & ~eligible_r) == '0);
+  a_refill_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(refill_bytes_r) < EXPRESS_REFILL_BYTES + CHUNK_MAX_BYTES);
   a_room_wait_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (room_wait_r & eligible_r) == '0);
+
+  // at most two chunks of express grants per tenant and budget period
+  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_tenant_check
+    a_express_spent :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        32'(express_bytes_r[t]) <= 2 * CHUNK_MAX_BYTES);
+  end
 `endif
 
 endmodule

@@ -14,7 +14,6 @@ module vb_sched_select
     input  logic       [ NUM_QUEUES-1:0]               i_credit,
     input  logic       [ NUM_QUEUES-1:0]               i_fresh,
     input  logic       [ NUM_QUEUES-1:0]               i_express,
-    input  logic       [ NUM_QUEUES-1:0]               i_express_more,
     input  logic       [ NUM_QUEUES-1:0]               i_room_wait,
     input  logic                                       i_inline_eligible,
     // round state
@@ -80,7 +79,6 @@ module vb_sched_select
   queue_vec_t                 queue_credit;
   queue_vec_t                 queue_fresh;
   queue_vec_t                 queue_express;
-  queue_vec_t                 queue_express_more;
   queue_vec_t                 queue_holding;
   queue_vec_t                 queue_waiting;
   queue_vec_t                 queue_pick             [NUM_TENANTS];
@@ -159,7 +157,6 @@ module vb_sched_select
 
   assign queue_credit = i_credit & ~cand_mask;
   assign queue_fresh = i_fresh & ~cand_mask;
-  assign queue_express_more = i_express_more & ~cand_mask;
   assign inline_eligible = i_inline_eligible && !(cand_valid_r && cand_inline_r);
 
   // the queue being committed starts or continues a turn
@@ -245,14 +242,12 @@ module vb_sched_select
   // credit, which a tenant in debt from express grants may not.
   assign tenant_fresh = client_ready & ~i_tenant_had & (~committing_tenant | i_tenant_solvent);
 
-  // A tenant takes express grants while it has spent at most one chunk of its
-  // budget in this round, so a round holds two chunks of them at most. A new
-  // express job also needs the tenant to owe less than a chunk. The tenant
-  // being committed sits out, because its charge is not known yet.
+  // A tenant with an express request is an express client whatever its
+  // deficit, because its budget already limits it. The tenant being
+  // committed sits out, because its charge is not known yet.
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      tenant_express[t] = |(queue_express & member[t]) && !committing_tenant[t] &&
-          (i_tenant_solvent[t] || |(queue_express_more & member[t]));
+      tenant_express[t] = |(queue_express & member[t]) && !committing_tenant[t];
     end
     tenant_express[INLINE_CLIENT] = 1'b0;
   end

@@ -35,7 +35,6 @@ module vb_sched_fv
   // service bound, derived in the architecture document
   localparam int TENANT_QUANTUM = 512;
   localparam int QUEUE_QUANTUM = 256;
-  localparam int DEBT_FLOOR = 768;
   localparam int ACTIVE_TENANTS = (NUM_QUEUES + 1) / 2;
   localparam int SIBLINGS = ((WATCH ^ 1) < NUM_QUEUES) ? 1 : 0;
   localparam int OTHER_TENANTS = ACTIVE_TENANTS - 1;
@@ -43,11 +42,11 @@ module vb_sched_fv
   localparam int QUEUE_TURN_GRANTS = (2 * QUEUE_QUANTUM + LEN_MIN - 1) / LEN_MIN;
   localparam int TENANT_TURN_GRANTS = (2 * TENANT_QUANTUM + LEN_MIN - 1) / LEN_MIN;
   localparam int SIBLING_GRANTS = 2 * SIBLINGS * QUEUE_TURN_GRANTS;
-  localparam int SIBLING_BYTES = 2 * SIBLINGS * (2 * QUEUE_QUANTUM + CHUNK_MAX_BYTES - 1);
-  localparam int ROUNDS = (SIBLING_BYTES + 2 * CHUNK_MAX_BYTES + DEBT_FLOOR + TENANT_QUANTUM - 1) /
-      TENANT_QUANTUM + 1;
-  localparam int GRANT_BOUND = SIBLING_GRANTS +
-      ROUNDS * (OTHER_TENANTS * TENANT_TURN_GRANTS + (OTHER_TENANTS + 1) * EXPRESS_PICKS);
+  localparam int ROUNDS = SIBLING_GRANTS + 2;
+  localparam int NORMAL_GRANTS = SIBLING_GRANTS + ROUNDS * OTHER_TENANTS * TENANT_TURN_GRANTS;
+  localparam int REFILL_GRANTS = EXPRESS_REFILL_BYTES / CHUNK_MAX_BYTES;
+  localparam int BUDGET_PERIODS = ROUNDS + (NORMAL_GRANTS + REFILL_GRANTS - 1) / REFILL_GRANTS;
+  localparam int GRANT_BOUND = NORMAL_GRANTS + BUDGET_PERIODS * (OTHER_TENANTS + 1) * EXPRESS_PICKS;
   localparam int PICK_DELAY = READY_STAGE + PICK_LATENCY;
   localparam int HOLD_CYCLES = 2 * (ROUND_HOLD_CYCLES + 1);
   localparam int REFUSALS = NUM_QUEUES + SIBLINGS;
@@ -315,24 +314,28 @@ module vb_sched_fv
   end
 
   // Invariants that make the bound inductive. Credit stays between the
-  // deficit floor and two quanta, the flags follow the deficits, the express
-  // budget and counters stay in range and the candidate is a real chunk.
+  // deficit floors and two quanta, the flags follow the deficits, the express
+  // budget and counters stay in range and the candidate is a real chunk. A
+  // tenant goes below its clamp floor only by the express chunk of the cycle
+  // before, so its own express chunk is not the candidate then.
   localparam int TENANT_CREDIT_MAX = 2 * 512;
   localparam int QUEUE_CREDIT_MAX = 2 * 256;
-  localparam int DEFICIT_FLOOR = -768;
+  localparam int TENANT_CLAMP = -(TENANT_QUANTUM + int'(CHUNK_MAX_BYTES));
+  localparam int TENANT_FLOOR = TENANT_CLAMP - int'(CHUNK_MAX_BYTES);
+  localparam int QUEUE_FLOOR = -2 * int'(CHUNK_MAX_BYTES);
   localparam int EXPRESS_MAX = 2 * CHUNK_MAX_BYTES;
-
-  function automatic logic [NUM_QUEUES-1:0] tenant_queues(int tenant);
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      tenant_queues[q] = q / 2 == tenant;
-    end
-  endfunction
 
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_tenant
     if (t < ACTIVE_TENANTS) begin : g_active
       always_comb begin
         if (rst_n) begin
-          a_floor : assert (int'(u_dut.u_tenant_credit.deficit_r[t]) > DEFICIT_FLOOR);
+          a_floor : assert (int'(u_dut.u_tenant_credit.deficit_r[t]) >= TENANT_FLOOR);
+          a_clamp : assert (int'(u_dut.u_tenant_credit.g_clamp.floor_r[t]) == TENANT_CLAMP);
+          if (int'(u_dut.u_tenant_credit.deficit_r[t]) < TENANT_CLAMP) begin
+            a_below_clamp :
+            assert (!(u_dut.cand_valid_r && u_dut.cand_tenant_oh_r[t] &&
+                u_dut.cand_tenant_express_r));
+          end
           a_ceiling : assert (int'(u_dut.u_tenant_credit.deficit_r[t]) <= TENANT_CREDIT_MAX);
           a_positive :
           assert (u_dut.tenant_positive[t] == (int'(u_dut.u_tenant_credit.deficit_r[t]) > 0));
@@ -343,16 +346,8 @@ module vb_sched_fv
           assert (u_dut.tenant_solvent[t] ==
               (int'(u_dut.u_tenant_credit.deficit_r[t]) > -int'(CHUNK_MAX_BYTES)));
           a_express_budget : assert (32'(u_dut.u_request.express_bytes_r[t]) <= EXPRESS_MAX);
-          if ((u_dut.u_request.express_job_r & tenant_queues(t)) != '0) begin
-            a_express_debt :
-            assert (int'(u_dut.u_tenant_credit.deficit_r[t]) >
-                -int'(CHUNK_MAX_BYTES) - int'(u_dut.u_request.express_bytes_r[t]));
-          end
           if (u_dut.cand_valid_r && u_dut.cand_tenant_oh_r[t] && u_dut.cand_tenant_express_r) begin
-            a_express_pick :
-            assert (int'(u_dut.u_tenant_credit.deficit_r[t]) >
-                -int'(CHUNK_MAX_BYTES) - int'(u_dut.u_request.express_bytes_r[t]) &&
-                32'(u_dut.u_request.express_bytes_r[t]) <= CHUNK_MAX_BYTES);
+            a_express_pick : assert (32'(u_dut.u_request.express_bytes_r[t]) <= CHUNK_MAX_BYTES);
           end
           a_queue_hold : assert (u_dut.u_select.queue_hold_r[t] <= ROUND_HOLD_CYCLES);
         end
@@ -371,22 +366,17 @@ module vb_sched_fv
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
     always_comb begin
       if (rst_n) begin
-        a_floor : assert (int'(u_dut.u_queue_credit.deficit_r[q]) > DEFICIT_FLOOR);
+        a_floor : assert (int'(u_dut.u_queue_credit.deficit_r[q]) > QUEUE_FLOOR);
         a_ceiling : assert (int'(u_dut.u_queue_credit.deficit_r[q]) <= QUEUE_CREDIT_MAX);
         a_positive :
         assert (u_dut.queue_positive[q] == (int'(u_dut.u_queue_credit.deficit_r[q]) > 0));
         a_queue_solvent :
         assert (u_dut.u_queue_credit.solvent_r[q] ==
             (int'(u_dut.u_queue_credit.deficit_r[q]) > -int'(CHUNK_MAX_BYTES)));
-        if (u_dut.u_request.express_job_r[q] ||
-            (u_dut.cand_valid_r && u_dut.cand_queue_oh_r[q] && u_dut.cand_queue_express_r)) begin
-          a_queue_express_debt :
-          assert (int'(u_dut.u_queue_credit.deficit_r[q]) >
-              -int'(CHUNK_MAX_BYTES) - int'(u_dut.u_request.express_bytes_r[q/2]));
-        end
         if (u_dut.cand_valid_r && u_dut.cand_queue_oh_r[q] && u_dut.cand_queue_express_r) begin
           a_queue_express_pick :
-          assert (32'(u_dut.u_request.express_bytes_r[q/2]) <= CHUNK_MAX_BYTES);
+          assert (32'(u_dut.u_request.express_bytes_r[q/2]) <= CHUNK_MAX_BYTES &&
+              int'(u_dut.u_queue_credit.deficit_r[q]) > -int'(CHUNK_MAX_BYTES));
         end
         if (u_dut.request_express[q]) begin
           a_queue_express_request :
@@ -407,15 +397,12 @@ module vb_sched_fv
       assert ((u_dut.request_eligible & (granted1_r | granted2_r | granted3_r)) == '0);
       a_request_classes :
       assert ((u_dut.request_credit & u_dut.request_fresh) == '0 &&
-          ((u_dut.request_credit | u_dut.request_fresh | u_dut.request_express |
-          u_dut.request_express_more) & ~u_dut.request_eligible) == '0);
+          ((u_dut.request_credit | u_dut.request_fresh | u_dut.request_express) &
+          ~u_dut.request_eligible) == '0);
       a_request_credit :
       assert ((u_dut.request_credit & ~(u_dut.queue_had & u_dut.queue_positive)) == '0 &&
           (u_dut.request_fresh & u_dut.queue_had) == '0);
-      a_request_more : assert ((u_dut.request_express_more & ~u_dut.u_request.express_job_r) == '0);
-      a_request_express :
-      assert ((u_dut.request_express & ~u_dut.request_express_more &
-          ~u_dut.u_queue_credit.solvent_r) == '0);
+      a_request_express : assert ((u_dut.request_express & ~u_dut.u_queue_credit.solvent_r) == '0);
       if (u_dut.cand_valid_r) begin
         a_cand_queue :
         assert (u_dut.cand_queue_r < NUM_QUEUES &&

@@ -352,6 +352,21 @@ module tb_vb_sched
   bit          watch_armed        [ NUM_QUEUES];
   int          wait_count         [ NUM_QUEUES];
   int          wait_max;
+
+  // express watch: one idle queue, the grants that pass each of its jobs
+  int          express_queue;
+  int          express_limit;
+  bit          express_armed;
+  bit          express_checked;
+  int          express_passes;
+  int          express_worst;
+  longint      express_rang_at;
+  longint      express_cycles;
+  int          express_rings;
+  int          express_checks;
+  int          express_in_debt;
+  longint      normal_bytes;
+  longint      express_mark       [          2];
   int          service_bound;
   bit          service_active;
 
@@ -502,6 +517,20 @@ module tb_vb_sched
     grant_count = 0;
     wait_max = 0;
     service_bound = 0;
+    express_queue = -1;
+    express_limit = 0;
+    express_armed = 1'b0;
+    express_checked = 1'b0;
+    express_passes = 0;
+    express_worst = 0;
+    express_rang_at = 0;
+    express_cycles = 0;
+    express_rings = 0;
+    express_checks = 0;
+    express_in_debt = 0;
+    normal_bytes = 0;
+    express_mark[0] = 0;
+    express_mark[1] = 0;
   endfunction
 
   function automatic void random_tenant_caps(int tenant);
@@ -632,14 +661,49 @@ module tb_vb_sched
         late_layout(12000, 2, 9000, 1);
         tenant_cfg[0].weight = 1;
         // An idle tenant's first chunk is express, so only the three grants
-        // in flight pass it. The ringing queue's chunk is express only while
-        // the queue owes less than a chunk, otherwise it waits for the
-        // holder's credit of up to two quanta.
+        // in flight pass it. The ringing queue drops its debt while it is
+        // idle, so its chunk is express as well. Its tenant is an express
+        // client only in the cycles in which it is not being committed, so
+        // each of its two siblings may pass it once more.
         watch_limit[0] = 3;
-        watch_limit[ring_queue] = (2 * 4 * QUEUE_QUANTUM + CHUNK_MAX_BYTES - 1) /
-            CHUNK_MAX_BYTES + 3;
+        watch_limit[ring_queue] = 3 + 2;
         run_cycles = 300000;
         measure_from = 20000;
+      end
+
+      // One idle queue of tenant 0 posts a job of one 64-byte chunk 100 to
+      // 200 cycles after its last grant, beside three saturated siblings and
+      // fifteen saturated tenants, every tenant at weight 32. A tenant round
+      // is about 16 x 32 x 512 bytes and holds many of its jobs. In the debt
+      // case the weights are 16 and each job is one 256-byte chunk 150 to
+      // 300 cycles apart, which leaves tenant 0 at or below -256 until its
+      // next turn when it comes after the turn's end.
+      "express_w32", "express_debt": begin
+        if (NUM_QUEUES < 49) $fatal(1, "scenario %s needs 49 queues", scenario);
+        for (int t = 0; t < NUM_TENANTS; t++) begin
+          tenant_cfg[t].weight = (scenario == "express_w32") ? 32 : 16;
+        end
+        for (int q = 0; q < 48; q++) set_queue(q, q % 16, 1, QUEUE_SATURATE, 256, 256, 4, 4);
+        express_queue = 48;
+        if (scenario == "express_w32") begin
+          set_queue(express_queue, 0, 1, QUEUE_PERIODIC, 64, 64, 1, 1);
+          period[express_queue] = 200;
+        end else begin
+          set_queue(express_queue, 0, 1, QUEUE_PERIODIC, 256, 256, 1, 1);
+          period[express_queue] = 300;
+        end
+        // Express ranks first, and the tenant sits out only while one of its
+        // three siblings is being committed, at most three cycles in a row.
+        express_limit = 3 + 3;
+        // Room is ample and a chunk retires within 70 cycles of its grant,
+        // so the queue is idle when it rings again.
+        tag_delay_min = 20;
+        tag_delay_max = 40;
+        land_delay_min = 30;
+        land_delay_max = 50;
+        retire_delay_max = 20;
+        run_cycles = 100000;
+        measure_from = 2000;
       end
 
       // Landing slots of each pipe are scarce, and a candidate refused only by
@@ -809,6 +873,7 @@ module tb_vb_sched
         start_job(q);
         watch_armed[q] = watch_limit[q] != 0 && now >= measure_from;
         watch_count[q] = 0;
+        if (q == express_queue) arm_express();
       end
       if (discard_left[q] > 0) discard_left[q]--;
       else if (discard_percent != 0 && $urandom_range(9999, 0) < discard_percent) begin
@@ -995,6 +1060,7 @@ module tb_vb_sched
 
       record_grant(q, t, charge_of(int'(offer[q].len)), int'(offer[q].len));
       track_watch(q, t);
+      track_express(q, grant.express, charge_of(int'(offer[q].len)));
       advance_queue(q);
     end
 
@@ -1207,6 +1273,63 @@ module tb_vb_sched
     end
   endfunction
 
+  // A job of the express queue must be granted in the express class, with at
+  // most express_limit grants passing it, whenever its tenant's budget is
+  // open by the rule: a period ends after every EXPRESS_REFILL_BYTES of
+  // normal grants, so with that many since the job before the last one the
+  // period holds at most the last job, one chunk. Other rings are counted
+  // but not checked.
+  function automatic void arm_express();
+    express_armed = now >= measure_from;
+    express_passes = 0;
+    express_rang_at = now;
+    express_checked = normal_bytes - express_mark[1] >=
+        longint'(EXPRESS_REFILL_BYTES + CHUNK_MAX_BYTES);
+    if (express_armed && int'(u_dut.u_tenant_credit.deficit_r[0]) <= -int'(CHUNK_MAX_BYTES)) begin
+      express_in_debt++;
+    end
+  endfunction
+
+  task automatic track_express(int q, bit express, int charge);
+    if (!express) normal_bytes += longint'(charge);
+    if (express_queue < 0) return;
+    if (q != express_queue) begin
+      if (express_armed) express_passes++;
+      return;
+    end
+    express_mark[1] = express_mark[0];
+    express_mark[0] = normal_bytes;
+    if (!express_armed) return;
+    express_armed = 1'b0;
+    express_rings++;
+    if (!express_checked) return;
+    express_checks++;
+    if (express_passes > express_worst) express_worst = express_passes;
+    if (now - express_rang_at > express_cycles) express_cycles = now - express_rang_at;
+    if (!express) begin
+      fail($sformatf("job of idle queue %0d not express, %0d grants passed it", q, express_passes));
+    end else if (express_passes > express_limit) begin
+      fail($sformatf(
+           "express job of queue %0d passed by %0d grants, limit %0d",
+           q,
+           express_passes,
+           express_limit
+           ));
+    end
+  endtask
+
+  task automatic check_express();
+    $display("express: %0d rings, %0d checked, %0d with tenant 0 at or below -%0d", express_rings,
+             express_checks, express_in_debt, CHUNK_MAX_BYTES);
+    $display("express: at most %0d grants passed a job, limit %0d, at most %0d cycles to its grant",
+             express_worst, express_limit, express_cycles);
+    if (express_checks < 100) fail($sformatf("only %0d express jobs checked", express_checks));
+    if (express_checks < express_rings * 9 / 10) fail("fewer than 90% of the rings checked");
+    if (scenario == "express_debt" && express_in_debt < 50) begin
+      fail($sformatf("only %0d rings found tenant 0 in debt", express_in_debt));
+    end
+  endtask
+
   task automatic check_watch();
     for (int w = 0; w < queue_count; w++) begin
       if (watch_limit[w] == 0) continue;
@@ -1295,6 +1418,7 @@ module tb_vb_sched
       longint rounds;
       longint turn;
       longint periods;
+      longint budget_periods;
       longint grants;
       longint bound;
       if (!queue_cfg[x].enable) continue;
@@ -1322,8 +1446,11 @@ module tb_vb_sched
         tenants++;
       end
       // every tenant, the queue's own included, may take two chunks of
-      // express grants in each round
-      level_one += (rounds + 1) * (tenants + 1) * EXPRESS_BUDGET;
+      // express grants in each budget period, and a period ends at every
+      // round end and after every EXPRESS_REFILL_BYTES of other grants
+      budget_periods = rounds + 1 + (level_one + level_two + longint'(EXPRESS_REFILL_BYTES) - 1) /
+          longint'(EXPRESS_REFILL_BYTES);
+      level_one += budget_periods * (tenants + 1) * EXPRESS_BUDGET;
       periods = (rounds + 1) * tenants + 2 * siblings;
       grants  = (level_one + level_two) / charge_min + periods;
       bound   = (grants + 1) * longint'(hold_gap) + 1;
@@ -1555,6 +1682,7 @@ module tb_vb_sched
     if (check_fairness) check_windows();
     if (scenario == "late") check_late();
     if (scenario == "isolate") check_watch();
+    if (express_queue >= 0) check_express();
     if (scenario == "zero") check_zero();
     if (small_cap_tenants != 0) check_small_cap();
     if (check_hold) begin
