@@ -1567,9 +1567,9 @@ request at a time and the round robin claims every other express request at
 most once ahead of it. What keeps ``X`` small is the scheduler's express rule
 (Scheduler): an express job starts only on a queue that has run out of work
 and has no granted chunk that has not retired, and a tenant takes an express
-grant only while it has spent at most 256 bytes of them in the tenant round.
+grant only while it has spent at most 256 bytes of them in the budget period.
 A tenant whose smallest charge is ``n`` bytes therefore starts at most
-``floor(256 / n) + 1`` express jobs per tenant round, the express picks of
+``floor(256 / n) + 1`` express jobs per budget period, the express picks of
 the interface specification (Scheduling), and queues that stay backlogged
 start none. The last row needs an express request at every other claim, which
 only that budget can supply.
