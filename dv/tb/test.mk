@@ -143,6 +143,12 @@ $(eval $(call tb_generated,measure_isolation_full_4k,default,1))
 $(foreach c,gap_256 gap_1k_w100 pair_256 page_1k_w100 page_4k,\
   $(eval $(call tb_case_script_of,measure_isolation_$(c),measure_isolation_idle,default,1 2)))
 
+# the gap case at tenant weights 8 and 32, seeds 1 and 2 in make test and 3 to 6 in make sweep
+ISOLATION_WEIGHT_CASES := gap_1k_w100_weight8 gap_1k_w100_weight32
+$(foreach c,$(ISOLATION_WEIGHT_CASES),\
+  $(eval $(call tb_case_script_of,measure_isolation_$(c),measure_isolation_idle,default,1 2 3 4 5 6)))
+SWEEP_ONLY += $(foreach c,$(ISOLATION_WEIGHT_CASES),$(foreach s,3 4 5 6,tb_measure_isolation_$(c)_s$(s)))
+
 # abort, tenant reset and key FREE while jobs run
 $(eval $(call tb_generated,abort,default,1 2))
 $(eval $(call tb_generated,treset,default,1 2))
