@@ -1026,6 +1026,48 @@ tb_measure_isolation_page_4k          1     1,057 to 1,353         yes
 tb_measure_isolation_page_4k          2     1,061 to 1,128         yes
 ====================================  ====  =====================  ======
 
+The weighted gap tests repeat tb_measure_isolation_gap_1k_w100_s1 with every
+tenant at the same WEIGHT and every queue at WEIGHT 1. Queue q belongs to
+tenant q mod 16, so the tenant of queue 63 also owns the full queues 15, 31
+and 47. Each test runs at seeds 1 to 6, seeds 1 and 2 in ``make test`` and
+seeds 3 to 6 in ``make sweep``.
+
+=========================================  =========================================  ===============
+Test                                       Scenario                                   Target
+=========================================  =========================================  ===============
+tb_measure_isolation_gap_1k_w100_weight8   as tb_measure_isolation_gap_1k_w100_s1     1,500 cycles
+                                           with every tenant at WEIGHT 8              for every job
+tb_measure_isolation_gap_1k_w100_weight32  the same with every tenant at WEIGHT 32    1,500 cycles
+                                                                                      for every job
+=========================================  =========================================  ===============
+
+The figures at seeds 1 to 6 on the present tree (``make test
+TESTS=tb_measure_isolation_gap_1k_w100_weight8_s1`` and the like), the lowest
+and the highest sample of each run and the samples above the target:
+
+=========================================  ====  ===============  ===========================  ======
+Test                                       Seed  Cycles           Samples above 1,500          Met
+=========================================  ====  ===============  ===========================  ======
+tb_measure_isolation_gap_1k_w100_weight8   1     894 to 967       none                         yes
+tb_measure_isolation_gap_1k_w100_weight8   2     898 to 1,003     none                         yes
+tb_measure_isolation_gap_1k_w100_weight8   3     905 to 970       none                         yes
+tb_measure_isolation_gap_1k_w100_weight8   4     896 to 954       none                         yes
+tb_measure_isolation_gap_1k_w100_weight8   5     904 to 978       none                         yes
+tb_measure_isolation_gap_1k_w100_weight8   6     890 to 958       none                         yes
+tb_measure_isolation_gap_1k_w100_weight32  1     900 to 4,346     first 4,346, sixth 2,702     no
+tb_measure_isolation_gap_1k_w100_weight32  2     914 to 4,347     first 4,347, fifth 3,772     no
+tb_measure_isolation_gap_1k_w100_weight32  3     923 to 4,388     first 4,388, sixth 3,259     no
+tb_measure_isolation_gap_1k_w100_weight32  4     903 to 4,340     first 4,340, sixth 3,338     no
+tb_measure_isolation_gap_1k_w100_weight32  5     933 to 4,111     first 4,111, sixth 3,216     no
+tb_measure_isolation_gap_1k_w100_weight32  6     898 to 4,380     first 4,380, fifth 4,373     no
+=========================================  ====  ===============  ===========================  ======
+
+In a trace of the AR channel at seed 1 of the weight-32 test, the descriptor
+read of every sample is issued 11 to 13 cycles after its doorbell. The payload
+read of the two samples that miss the target follows 3,421 and 1,978 cycles
+after the doorbell, against 353 to 386 cycles in the others.
+``dv/known_issues.txt`` lists the test with these figures.
+
 The ``_k`` window tests replace S by two, three or five tenants like it, all
 at weight 1 and rung 3,000 cycles before F, and give F its share
 (``window_share``): with k slow tenants F must complete at least its count
@@ -2378,6 +2420,9 @@ Isolation case                     Seeds in CI
 ``tb_measure_isolation_gcm_gcm``   1 and 6
 ``tb_measure_isolation_gcm_cbc``   1 and 2
 =================================  ==============
+
+* The weighted gap tests (``tb_measure_isolation_gap_1k_w100_weight8`` and
+  ``_weight32``) run at seeds 3 to 6, beside seeds 1 and 2 in ``make test``.
 
 Coverage measurement
 --------------------
