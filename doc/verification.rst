@@ -2423,6 +2423,9 @@ Isolation case                     Seeds in CI
 
 * The weighted gap tests (``tb_measure_isolation_gap_1k_w100_weight8`` and
   ``_weight32``) run at seeds 3 to 6, beside seeds 1 and 2 in ``make test``.
+* The ``fair_full`` tests (``tb_measure_fair_full_one_queue``, ``_min`` and
+  ``tb_measure_fair_full_two_queues``) run at seeds 2 to 8, beside seed 1 in
+  ``make test``.
 
 Coverage measurement
 --------------------

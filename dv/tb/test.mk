@@ -128,10 +128,13 @@ $(eval $(call tb_generated,measure_slow_write_sgl_k3,default,1 2))
 $(eval $(call tb_generated,measure_slow_write_sgl_k5,default,1 2))
 $(eval $(call tb_generated,measure_slow_write_sgl_k5_buf2k,default,1 2))
 
-# weighted shares with every submission ring filled to capacity
-$(eval $(call tb_generated,measure_fair_full_one_queue,default,1))
-$(eval $(call tb_generated,measure_fair_full_one_queue_min,min,1))
-$(eval $(call tb_generated,measure_fair_full_two_queues,default,1))
+# weighted shares with every submission ring filled to capacity, seed 1 in make test and seeds 2
+# to 8 in make sweep
+$(eval $(call tb_generated,measure_fair_full_one_queue,default,1 2 3 4 5 6 7 8))
+$(eval $(call tb_generated,measure_fair_full_one_queue_min,min,1 2 3 4 5 6 7 8))
+$(eval $(call tb_generated,measure_fair_full_two_queues,default,1 2 3 4 5 6 7 8))
+SWEEP_ONLY += $(foreach c,fair_full_one_queue fair_full_one_queue_min fair_full_two_queues,\
+  $(foreach s,2 3 4 5 6 7 8,tb_measure_$(c)_s$(s)))
 
 # isolation latency beside queues filled deep enough to stay full past the timed job
 $(eval $(call tb_generated,measure_isolation_full_256,default,1))
