@@ -128,10 +128,13 @@ $(eval $(call tb_generated,measure_slow_write_sgl_k3,default,1 2))
 $(eval $(call tb_generated,measure_slow_write_sgl_k5,default,1 2))
 $(eval $(call tb_generated,measure_slow_write_sgl_k5_buf2k,default,1 2))
 
-# weighted shares with every submission ring filled to capacity
-$(eval $(call tb_generated,measure_fair_full_one_queue,default,1))
-$(eval $(call tb_generated,measure_fair_full_one_queue_min,min,1))
-$(eval $(call tb_generated,measure_fair_full_two_queues,default,1))
+# weighted shares with every submission ring filled to capacity, seed 1 in make test and seeds 2
+# to 8 in make sweep
+$(eval $(call tb_generated,measure_fair_full_one_queue,default,1 2 3 4 5 6 7 8))
+$(eval $(call tb_generated,measure_fair_full_one_queue_min,min,1 2 3 4 5 6 7 8))
+$(eval $(call tb_generated,measure_fair_full_two_queues,default,1 2 3 4 5 6 7 8))
+SWEEP_ONLY += $(foreach c,fair_full_one_queue fair_full_one_queue_min fair_full_two_queues,\
+  $(foreach s,2 3 4 5 6 7 8,tb_measure_$(c)_s$(s)))
 
 # isolation latency beside queues filled deep enough to stay full past the timed job
 $(eval $(call tb_generated,measure_isolation_full_256,default,1))
@@ -142,6 +145,12 @@ $(eval $(call tb_generated,measure_isolation_full_4k,default,1))
 # for 50 to 400 cycles, two jobs of one doorbell, and a source across a 4 KiB boundary
 $(foreach c,gap_256 gap_1k_w100 pair_256 page_1k_w100 page_4k,\
   $(eval $(call tb_case_script_of,measure_isolation_$(c),measure_isolation_idle,default,1 2)))
+
+# the gap case at tenant weights 8 and 32, seeds 1 and 2 in make test and 3 to 6 in make sweep
+ISOLATION_WEIGHT_CASES := gap_1k_w100_weight8 gap_1k_w100_weight32
+$(foreach c,$(ISOLATION_WEIGHT_CASES),\
+  $(eval $(call tb_case_script_of,measure_isolation_$(c),measure_isolation_idle,default,1 2 3 4 5 6)))
+SWEEP_ONLY += $(foreach c,$(ISOLATION_WEIGHT_CASES),$(foreach s,3 4 5 6,tb_measure_isolation_$(c)_s$(s)))
 
 # abort, tenant reset and key FREE while jobs run
 $(eval $(call tb_generated,abort,default,1 2))
