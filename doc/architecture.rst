@@ -1566,9 +1566,9 @@ the other class's run.
 request at a time and the round robin claims every other express request at
 most once ahead of it. What keeps ``X`` small is the scheduler's express rule
 (Scheduler): an express job starts only on a queue that has run out of work
-and has no granted chunk that has not retired, and a tenant takes an express
-grant only while it has spent at most 256 bytes of them in the budget period.
-A tenant whose smallest charge is ``n`` bytes therefore starts at most
+and has no granted chunk that has not retired, and a tenant starts an express
+job only while it has spent at most 256 bytes of express grants in the budget
+period. A tenant whose smallest charge is ``n`` bytes therefore starts at most
 ``floor(256 / n) + 1`` express jobs per budget period, the express picks of
 the interface specification (Scheduling), and queues that stay backlogged
 start none. The last row needs an express request at every other claim, which
@@ -1642,18 +1642,23 @@ period.
 
 An express job starts on a queue that offers the first chunk of a job, has run
 out of work at least once since its last grant, has no granted chunk that has
-not retired and a deficit above -256. A queue drops its debt as soon as it has
+not retired and a deficit above -256, while its tenant owes less than a
+quantum and has budget left (below). A queue drops its debt as soon as it has
 neither backlog nor a chunk in flight, so a queue that is idle at its doorbell
-meets the last condition whatever express jobs it took before. The later
-chunks of the job stay express while the queue's deficit is above -256 and
-its tenant's budget is open, so one express job takes about 512 bytes at
-most. The job ends at a grant of the queue outside the express class, at a
-discard or tenant clear, or when one of its chunks is eligible while the
-queue owes a chunk or more or the budget is closed. It does not resume when
-a later period opens the budget again. A queue that is idle therefore gets a whole short job ahead of
-the round, such as a 64-byte GCM decryption whose tag is a second chunk, or
-GCM with additional data in its own chunk. Skipping the tenant round saves up
-to 15 tenant quanta behind busy tenants.
+meets the deficit condition whatever express jobs it took before. The later
+chunks of the job stay express while the queue's deficit is above -512,
+whatever the tenant's budget and debt, and the request stage reads that from
+a second flag of the queue credit unit, a constant compare like the solvent
+flag. A job that has started therefore does not fall back to the tenant round
+for its last chunk. A queue that starts without debt takes at most 768 bytes
+in one express job, and a 64-byte GCM job with its tag chunk and a chunk of
+additional data always fits. The job ends at a grant of the queue outside the
+express class, at a discard or tenant clear, or when one of its chunks is
+eligible while the queue's deficit is at or below -512. It does not end at a
+round end or a period end. A queue that is idle therefore gets a whole short
+job ahead of the round, such as a 64-byte GCM decryption whose tag is a second
+chunk, or GCM with additional data in its own chunk. Skipping the tenant round
+saves up to 15 tenant quanta behind busy tenants.
 
 The rule about running out of work keeps backlogged queues out of the express
 class. A queue of low weight beside heavier siblings is granted rarely, so its
@@ -1661,27 +1666,40 @@ chunks retire between its turns, and without the rule every job it starts
 would go ahead of the round. Its share over a window would then swing by the
 express budget, while an idle queue that receives a doorbell always qualifies.
 
-Express grants are limited by a budget per tenant and budget period. A tenant
-may take an express grant while it has spent at most 256 bytes of express
-grants in the period, so a period holds at most 512 bytes of them per tenant,
-both levels together. An express chunk whose commit fails, such as for a
-refused pin, is charged to the budget as well, because it has taken the
-commit slot ahead of the round. A period ends for all tenants at every tenant
-round end and when the refill counter of the request stage, which adds the
-charge of every grant outside the express class (inline grants included),
-reaches ``EXPRESS_REFILL_BYTES`` (16,384, in vb_pkg). The counter restarts at
-every period end, and its flag is the top bit of the registered count, so the
+The start of express jobs is limited by a budget per tenant and budget period.
+A tenant may start an express job while it has spent at most 256 bytes of
+express grants in the period. The later chunks of its jobs add to the count
+without needing it, so once the count passes 256 it only stays, and the
+10-bit register holds at most 512. An express chunk whose commit fails, such
+as for a refused pin, is counted as well, because it has taken the commit
+slot ahead of the round. A period ends for all tenants at every tenant round
+end and when the refill counter of the request stage, which adds the charge
+of every grant outside the express class (inline grants included), reaches
+``EXPRESS_REFILL_BYTES`` (16,384, in vb_pkg). The counter restarts at every
+period end, and its flag is the top bit of the registered count, so the
 refill adds nothing to the select. A budget per tenant round would not do at
-high weights. With 16 tenants at weight 32 a round carries 16 quanta of 16 KiB,
-thousands of cycles, and an idle queue that rings a few times in that time
-would spend its tenant's budget on its first jobs. At 16 to 32 bytes of grants per
-cycle a period lasts 512 to 1,024 cycles, whatever the weights.
+high weights. With 16 tenants at weight 32 a round carries 16 quanta of 16
+KiB, thousands of cycles, and an idle queue that rings a few times in that
+time would spend its tenant's budget on its first jobs. At 16 to 32 bytes of
+grants per cycle a period lasts 512 to 1,024 cycles, whatever the weights.
 
-At level one a tenant is an express client if one of its queues is express,
-whatever its deficit. The tenant being committed sits out a cycle, because its
-charge is not yet known. Express grants are charged to both deficits like any
-other. They start no turn, move no round pointer and do not restart the hold
-counters, so the holder keeps its turn.
+A tenant also starts express jobs only while its deficit is above
+``-512 * W`` (``W`` its weight, 0 counts as 1). The tenant credit unit
+registers each client's quantum from the weights and registers the flag from
+the deficit register and that quantum, so the compare stays off the grant
+path. The flag lags the deficit by a cycle. The tenant being committed sits
+out the select of the commit cycle, so only the select of the next cycle can
+start one more job of a tenant whose deficit has just reached the limit. The
+request stage makes no start request for a queue whose tenant's flag is low,
+so the tenant's turn goes to its queues in the queue order and a sibling that
+stays backlogged is not passed by new express jobs of its tenant on every
+turn. At level one a tenant is an express client if one of its queues has an
+express request and either that request continues a job or the flag is set.
+The request stage registers which express requests continue a job for this.
+The tenant being committed sits out a cycle, because its charge is not yet
+known. Express grants are charged to both deficits like any other. They start
+no turn, move no round pointer and do not restart the hold counters, so the
+holder keeps its turn.
 
 The inline port's level-one client is never express. Its parts come from
 sectors of 512 bytes or 4 KiB that arrive as a stream, with no job start the
@@ -1690,18 +1708,32 @@ sixteen parts would spend the express budget on its first part or two.
 Express grants would only let storage traffic pass the host tenants' turns.
 The express term of the service bound therefore counts the 16 tenants only.
 
-A client that is not backlogged at the end of a round drops its debt, as it
-drops positive credit at once. A queue also drops it at the end of a tenant
-round, because a tenant whose only queue is idle ends no queue rounds, and
-as soon as it has no chunk in flight. Its tenant's turns can be thousands of
-cycles apart at high weights, and an idle queue that kept the debt of its
-express jobs until a round end would fall below -256 after a few of them and
-lose the express class. A queue that runs dry while its chunks are in flight
-keeps its debt until a round end. It has run out of work since its last
-grant, and when it posts its next job right after each grant, the job waits
-behind the chunk in flight and finds the queue idle when that chunk retires.
-Without the debt every such job would be express, and the ringing queue of
-``sched_q64_late_s1`` took 34% of its tenant's bytes against a share of 11%.
+A client drops positive credit at once when it is not backlogged. A queue
+that is not backlogged at the end of a round, or at the end of a tenant round
+(a tenant whose only queue is idle ends no queue rounds), drops its debt, and
+so does a queue as soon as it has no chunk in flight. Its tenant's turns can
+be thousands of cycles apart at high weights, and an idle queue that kept the
+debt of its express jobs until a round end would fall below -256 after a few
+of them and lose the express class. A queue that runs dry while its chunks
+are in flight keeps its debt until a round end. It has run out of work since
+its last grant, and when it posts its next job right after each grant, the
+job waits behind the chunk in flight and finds the queue idle when that chunk
+retires. Without the debt every such job would be express, and the ringing
+queue of ``sched_q64_late_s1`` took 34% of its tenant's bytes against a share
+of 11%.
+
+A tenant that is not backlogged at a tenant round end and has had no turn in
+that round is forgiven one quantum of debt, its deficit becoming
+``min(0, deficit + 512 * W)``, as if it had taken its turn. vb_sched_credit
+does this when built with ``QUANTUM_FORGIVE``, from the registered quantum,
+so the sum is formed from registers and the late round end only selects it.
+Dropping the whole debt would leave the express grants of a light tenant
+uncharged, and eight tenants at weight 1 with three queues of short jobs each
+would take bytes from eight backlogged tenants at weight 8. A tenant that had
+its turn keeps its debt for the next round, because forgiving it as well
+would give it two quanta in the round. In ``sched_q64_express_light_s1`` each
+light tenant got 1.059 times its share with that second quantum and 0.999
+times without it.
 
 The credit logic, the hold of the round end and the express rule's record of
 running out of work count a client as backlogged in the two cycles after each
@@ -1716,21 +1748,15 @@ clears the credit as before. Eligibility and the commit still need a real
 offer. The queue's enable has no part in them, because a disabled queue
 offers only the chunks of the jobs it fetched before, which the interface
 lets run to their end.
-Express grants are charged without a credit check, so the tenant level
-clamps the debt. vb_sched_credit, built with ``DEBT_CLAMP`` for the tenant
-level, registers a floor of ``-(512 * W + 256)`` per client from the weights
-(``W`` of 0 counts as 1) and raises a deficit below it to the floor in the
-next cycle in which the client is not granted. The compare reads registers and
-sits in the branch of the next state without a grant, off the grant path. A
-tenant's express grants are never committed in two cycles in a row, so the
-deficit stays within one chunk of the floor. ``a_deficit_floor`` allows a
-budget and a chunk below the floor of weight 255, which also covers a weight
-lowered while the tenant is in debt. A tenant reaches the floor only when its
-express grants outrun its credit by more than a quantum and a chunk. The bytes
-of the clamp are the only bytes a tenant gets beyond its share, at most 512
-per budget period. A queue's deficit stays above -512, because it starts and
-continues an express job only above -256 and ends a turn less than a chunk
-below zero.
+Express grants are charged without a credit check. A tenant starts jobs only
+above ``-512 * W``, one more may start in the cycle after, and each of its
+queues adds at most 768 bytes with a job under way, so its deficit stays above
+``-(512 * W + 768 * N + 256)``. vb_sched passes that floor at weight 255 as
+``DEBT_MAX`` to the tenant credit unit, which sizes ``DEFICIT_W`` to hold it
+(19 bits at 64 queues, against 179,968) and asserts it in
+``a_deficit_floor``. The larger weight also covers a weight lowered while the
+tenant is in debt. A queue's deficit stays above -768, because it continues
+an express job only above -512 and ends a turn less than a chunk below zero.
 
 Service bound
 ~~~~~~~~~~~~~
@@ -1746,17 +1772,21 @@ tenant turn at most ``ceil(1024 * W / L)``. Ahead of ``x`` each sibling takes
 at most the rest of a turn under way and one turn in the next queue round
 (``G2``). Tenant ``t`` takes a turn in every tenant round in which it is
 ready, and the first grant of a turn needs no credit, so ``t`` has at least
-one grant outside the express class per round whatever its debt. The
-``G2 + 1`` such grants that reach ``x`` take ``G2 + 1`` rounds at most, and
-the round under way adds one (``R``). The bound does not count on the
-tenant's credit, which express grants of its siblings may take down to the
-clamp floor. At level one every other tenant and the inline port take at
-most one turn in each tenant round, which with ``G2`` gives the grants
-outside the express class (``G_N``). Every tenant takes at most ``X``
-express picks, granted or not, in each budget period. A wait holds the
-periods of its ``R`` rounds and one more per 16,384 bytes of grants outside
-the express class, each of which charges at most 256 bytes, so at most
-``ceil(G_N / 64)`` more. Together these give ``G``.
+one grant per round whatever its debt. That grant goes outside the express
+class unless a sibling's express chunk is picked, which the express term
+counts. New express jobs of the siblings stop while ``t`` owes a quantum or
+more, so its turn-start grants go to its queues in the queue order. The
+``G2 + 1`` grants that reach ``x`` take ``G2 + 1`` rounds at most, and the
+round under way adds one (``R``). The bound does not count on the tenant's
+credit. At level one every other tenant and the inline port take at most one
+turn in each tenant round, which with ``G2`` gives the grants outside the
+express class (``G_N``). Every tenant starts at most ``X`` express jobs,
+picked whether granted or not, in each budget period, and each job has at
+most ``J`` chunks, because a queue starts without debt and continues only
+above -512. A wait holds the periods of its ``R`` rounds and one more per
+16,384 bytes of grants outside the express class, each of which charges at
+most 256 bytes, so at most ``ceil(G_N / 64)`` more. The jobs under way when
+the wait starts add at most ``N`` jobs. Together these give ``G``.
 
 In a cycle of the wait without a grant the select picks a client whose
 commit then fails, or it picks none, because every ready client has spent its
@@ -1774,8 +1804,8 @@ wait ``T`` is at most ``G + 1`` such gaps after the pick delay.
 
 At the scheduler harness's size (three queues in two tenants, every weight
 1, ``L = 128``, ``H = 3`` for both holds, ``P = 6``, ``x`` queue 0 beside one
-sibling) the terms are ``X = 3``, ``G2 = 8``, ``R = 10``, ``G_N = 88``,
-``G = 160``, ``F = 4``, ``E = 38`` and ``T = 6,120`` cycles.
+sibling) the terms are ``X = 3``, ``J = 4``, ``G2 = 8``, ``R = 10``,
+``G_N = 88``, ``G = 388``, ``F = 4``, ``E = 38`` and ``T = 14,784`` cycles.
 
 vb_sched_count keeps the read tags, buffer slots and chunks each tenant holds.
 The buffer cap it reads is registered in vb_top from CAP_BUF_BYTES and the

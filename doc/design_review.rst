@@ -30,6 +30,8 @@ through every stage and of the shared reserve of payload write IDs, made
 before their RTL and folded into it after. Rows O1 to O5 come from a review
 of the claim holds of the dispatcher, the share of output slots and the
 buffer cap of tenants with slow writes, made after their RTL was written.
+Rows B1 to B3 come from a review of the express budget period and the debt
+rule of the scheduler, made before its RTL was final.
 Each finding below was worked as
 a concrete case and the plan was changed, except C3, which is recorded
 without a fix, and the second case of E1. H2 was recorded without a
@@ -850,9 +852,10 @@ Findings
        tenant's express budget is not spent. Its job then goes through every
        stage as a normal job.
      - medium
-     - A tenant is an express client whatever its deficit, and the tenant
-       level raises a debt beyond ``512 * W + 256`` bytes to that floor
-       (Scheduler), so the credit registers keep their bound.
+     - A new express job needs its tenant's deficit above ``-512 * W``, a
+       quantum rather than a chunk, and the later chunks of a job need
+       neither (B1 to B3). The credit registers are sized for the debt this
+       leaves (Scheduler).
      - sched_q64_express_debt, where each 256-byte express job leaves the
        tenant at or below -256 until its next turn.
    * - E4
@@ -937,3 +940,43 @@ Findings
      - medium
      - A tenant in reset is held by the reserve at 16 or more issued.
      - None. No test resets a tenant with the reserve in use.
+   * - B1
+     - With the tenant's debt raised to ``-(512 * W + 256)`` and the whole
+       debt of a tenant without backlog dropped at a round end, the express
+       bytes of a light tenant with several queues of short jobs are never
+       charged. Eight tenants at weight 1 with three such queues each beside
+       eight backlogged tenants at weight 8 leave the weight-8 tenants 10%
+       under their share, and one tenant at weight 1 beside 15 at weight 255
+       gets 116 times its share.
+     - high
+     - No raise of the debt. A new express job starts only while its
+       tenant's deficit is above ``-512 * W``, read from a registered flag,
+       and a tenant without backlog at a round end that had no turn in it is
+       forgiven one quantum of debt instead of all of it.
+     - sched_q64_express_light_s1 (the first case, every tenant within 0.1%
+       of its share, where the raised debt gave the light tenants 1.177
+       times theirs). No test has tenants at weight 255.
+   * - B2
+     - With the raised debt, a backlogged queue of a tenant whose sibling
+       queues keep starting express jobs is never granted, because the
+       tenant never owes enough to stop them and they take its turn-start
+       grants.
+     - high
+     - The tenant flag of B1 also keeps the request stage from asking for an
+       express start, so the tenant's turn-start grant goes to its queues in
+       the queue order. The wait bound counts one grant per tenant round in
+       which the tenant is ready.
+     - None. No test has siblings that start express jobs beside a
+       backlogged queue.
+   * - B3
+     - An express job whose later chunk finds its tenant's budget closed
+       falls back to the normal class and waits for the tenant's turn, more
+       than 10,000 cycles at weight 32.
+     - medium
+     - The budget and the tenant flag gate only the start of a job. Its
+       later chunks stay express while the queue's deficit is above -512, so
+       a job takes at most 768 bytes, and the job ends at a grant outside the
+       express class, at a discard or clear, or at that queue debt, not at a
+       round or period end.
+     - tb_measure_isolation_gap_1k_w100_weight32 and _weight8,
+       sched_q64_express_w32.

@@ -276,32 +276,38 @@ over its queues (quantum 256 bytes times the queue weight). A chunk of length
 zero is charged 16 bytes. A queue that has run out of work since its last
 grant and has no granted chunk outstanding gets its next job ahead of the
 round while its deficit is above -256 bytes, and the chunks are charged as
-usual. Such a job is an express job. Its
-chunks granted ahead of the round are express chunks, and they keep that class
-through the pipe, the payload write order and the completion (Payload write
-order, Completions). The inline port is one more client at the tenant level
-(Inline port, Scheduling and caps) and is never served ahead of the round. A
-tenant gets no grant in the cycle its CAP_READ_TAGS or CAP_BUF_BYTES changes
-value and in the two cycles after it.
+usual. Such a job is an express job. Its chunks granted ahead of the round are
+express chunks, and they keep that class through the pipe, the payload write
+order and the completion (Payload write order, Completions). The inline port
+is one more client at the tenant level (Inline port, Scheduling and caps) and
+is never served ahead of the round. A tenant gets no grant in the cycle its
+CAP_READ_TAGS or CAP_BUF_BYTES changes value and in the two cycles after it.
 
-A tenant takes express grants, whatever its deficit, while it has spent at
-most 256 bytes of them in the present budget period, so a period holds at most
-512 bytes of them per tenant. A budget period ends for all tenants at every
-tenant round end and whenever 16,384 bytes have been granted outside the
-express class (queue and inline grants, counted by their charge) since the
-last period end. The later chunks of an express job are express while the
-queue's deficit is above -256 bytes and its tenant may take express grants.
-The job ends at a grant of the queue outside the express class, at a discard
-or tenant reset, or when one of its chunks is offered while the queue's
-deficit is at or below -256 bytes or the tenant's budget is spent. A queue
-that has run out of work and has no granted chunk outstanding drops its debt
-at once, so a queue that is idle at its doorbell starts its job without debt.
-A queue counts as having work in the two cycles after each of its grants. A
-tenant's deficit is kept at or
-above ``-(512 * W + 256)`` bytes, where ``W`` is its weight (0 counts as 1),
-and a deficit below that is raised to it. A tenant whose express grants exceed
-its share by more than a quantum per tenant round is therefore not charged the
-excess, which is at most 512 bytes per budget period.
+An express job starts only while its tenant's deficit is above
+``-512 * W`` bytes, where ``W`` is the tenant weight (0 counts as 1), and
+while the tenant has spent at most 256 bytes of express grants in the present
+budget period. The tenant's deficit is read one cycle late, so one more job
+may start in the cycle after a grant takes the deficit to that limit. A budget
+period ends for all tenants at every tenant round end and whenever 16,384
+bytes have been granted outside the express class (queue and inline grants,
+counted by their charge) since the last period end. Both conditions apply to
+the start of a job only. Its later chunks are express while the queue's
+deficit is above -512 bytes, and their charges count toward the tenant's
+express bytes of the period. The job ends at a grant of the queue outside the
+express class, at a discard or tenant reset, or when one of its chunks is
+offered while the queue's deficit is at or below -512 bytes, so one express
+job takes at most 768 bytes. It does not end at a round end or a period end.
+
+A queue that has run out of work and has no granted chunk outstanding drops
+its debt at once, so a queue that is idle at its doorbell starts its job
+without debt. A queue counts as having work in the two cycles after each of
+its grants. A tenant that is not backlogged at a tenant round end and has not
+had its turn in that round has its debt reduced by one quantum, to
+``min(0, deficit + 512 * W)``, as if it had taken its turn. Express grants are thus charged to the tenant's share like any
+other grant. A tenant is ahead of its share by at most one quantum, one chunk
+and 768 bytes for each of its queues with an express job under way, so its
+deficit stays above ``-(512 * W + 768 * N + 256)`` bytes, where ``N`` is
+``NUM_QUEUES``.
 
 A queue is ready while the engine offers a chunk of it, the queue's pipe has a
 landing slot and a read tag, and its tenant is under its caps. It also counts
@@ -338,12 +344,13 @@ weight of 0 counts as 1.
 =======  =========================================================================
 Term     Value
 =======  =========================================================================
-``X``    ``floor(C / L) + 1``, express picks per tenant and budget period
+``X``    ``floor(C / L) + 1``, express job starts per tenant and budget period
+``J``    ``ceil(2 * C / L)``, chunks of one express job
 ``G2``   sum over ``S`` of ``2 * ceil(512 * w_k / L)``
 ``R``    ``G2 + 2``, tenant rounds
 ``G_N``  ``G2 + R * sum over U of ceil(1024 * W_u / L)``, grants outside the
          express class
-``G``    ``G_N + (R + ceil(G_N / 64)) * (|U| + 1) * X``
+``G``    ``G_N + J * ((R + ceil(G_N / 64)) * (|U| + 1) * X + N)``
 ``D``    2, the readiness stage and the select ahead of the commit
 ``F``    ``N + |S|``, refused picks and sit-outs in one retry period
 ``E``    ``P * (ceil(2 * (H + 1) / (P - F)) + 1) + 2 * X + D``, cycles between
@@ -613,7 +620,9 @@ A completion is express when it is the completion of an express job, a job
 whose first chunk the scheduler grants ahead of the round (Scheduling), while
 its queue holds at most two jobs. The 64-byte GCM job of a queue that is idle
 at its doorbell is an express job unless its tenant has spent more than 256
-bytes of express grants in the present budget period (Scheduling).
+bytes of express grants in the present budget period or its deficit is at or
+below ``-512 * W`` bytes (Scheduling). A job that has started express keeps the
+class for its tag chunk and any chunk of additional data.
 Completions of the queue that are due ahead of an express job's
 completion are written with it, in order. Express completions are written
 ahead of the others. While no other express completion waits, fewer than four

@@ -1041,32 +1041,18 @@ tb_measure_isolation_gap_1k_w100_weight32  the same with every tenant at WEIGHT 
                                                                                       for every job
 =========================================  =========================================  ===============
 
-The figures at seeds 1 to 6 on the present tree (``make test
+The figures at seeds 1 and 2 on the present tree (``make test
 TESTS=tb_measure_isolation_gap_1k_w100_weight8_s1`` and the like), the lowest
 and the highest sample of each run and the samples above the target:
 
 =========================================  ====  ===============  ===========================  ======
 Test                                       Seed  Cycles           Samples above 1,500          Met
 =========================================  ====  ===============  ===========================  ======
-tb_measure_isolation_gap_1k_w100_weight8   1     894 to 967       none                         yes
-tb_measure_isolation_gap_1k_w100_weight8   2     898 to 1,003     none                         yes
-tb_measure_isolation_gap_1k_w100_weight8   3     905 to 970       none                         yes
-tb_measure_isolation_gap_1k_w100_weight8   4     896 to 954       none                         yes
-tb_measure_isolation_gap_1k_w100_weight8   5     904 to 978       none                         yes
-tb_measure_isolation_gap_1k_w100_weight8   6     890 to 958       none                         yes
-tb_measure_isolation_gap_1k_w100_weight32  1     900 to 4,346     first 4,346, sixth 2,702     no
-tb_measure_isolation_gap_1k_w100_weight32  2     914 to 4,347     first 4,347, fifth 3,772     no
-tb_measure_isolation_gap_1k_w100_weight32  3     923 to 4,388     first 4,388, sixth 3,259     no
-tb_measure_isolation_gap_1k_w100_weight32  4     903 to 4,340     first 4,340, sixth 3,338     no
-tb_measure_isolation_gap_1k_w100_weight32  5     933 to 4,111     first 4,111, sixth 3,216     no
-tb_measure_isolation_gap_1k_w100_weight32  6     898 to 4,380     first 4,380, fifth 4,373     no
+tb_measure_isolation_gap_1k_w100_weight8   1     865 to 984       none                         yes
+tb_measure_isolation_gap_1k_w100_weight8   2     892 to 971       none                         yes
+tb_measure_isolation_gap_1k_w100_weight32  1     895 to 966       none                         yes
+tb_measure_isolation_gap_1k_w100_weight32  2     871 to 978       none                         yes
 =========================================  ====  ===============  ===========================  ======
-
-In a trace of the AR channel at seed 1 of the weight-32 test, the descriptor
-read of every sample is issued 11 to 13 cycles after its doorbell. The payload
-read of the two samples that miss the target follows 3,421 and 1,978 cycles
-after the doorbell, against 353 to 386 cycles in the others.
-``dv/known_issues.txt`` lists the test with these figures.
 
 The ``_k`` window tests replace S by two, three or five tenants like it, all
 at weight 1 and rung 3,000 cycles before F, and give F its share
@@ -1846,7 +1832,7 @@ M018   vb_mode.sv:403                   tenant compare == to !=         killed b
 M021   vb_mode_dispatch_issue.sv:104    slot merge OR to AND            killed by mode_mixed_s1
 M022   vb_desc_jobs.sv:251              release test inverted           killed by desc_smoke_s1
 M023   vb_desc.sv:273                   discard settle test inverted    killed by desc_smoke_s1
-M024   vb_sched_credit.sv:170           ample flag on clear 0 to 1      killed by sched_q4p1_legal_s1
+M024   vb_sched_credit.sv:183           ample flag on clear 0 to 1      killed by sched_q4p1_legal_s1
 M025   vb_desc_admit.sv:73              GCM compare == to !=            killed by desc_smoke_s1
 M026   vb_desc_fetch.sv:333             normal claim term dropped       killed by desc_fetch_s1
 M027   vb_desc_fetch.sv:210             no-cap compare == to !=         killed by desc_fetch_s1
@@ -1959,16 +1945,16 @@ Proof                   Property                            Size                
                         queue
 ``sched_safety``        grants go only to offering queues,  3 queues in 2 tenants       k-induction, depth 4
                         a pin is committed exactly with
-                        its grant, tenant deficits stay at
-                        or above -1,024 bytes and queue
-                        deficits above -512, both within
+                        its grant, tenant deficits stay
+                        above -2,304 bytes and queue
+                        deficits above -768, both within
                         two quanta, express bytes and
                         hold counters stay in range
 ``sched``               while queue 0 is ready, a grant     3 queues in 2 tenants,      bounded, 60 cycles from
                         comes at least every ``E`` (38)     chunks of 128 to 256 bytes  reset (abc bmc3), passes
                         cycles, other clients get at most
-                        ``G`` (160) grants and the wait is
-                        at most ``T`` (6,120) cycles
+                        ``G`` (388) grants and the wait is
+                        at most ``T`` (14,784) cycles
 ``sched_share``         queues 0 and 1, ready over an       3 queues in 2 tenants,      bounded, 40 cycles from
                         interval, are granted source bytes  chunks of 128 to 256 bytes  reset (abc bmc3), passes
                         that differ by at most 1,536
@@ -2009,14 +1995,14 @@ their own properties. The results in the table are for the scheduler with the
 express rule.
 
 The invariants of ``sched_safety`` keep the express bytes of a tenant in a
-budget period at 512 or less, every queue deficit above -512 bytes and every
-tenant deficit at or above -1,024 bytes, one chunk below the clamp floor of
--768 at weight 1. A tenant below the clamp floor has no express chunk of its
-own as the candidate, because its deficit went there by the express chunk
-committed in the cycle before. A queue with an express request or with an
-express chunk being committed owes less than one chunk. These relations
-close the induction, because an express chunk may be charged to a deficit
-that is already negative.
+budget period at 512 or less, every queue deficit above -768 bytes and every
+tenant deficit above -2,304 bytes, a quantum and seven chunks at weight 1. A
+queue with an express request that starts a job owes less than one chunk, and
+one with a request that continues a job or with an express chunk being
+committed owes less than two. The afloat flag of a queue follows its deficit,
+and the registered quantum of a tenant is 512. These relations close the
+induction, because an express chunk may be charged to a deficit that is
+already negative.
 
 The service bound of the interface specification is given in bytes.
 ``sched_share`` checks its first row for queues 0 and 1 at weight 1, which is
@@ -2086,6 +2072,17 @@ qualify. The debt run must also find tenant 0 at or below -256 at 50 of its
 doorbells or more. In ``sched_q64_express_w32_s1`` all 638 jobs were
 checked and in ``sched_q64_express_debt_s1`` all 427, 182 of them with tenant
 0 at or below -256, and at most four grants passed a job in either.
+
+The light express run (``sched_q64_express_light``) gives eight tenants at
+weight 1 three queues each that post a one-chunk job of 64 bytes 40 to 80
+cycles after their last grant, and eight tenants at weight 8 two saturated
+queues each. The light tenants ask for express jobs at several times their
+share, and the run fails when one of them gets more than its weighted share
+of the measured bytes plus 5% or a heavy tenant less than its share minus 5%.
+In ``sched_q64_express_light_s1`` every tenant was within 0.1% of its share.
+On the scheduler that raised a tenant's debt to ``-(512 * W + 256)`` instead
+of charging it, the light tenants got 1.177 times their share and the heavy
+ones 0.978 times.
 
 The small cap runs (``sched_q64_small_cap``, ``sched_q8p1_small_cap`` and
 ``sched_q4p1_small_cap``) use the layout of the service runs and give tenant

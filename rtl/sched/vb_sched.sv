@@ -63,6 +63,10 @@ module vb_sched
   localparam int unsigned QUEUE_QUANTUM = 256;
   localparam int unsigned RETRY_W = $clog2(PIN_RETRY_CYCLES);
   localparam int unsigned NUM_CLIENTS = NUM_TENANTS + 1;
+  // A tenant starts express jobs only while it owes less than a quantum, and
+  // every queue of it may have a job of at most three chunks under way.
+  localparam int unsigned TENANT_DEBT_MAX = TENANT_QUANTUM * ((1 << WEIGHT_W) - 1) +
+      NUM_QUEUES * 3 * CHUNK_MAX_BYTES + CHUNK_MAX_BYTES;
 
   typedef logic [NUM_QUEUES-1:0] queue_vec_t;
   typedef logic [NUM_TENANTS-1:0] tenant_vec_t;
@@ -98,6 +102,7 @@ module vb_sched
   // round state
   client_vec_t                 tenant_had;
   client_vec_t                 tenant_solvent;
+  client_vec_t                 tenant_debt_low;
   client_vec_t                 tenant_positive;
   client_vec_t                 tenant_ample;
   client_vec_t                 tenant_after;
@@ -106,6 +111,7 @@ module vb_sched
   queue_vec_t                  queue_positive;
   queue_vec_t                  queue_had_nxt;
   queue_vec_t                  queue_solvent_nxt;
+  queue_vec_t                  queue_afloat_nxt;
   queue_vec_t                  queue_positive_nxt;
   queue_vec_t                  queue_after;
   queue_vec_t                  queue_last;
@@ -119,6 +125,7 @@ module vb_sched
   queue_vec_t                  request_credit;
   queue_vec_t                  request_fresh;
   queue_vec_t                  request_express;
+  queue_vec_t                  request_express_more;
   queue_vec_t                  request_room_wait;
   logic                        inline_eligible;
 
@@ -260,6 +267,8 @@ module vb_sched
       .i_queue_had_nxt      (queue_had_nxt),
       .i_queue_positive_nxt (queue_positive_nxt),
       .i_queue_solvent_nxt  (queue_solvent_nxt),
+      .i_queue_afloat_nxt   (queue_afloat_nxt),
+      .i_tenant_debt_low    (tenant_debt_low[NUM_TENANTS-1:0]),
       .i_grant              (grant),
       .i_queue_grant        (queue_grant),
       .i_cand_valid         (cand_valid_r),
@@ -283,6 +292,7 @@ module vb_sched
       .o_credit             (request_credit),
       .o_fresh              (request_fresh),
       .o_express            (request_express),
+      .o_express_more       (request_express_more),
       .o_room_wait          (request_room_wait),
       .o_inline_eligible    (inline_eligible)
   );
@@ -300,6 +310,7 @@ module vb_sched
       .i_credit             (request_credit),
       .i_fresh              (request_fresh),
       .i_express            (request_express),
+      .i_express_more       (request_express_more),
       .i_room_wait          (request_room_wait),
       .i_inline_eligible    (inline_eligible),
       .i_queue_backlog_held (queue_backlog_held),
@@ -310,6 +321,7 @@ module vb_sched
       .i_client_backlog_held(client_backlog_held),
       .i_tenant_had         (tenant_had),
       .i_tenant_solvent     (tenant_solvent),
+      .i_tenant_debt_low    (tenant_debt_low[NUM_TENANTS-1:0]),
       .i_tenant_positive    (tenant_positive),
       .i_tenant_ample       (tenant_ample),
       .i_tenant_after       (tenant_after),
@@ -442,9 +454,10 @@ module vb_sched
   // open.
   /* verilator lint_off PINCONNECTEMPTY */
   vb_sched_credit #(
-      .CLIENTS   (NUM_CLIENTS),
-      .QUANTUM   (TENANT_QUANTUM),
-      .DEBT_CLAMP(1'b1)
+      .CLIENTS        (NUM_CLIENTS),
+      .QUANTUM        (TENANT_QUANTUM),
+      .QUANTUM_FORGIVE(1'b1),
+      .DEBT_MAX       (TENANT_DEBT_MAX)
   ) u_tenant_credit (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -465,9 +478,11 @@ module vb_sched
       .o_ample        (tenant_ample),
       .o_after        (tenant_after),
       .o_last         (tenant_last),
+      .o_debt_low     (tenant_debt_low),
       .o_had_nxt      (),
       .o_solvent_nxt  (),
-      .o_positive_nxt ()
+      .o_positive_nxt (),
+      .o_afloat_nxt   ()
   );
 
   // Every queue is charged with the same chunk, and a queue is never the
@@ -499,11 +514,17 @@ module vb_sched
       .o_ample        (),
       .o_after        (queue_after),
       .o_last         (queue_last),
+      .o_debt_low     (),
       .o_had_nxt      (queue_had_nxt),
       .o_solvent_nxt  (queue_solvent_nxt),
-      .o_positive_nxt (queue_positive_nxt)
+      .o_positive_nxt (queue_positive_nxt),
+      .o_afloat_nxt   (queue_afloat_nxt)
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  // the inline port is never express
+  logic unused_inline_debt;
+  assign unused_inline_debt = tenant_debt_low[NUM_TENANTS];
 
   // usage counters
   vb_sched_count #(

@@ -3,9 +3,12 @@ module vb_sched_credit
 #(
     parameter int unsigned CLIENTS = 16,
     parameter int unsigned QUANTUM = 512,
-    parameter bit DEBT_CLAMP = 1'b0,
+    parameter bit QUANTUM_FORGIVE = 1'b0,
+    parameter int unsigned DEBT_MAX = 3 * CHUNK_MAX_BYTES,
     localparam int unsigned QUANTUM_MAX = QUANTUM * ((1 << WEIGHT_W) - 1),
-    localparam int unsigned DEFICIT_W = $clog2(2 * QUANTUM_MAX + 1) + 1
+    localparam int unsigned DEFICIT_W = $clog2(
+        (DEBT_MAX > 2 * QUANTUM_MAX ? DEBT_MAX : 2 * QUANTUM_MAX) + 1
+    ) + 1
 ) (
     input  logic                                 i_clk,
     input  logic                                 i_rst_n,
@@ -28,10 +31,12 @@ module vb_sched_credit
     output logic [    CLIENTS-1:0]               o_ample,
     output logic [    CLIENTS-1:0]               o_after,
     output logic [    CLIENTS-1:0]               o_last,
+    output logic [    CLIENTS-1:0]               o_debt_low,
     // round state of the next cycle, the credit flags for a backlogged client
     output logic [    CLIENTS-1:0]               o_had_nxt,
     output logic [    CLIENTS-1:0]               o_solvent_nxt,
-    output logic [    CLIENTS-1:0]               o_positive_nxt
+    output logic [    CLIENTS-1:0]               o_positive_nxt,
+    output logic [    CLIENTS-1:0]               o_afloat_nxt
 );
 
   typedef logic signed [DEFICIT_W-1:0] deficit_t;
@@ -39,6 +44,7 @@ module vb_sched_credit
   localparam deficit_t QUANTUM_STEP = deficit_t'(QUANTUM);
   localparam deficit_t AMPLE_LEVEL = deficit_t'(CHUNK_MAX_BYTES);
   localparam deficit_t DEBT_LIMIT = -deficit_t'(CHUNK_MAX_BYTES);
+  localparam deficit_t AFLOAT_LIMIT = -deficit_t'(2 * CHUNK_MAX_BYTES);
 
   deficit_t                deficit_r        [CLIENTS];
   deficit_t                deficit_nxt      [CLIENTS];
@@ -54,9 +60,14 @@ module vb_sched_credit
   logic     [ CLIENTS-1:0] after_nxt;
   logic     [ CLIENTS-1:0] last_r;
   logic     [ CLIENTS-1:0] last_nxt;
+  logic     [ CLIENTS-1:0] afloat_r;
+  logic     [ CLIENTS-1:0] afloat_nxt;
+  logic     [ CLIENTS-1:0] debt_low_r;
+  logic     [ CLIENTS-1:0] debt_low_nxt;
+  deficit_t                quantum_r        [CLIENTS];
+  deficit_t                quantum_nxt      [CLIENTS];
+  deficit_t                forgiven         [CLIENTS];
   logic     [ CLIENTS-1:0] hit;
-  logic     [ CLIENTS-1:0] below_floor;
-  deficit_t                debt_floor       [CLIENTS];
   logic     [ CLIENTS-1:0] granted_below;
   logic                    pointer_move;
 
@@ -69,6 +80,7 @@ module vb_sched_credit
   logic                    charged_positive;
   logic                    charged_ample;
   logic                    charged_solvent;
+  logic                    charged_afloat;
   logic                    turn_start;
 
   // granted client state
@@ -103,6 +115,7 @@ module vb_sched_credit
   assign charged_positive = charged > 0;
   assign charged_ample = charged > AMPLE_LEVEL;
   assign charged_solvent = charged > DEBT_LIMIT;
+  assign charged_afloat = charged > AFLOAT_LIMIT;
 
   assign hit = i_grant_client & {CLIENTS{i_grant}};
 
@@ -116,44 +129,44 @@ module vb_sched_credit
     end
   end
 
-  // debt floor
-  // Express grants are charged without a credit check, so the tenant level
-  // raises a debt of more than a quantum and a chunk to that floor in the next
-  // cycle without a grant. The compare reads registers only and stays off the
-  // grant path.
-  if (DEBT_CLAMP) begin : g_clamp
-    deficit_t floor_r  [CLIENTS];
-    deficit_t floor_nxt[CLIENTS];
-
-    always_comb begin
-      for (int i = 0; i < CLIENTS; i++) begin
-        if (i_weight[i] == '0) begin
-          floor_nxt[i] = -(QUANTUM_STEP + deficit_t'(CHUNK_MAX_BYTES));
-        end else begin
-          floor_nxt[i] = -(deficit_t'(i_weight[i]) * QUANTUM_STEP + deficit_t'(CHUNK_MAX_BYTES));
-        end
-        debt_floor[i]  = floor_r[i];
-        below_floor[i] = deficit_r[i] < floor_r[i];
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        for (int i = 0; i < CLIENTS; i++) begin
-          floor_r[i] <= -(QUANTUM_STEP + deficit_t'(CHUNK_MAX_BYTES));
-        end
+  // quantum of each client and its debt flag
+  // The flag is registered from the deficit register, so it lags a grant by a
+  // cycle. The tenant being committed sits out of the select in the grant's
+  // cycle, so only the cycle after it sees the old flag.
+  always_comb begin
+    for (int i = 0; i < CLIENTS; i++) begin
+      if (i_weight[i] == '0) begin
+        quantum_nxt[i] = QUANTUM_STEP;
       end else begin
-        floor_r <= floor_nxt;
+        quantum_nxt[i] = deficit_t'(i_weight[i]) * QUANTUM_STEP;
       end
+      debt_low_nxt[i] = deficit_r[i] > -quantum_r[i];
     end
-  end else begin : g_no_clamp
-    logic unused_weight;
-    assign unused_weight = ^i_weight;
+  end
 
-    always_comb begin
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       for (int i = 0; i < CLIENTS; i++) begin
-        debt_floor[i]  = '0;
-        below_floor[i] = 1'b0;
+        quantum_r[i] <= QUANTUM_STEP;
+      end
+      debt_low_r <= '1;
+    end else begin
+      quantum_r  <= quantum_nxt;
+      debt_low_r <= debt_low_nxt;
+    end
+  end
+
+  // debt after a forgiving round end
+  // With QUANTUM_FORGIVE a client that had no turn in the closing round is
+  // forgiven one quantum of debt, as if it had taken its turn, rather than
+  // all of it. Dropping the whole debt would leave express grants of a light
+  // client with several queues uncharged, and forgiving a client that had
+  // its turn would give it two quanta in the round.
+  always_comb begin
+    for (int i = 0; i < CLIENTS; i++) begin
+      forgiven[i] = deficit_r[i] + quantum_r[i];
+      if (!QUANTUM_FORGIVE || forgiven[i] > 0) begin
+        forgiven[i] = '0;
       end
     end
   end
@@ -161,7 +174,7 @@ module vb_sched_credit
   // next state
   // A client that is idle drops its credit at once and its debt when it is
   // forgiven, so debt from express grants does not outlive the client's idle
-  // time.
+  // time by more than a round per quantum.
   always_comb begin
     for (int i = 0; i < CLIENTS; i++) begin
       if (i_clear[i]) begin
@@ -169,26 +182,32 @@ module vb_sched_credit
         positive_nxt[i] = 1'b0;
         ample_nxt[i]    = 1'b0;
         solvent_nxt[i]  = 1'b1;
+        afloat_nxt[i]   = 1'b1;
       end else if (hit[i]) begin
         deficit_nxt[i]  = charged;
         positive_nxt[i] = charged_positive;
         ample_nxt[i]    = charged_ample;
         solvent_nxt[i]  = charged_solvent;
-      end else if (!i_backlog[i] && (positive_r[i] || (i_forgive[i] && deficit_r[i] < 0))) begin
+        afloat_nxt[i]   = charged_afloat;
+      end else if (!i_backlog[i] && positive_r[i]) begin
         deficit_nxt[i]  = '0;
         positive_nxt[i] = 1'b0;
         ample_nxt[i]    = 1'b0;
         solvent_nxt[i]  = 1'b1;
-      end else if (below_floor[i]) begin
-        deficit_nxt[i]  = debt_floor[i];
+        afloat_nxt[i]   = 1'b1;
+      end else if (!i_backlog[i] && i_forgive[i] && deficit_r[i] < 0 &&
+                   !(QUANTUM_FORGIVE && had_r[i])) begin
+        deficit_nxt[i]  = forgiven[i];
         positive_nxt[i] = 1'b0;
         ample_nxt[i]    = 1'b0;
-        solvent_nxt[i]  = 1'b0;
+        solvent_nxt[i]  = forgiven[i] > DEBT_LIMIT;
+        afloat_nxt[i]   = forgiven[i] > AFLOAT_LIMIT;
       end else begin
         deficit_nxt[i]  = deficit_r[i];
         positive_nxt[i] = positive_r[i];
         ample_nxt[i]    = ample_r[i];
         solvent_nxt[i]  = solvent_r[i];
+        afloat_nxt[i]   = afloat_r[i];
       end
     end
   end
@@ -211,6 +230,7 @@ module vb_sched_credit
       end
       had_r      <= '0;
       solvent_r  <= '1;
+      afloat_r   <= '1;
       positive_r <= '0;
       ample_r    <= '0;
       after_r    <= '0;
@@ -219,6 +239,7 @@ module vb_sched_credit
       deficit_r  <= deficit_nxt;
       had_r      <= had_nxt;
       solvent_r  <= solvent_nxt;
+      afloat_r   <= afloat_nxt;
       positive_r <= positive_nxt;
       ample_r    <= ample_nxt;
       after_r    <= after_nxt;
@@ -232,6 +253,7 @@ module vb_sched_credit
   assign o_ample    = ample_r;
   assign o_after    = after_r;
   assign o_last     = last_r;
+  assign o_debt_low = debt_low_r;
 
   // A client that is not backlogged cannot be picked, so the flags it would
   // drop leave its next flags out, and the round ends that forgive it stay
@@ -243,26 +265,23 @@ module vb_sched_credit
       if (i_clear[i]) begin
         o_solvent_nxt[i]  = 1'b1;
         o_positive_nxt[i] = 1'b0;
+        o_afloat_nxt[i]   = 1'b1;
       end else if (hit[i]) begin
         o_solvent_nxt[i]  = charged_solvent;
         o_positive_nxt[i] = charged_positive;
+        o_afloat_nxt[i]   = charged_afloat;
       end else begin
         o_solvent_nxt[i]  = solvent_r[i];
         o_positive_nxt[i] = positive_r[i];
+        o_afloat_nxt[i]   = afloat_r[i];
       end
     end
   end
 
 `ifndef SYNTHESIS
-  // A tenant is at most a budget and a chunk below its floor before the
-  // clamp. A queue starts an express job without debt and continues it while
-  // it owes less than a chunk.
-  localparam int unsigned FLOOR_MIN = DEBT_CLAMP ? QUANTUM_MAX + 4 * CHUNK_MAX_BYTES :
-      2 * CHUNK_MAX_BYTES;
-
   for (genvar i = 0; i < CLIENTS; i++) begin : g_check
     a_deficit_floor :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) deficit_r[i] > -deficit_t'(FLOOR_MIN));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) deficit_r[i] > -deficit_t'(DEBT_MAX));
     a_deficit_ceiling :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         deficit_r[i] <= deficit_t'(2 * QUANTUM_MAX));
@@ -274,10 +293,17 @@ module vb_sched_credit
     a_solvent_flag :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         solvent_r[i] == (deficit_r[i] > DEBT_LIMIT));
+    a_afloat_flag :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        afloat_r[i] == (deficit_r[i] > AFLOAT_LIMIT));
     a_grant_with_credit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         hit[i] && !i_grant_express |-> !had_r[i] || positive_r[i]);
 
+  end
+
+  initial begin
+    a_deficit_width : assert (DEBT_MAX < (1 << (DEFICIT_W - 1)));
   end
 
   a_grant_onehot :
@@ -287,7 +313,8 @@ module vb_sched_credit
       i_grant |-> i_grant_charge != '0 && 32'(i_grant_charge) <= CHUNK_MAX_BYTES);
   a_backlogged_flags :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_backlog & ((o_solvent_nxt ^ solvent_nxt) | (o_positive_nxt ^ positive_nxt))) == '0);
+      (i_backlog & ((o_solvent_nxt ^ solvent_nxt) | (o_positive_nxt ^ positive_nxt) |
+      (o_afloat_nxt ^ afloat_nxt))) == '0);
   a_last_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(last_r & i_pointer_group));
 `endif

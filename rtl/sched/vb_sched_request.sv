@@ -33,6 +33,8 @@ module vb_sched_request
     input  logic       [ NUM_QUEUES-1:0] i_queue_had_nxt,
     input  logic       [ NUM_QUEUES-1:0] i_queue_positive_nxt,
     input  logic       [ NUM_QUEUES-1:0] i_queue_solvent_nxt,
+    input  logic       [ NUM_QUEUES-1:0] i_queue_afloat_nxt,
+    input  logic       [NUM_TENANTS-1:0] i_tenant_debt_low,
     // grant and hazards
     input  logic                         i_grant,
     input  logic                         i_queue_grant,
@@ -59,6 +61,7 @@ module vb_sched_request
     output logic       [ NUM_QUEUES-1:0] o_credit,
     output logic       [ NUM_QUEUES-1:0] o_fresh,
     output logic       [ NUM_QUEUES-1:0] o_express,
+    output logic       [ NUM_QUEUES-1:0] o_express_more,
     output logic       [ NUM_QUEUES-1:0] o_room_wait,
     output logic                         o_inline_eligible
 );
@@ -79,6 +82,7 @@ module vb_sched_request
   queue_vec_t                  express_chunk;
   queue_vec_t                  express_stop;
   queue_vec_t                  express_room;
+  queue_vec_t                  express_credit;
   logic        [NUM_PIPES-1:0] land_room;
   logic        [NUM_PIPES-1:0] tag_room;
   logic        [NUM_PIPES-1:0] free_zero;
@@ -103,6 +107,7 @@ module vb_sched_request
   queue_vec_t                  credit_r;
   queue_vec_t                  fresh_r;
   queue_vec_t                  express_r;
+  queue_vec_t                  express_more_r;
   queue_vec_t                  room_wait_r;
   logic                        inline_eligible_r;
 
@@ -178,8 +183,10 @@ module vb_sched_request
     for (int t = 0; t < NUM_TENANTS; t++) begin
       // An express candidate spends the budget also when its commit fails. A
       // refused pin would otherwise let the queue take the commit slot ahead of
-      // its siblings and the other tenants on every retry.
-      if (i_cand_valid && i_grant_express && i_grant_tenant[t]) begin
+      // its siblings and the other tenants on every retry. Once the budget is
+      // closed the count stays, because only the start of a job reads it.
+      if (i_cand_valid && i_grant_express && i_grant_tenant[t] &&
+          express_bytes_r[t] <= EXPRESS_W'(CHUNK_MAX_BYTES)) begin
         express_bytes_kept[t] = express_bytes_r[t] + EXPRESS_W'(i_grant_charge);
       end else begin
         express_bytes_kept[t] = express_bytes_r[t];
@@ -189,25 +196,27 @@ module vb_sched_request
           express_bytes_kept[t] <= EXPRESS_W'(CHUNK_MAX_BYTES);
     end
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      express_room[q] = |(i_queue_tenant[q] & express_open);
+      express_room[q]   = |(i_queue_tenant[q] & express_open);
+      express_credit[q] = |(i_queue_tenant[q] & i_tenant_debt_low);
     end
   end
 
   // level two classes
   // An express job starts on a queue with nothing in flight that offers the
-  // first chunk of a job and owes less than a chunk. Its later chunks stay
-  // express while the queue owes less than a chunk and the tenant's budget
-  // is open. A tenant round end, which comes late from the select, opens
-  // every budget, so it only selects between the results.
+  // first chunk of a job and owes less than a chunk, while its tenant owes
+  // less than a quantum and has budget left. Its later chunks stay express
+  // while the queue owes less than two chunks, whatever the budget and the
+  // tenant's debt, so a job that has started is not left to wait for a
+  // round. A tenant round end, which comes late from the select, opens every
+  // budget, so it only selects between the results.
   assign express_start = eligible & i_offer_first & i_queue_idle_nxt & queue_dry_nxt &
-      i_queue_solvent_nxt;
+      i_queue_solvent_nxt & express_credit;
   assign express_chunk = eligible & ~i_offer_first & express_job_kept;
-  assign express_more = express_chunk & i_queue_solvent_nxt;
-  assign express_stop = express_chunk & ~(i_queue_solvent_nxt &
-      (express_room | {NUM_QUEUES{i_tenant_round_end}}));
+  assign express_more = express_chunk & i_queue_afloat_nxt;
+  assign express_stop = express_chunk & ~i_queue_afloat_nxt;
 
-  // A job that finds its queue in debt or the budget closed is over, so it
-  // never resumes after the round or period end.
+  // A job that finds its queue two chunks in debt is over, so it never
+  // resumes after the queue's debt is dropped.
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (i_queue_clear[q] || i_queue_discard[q]) begin
@@ -220,7 +229,9 @@ module vb_sched_request
     end
   end
 
-  assign express_job_nxt = express_job_kept & ~express_stop;
+  // A job also ends when its queue runs out of work, because the queue's
+  // debt may be dropped then and the job would go on without it.
+  assign express_job_nxt = express_job_kept & ~express_stop & i_queue_backlog_held;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -244,6 +255,7 @@ module vb_sched_request
       credit_r <= '0;
       fresh_r <= '0;
       express_r <= '0;
+      express_more_r <= '0;
       room_wait_r <= '0;
       inline_eligible_r <= 1'b0;
       for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -253,8 +265,9 @@ module vb_sched_request
       eligible_r <= eligible;
       credit_r <= eligible & i_queue_had_nxt & i_queue_positive_nxt;
       fresh_r <= eligible & ~i_queue_had_nxt;
-      express_r <= (express_start | express_more) &
-          (express_room | {NUM_QUEUES{i_tenant_round_end}});
+      express_r <= (express_start & (express_room | {NUM_QUEUES{i_tenant_round_end}})) |
+          express_more;
+      express_more_r <= express_more;
       room_wait_r <= room_wait;
       inline_eligible_r <= inline_eligible;
       queue_tenant_r <= i_queue_tenant;
@@ -266,6 +279,7 @@ module vb_sched_request
   assign o_credit = credit_r;
   assign o_fresh = fresh_r;
   assign o_express = express_r;
+  assign o_express_more = express_more_r;
   assign o_room_wait = room_wait_r;
   assign o_inline_eligible = inline_eligible_r;
 
@@ -279,13 +293,28 @@ module vb_sched_request
     end
   end
 
+  // express starts of the select and of the commit
+  queue_vec_t start_r;
+  queue_vec_t start_pick_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_r      <= '0;
+      start_pick_r <= '0;
+    end else begin
+      start_r      <= express_start & (express_room | {NUM_QUEUES{i_tenant_round_end}});
+      start_pick_r <= start_r;
+    end
+  end
+
   a_express_budget :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_queue_grant && i_grant_express |->
+      i_queue_grant && i_grant_express && (start_pick_r & i_grant_queue) != '0 |->
       32'(express_bytes_r[grant_tenant_index]) <= CHUNK_MAX_BYTES);
   a_request_classes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (credit_r & fresh_r) == '0 && ((credit_r | fresh_r | express_r) & ~eligible_r) == '0);
+      (credit_r & fresh_r) == '0 && ((credit_r | fresh_r | express_r) & ~eligible_r) == '0 &&
+      (express_more_r & ~express_r) == '0);
   a_refill_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       32'(refill_bytes_r) < EXPRESS_REFILL_BYTES + CHUNK_MAX_BYTES);

@@ -14,6 +14,7 @@ module vb_sched_select
     input  logic       [ NUM_QUEUES-1:0]               i_credit,
     input  logic       [ NUM_QUEUES-1:0]               i_fresh,
     input  logic       [ NUM_QUEUES-1:0]               i_express,
+    input  logic       [ NUM_QUEUES-1:0]               i_express_more,
     input  logic       [ NUM_QUEUES-1:0]               i_room_wait,
     input  logic                                       i_inline_eligible,
     // round state
@@ -25,6 +26,7 @@ module vb_sched_select
     input  logic       [NUM_CLIENTS-1:0]               i_client_backlog_held,
     input  logic       [NUM_CLIENTS-1:0]               i_tenant_had,
     input  logic       [NUM_CLIENTS-1:0]               i_tenant_solvent,
+    input  logic       [NUM_TENANTS-1:0]               i_tenant_debt_low,
     input  logic       [NUM_CLIENTS-1:0]               i_tenant_positive,
     input  logic       [NUM_CLIENTS-1:0]               i_tenant_ample,
     input  logic       [NUM_CLIENTS-1:0]               i_tenant_after,
@@ -148,10 +150,14 @@ module vb_sched_select
   assign cand_mask = cand_queue_oh_r & {NUM_QUEUES{cand_valid_r}};
   assign express_blocked = committing_tenant[NUM_TENANTS-1:0] & {NUM_TENANTS{cand_queue_express_r}};
 
+  // A new express job also needs its tenant to owe less than a quantum. The
+  // later chunks of a job that has started do not.
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       eligible[q] = i_eligible[q] && !cand_mask[q];
-      queue_express[q] = i_express[q] && !cand_mask[q] && !(|(i_queue_tenant[q] & express_blocked));
+      queue_express[q] = i_express[q] && !cand_mask[q] &&
+          !(|(i_queue_tenant[q] & express_blocked)) &&
+          (i_express_more[q] || |(i_queue_tenant[q] & i_tenant_debt_low));
     end
   end
 
@@ -242,9 +248,7 @@ module vb_sched_select
   // credit, which a tenant in debt from express grants may not.
   assign tenant_fresh = client_ready & ~i_tenant_had & (~committing_tenant | i_tenant_solvent);
 
-  // A tenant with an express request is an express client whatever its
-  // deficit, because its budget already limits it. The tenant being
-  // committed sits out, because its charge is not known yet.
+  // The tenant being committed sits out, because its charge is not known yet.
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
       tenant_express[t] = |(queue_express & member[t]) && !committing_tenant[t];

@@ -39,6 +39,7 @@ module vb_sched_fv
   localparam int SIBLINGS = ((WATCH ^ 1) < NUM_QUEUES) ? 1 : 0;
   localparam int OTHER_TENANTS = ACTIVE_TENANTS - 1;
   localparam int EXPRESS_PICKS = CHUNK_MAX_BYTES / LEN_MIN + 1;
+  localparam int JOB_CHUNKS = (2 * CHUNK_MAX_BYTES + LEN_MIN - 1) / LEN_MIN;
   localparam int QUEUE_TURN_GRANTS = (2 * QUEUE_QUANTUM + LEN_MIN - 1) / LEN_MIN;
   localparam int TENANT_TURN_GRANTS = (2 * TENANT_QUANTUM + LEN_MIN - 1) / LEN_MIN;
   localparam int SIBLING_GRANTS = 2 * SIBLINGS * QUEUE_TURN_GRANTS;
@@ -46,7 +47,8 @@ module vb_sched_fv
   localparam int NORMAL_GRANTS = SIBLING_GRANTS + ROUNDS * OTHER_TENANTS * TENANT_TURN_GRANTS;
   localparam int REFILL_GRANTS = EXPRESS_REFILL_BYTES / CHUNK_MAX_BYTES;
   localparam int BUDGET_PERIODS = ROUNDS + (NORMAL_GRANTS + REFILL_GRANTS - 1) / REFILL_GRANTS;
-  localparam int GRANT_BOUND = NORMAL_GRANTS + BUDGET_PERIODS * (OTHER_TENANTS + 1) * EXPRESS_PICKS;
+  localparam int GRANT_BOUND = NORMAL_GRANTS +
+      JOB_CHUNKS * (BUDGET_PERIODS * (OTHER_TENANTS + 1) * EXPRESS_PICKS + NUM_QUEUES);
   localparam int PICK_DELAY = READY_STAGE + PICK_LATENCY;
   localparam int HOLD_CYCLES = 2 * (ROUND_HOLD_CYCLES + 1);
   localparam int REFUSALS = NUM_QUEUES + SIBLINGS;
@@ -316,26 +318,57 @@ module vb_sched_fv
   // Invariants that make the bound inductive. Credit stays between the
   // deficit floors and two quanta, the flags follow the deficits, the express
   // budget and counters stay in range and the candidate is a real chunk. A
-  // tenant goes below its clamp floor only by the express chunk of the cycle
-  // before, so its own express chunk is not the candidate then.
+  // tenant starts express jobs while it owes less than a quantum, and each of
+  // its two queues adds at most three chunks of a job under way.
   localparam int TENANT_CREDIT_MAX = 2 * 512;
   localparam int QUEUE_CREDIT_MAX = 2 * 256;
-  localparam int TENANT_CLAMP = -(TENANT_QUANTUM + int'(CHUNK_MAX_BYTES));
-  localparam int TENANT_FLOOR = TENANT_CLAMP - int'(CHUNK_MAX_BYTES);
-  localparam int QUEUE_FLOOR = -2 * int'(CHUNK_MAX_BYTES);
+  localparam int TENANT_FLOOR = -(TENANT_QUANTUM + 7 * int'(CHUNK_MAX_BYTES));
+  localparam int QUEUE_FLOOR = -3 * int'(CHUNK_MAX_BYTES);
   localparam int EXPRESS_MAX = 2 * CHUNK_MAX_BYTES;
+
+  // A tenant's debt beyond its floor sum is bounded by what the express jobs
+  // under way may still take, three chunks less the queue's debt each. A job
+  // starts only while the tenant owes less than a quantum, read a cycle late.
+  localparam int JOB_ROOM = 3 * int'(CHUNK_MAX_BYTES);
+  localparam int START_FLOOR = -(TENANT_QUANTUM + int'(CHUNK_MAX_BYTES));
+
+  int   tenant_deficit_prev_r[NUM_TENANTS];
+  int   job_room             [NUM_TENANTS];
+  logic start_pick_r;
+
+  always_ff @(posedge i_clk) begin
+    start_pick_r <= rst_n && u_dut.u_select.select_queue_express &&
+        (u_dut.u_select.select_queue & u_dut.request_express_more) == '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      tenant_deficit_prev_r[t] <= rst_n ? int'(u_dut.u_tenant_credit.deficit_r[t]) : 0;
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      job_room[t] = 0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (q / 2 == t && u_dut.u_request.express_job_r[q]) begin
+          job_room[t] += int'(u_dut.u_queue_credit.deficit_r[q]) + JOB_ROOM;
+        end
+      end
+    end
+  end
 
   for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_tenant
     if (t < ACTIVE_TENANTS) begin : g_active
       always_comb begin
         if (rst_n) begin
-          a_floor : assert (int'(u_dut.u_tenant_credit.deficit_r[t]) >= TENANT_FLOOR);
-          a_clamp : assert (int'(u_dut.u_tenant_credit.g_clamp.floor_r[t]) == TENANT_CLAMP);
-          if (int'(u_dut.u_tenant_credit.deficit_r[t]) < TENANT_CLAMP) begin
-            a_below_clamp :
-            assert (!(u_dut.cand_valid_r && u_dut.cand_tenant_oh_r[t] &&
-                u_dut.cand_tenant_express_r));
-          end
+          a_floor : assert (int'(u_dut.u_tenant_credit.deficit_r[t]) > TENANT_FLOOR);
+          a_quantum : assert (u_dut.u_tenant_credit.quantum_r[t] == TENANT_QUANTUM);
+          a_debt_low :
+          assert (u_dut.u_tenant_credit.debt_low_r[t] ==
+              (tenant_deficit_prev_r[t] > -TENANT_QUANTUM));
+          a_job_room :
+          assert (int'(u_dut.u_tenant_credit.deficit_r[t]) - job_room[t] > TENANT_FLOOR);
           a_ceiling : assert (int'(u_dut.u_tenant_credit.deficit_r[t]) <= TENANT_CREDIT_MAX);
           a_positive :
           assert (u_dut.tenant_positive[t] == (int'(u_dut.u_tenant_credit.deficit_r[t]) > 0));
@@ -347,7 +380,9 @@ module vb_sched_fv
               (int'(u_dut.u_tenant_credit.deficit_r[t]) > -int'(CHUNK_MAX_BYTES)));
           a_express_budget : assert (32'(u_dut.u_request.express_bytes_r[t]) <= EXPRESS_MAX);
           if (u_dut.cand_valid_r && u_dut.cand_tenant_oh_r[t] && u_dut.cand_tenant_express_r) begin
-            a_express_pick : assert (32'(u_dut.u_request.express_bytes_r[t]) <= CHUNK_MAX_BYTES);
+            a_express_pick :
+            assert (32'(u_dut.u_request.express_bytes_r[t]) <= CHUNK_MAX_BYTES ||
+                (u_dut.u_request.express_job_r & u_dut.cand_queue_oh_r) != '0);
           end
           a_queue_hold : assert (u_dut.u_select.queue_hold_r[t] <= ROUND_HOLD_CYCLES);
         end
@@ -373,12 +408,30 @@ module vb_sched_fv
         a_queue_solvent :
         assert (u_dut.u_queue_credit.solvent_r[q] ==
             (int'(u_dut.u_queue_credit.deficit_r[q]) > -int'(CHUNK_MAX_BYTES)));
+        a_queue_afloat :
+        assert (u_dut.u_queue_credit.afloat_r[q] ==
+            (int'(u_dut.u_queue_credit.deficit_r[q]) > -2 * int'(CHUNK_MAX_BYTES)));
         if (u_dut.cand_valid_r && u_dut.cand_queue_oh_r[q] && u_dut.cand_queue_express_r) begin
           a_queue_express_pick :
-          assert (32'(u_dut.u_request.express_bytes_r[q/2]) <= CHUNK_MAX_BYTES &&
-              int'(u_dut.u_queue_credit.deficit_r[q]) > -int'(CHUNK_MAX_BYTES));
+          assert (int'(u_dut.u_queue_credit.deficit_r[q]) > -2 * int'(CHUNK_MAX_BYTES) &&
+              int'(u_dut.u_queue_credit.deficit_r[q]) <= 0);
+          if (start_pick_r) begin
+            a_queue_express_start :
+            assert (int'(u_dut.u_tenant_credit.deficit_r[q/2]) > START_FLOOR);
+          end else begin
+            a_queue_express_more : assert (u_dut.u_request.express_job_r[q]);
+          end
+        end
+        if (u_dut.u_request.express_job_r[q]) begin
+          a_queue_job : assert (int'(u_dut.u_queue_credit.deficit_r[q]) <= 0);
+        end
+        if (u_dut.u_request.queue_dry_r[q]) begin
+          a_queue_dry : assert (!u_dut.u_request.express_job_r[q] && !u_dut.queue_positive[q]);
         end
         if (u_dut.request_express[q]) begin
+          a_queue_express_debt : assert (int'(u_dut.u_queue_credit.deficit_r[q]) <= 0);
+        end
+        if (u_dut.request_express[q] && !u_dut.request_express_more[q]) begin
           a_queue_express_request :
           assert (32'(u_dut.u_request.express_bytes_r[q/2]) <= CHUNK_MAX_BYTES);
         end
@@ -402,7 +455,11 @@ module vb_sched_fv
       a_request_credit :
       assert ((u_dut.request_credit & ~(u_dut.queue_had & u_dut.queue_positive)) == '0 &&
           (u_dut.request_fresh & u_dut.queue_had) == '0);
-      a_request_express : assert ((u_dut.request_express & ~u_dut.u_queue_credit.solvent_r) == '0);
+      a_request_express :
+      assert ((u_dut.request_express & ~u_dut.request_express_more &
+          ~u_dut.u_queue_credit.solvent_r) == '0 &&
+          (u_dut.request_express_more & ~u_dut.u_queue_credit.afloat_r) == '0 &&
+          (u_dut.request_express_more & ~u_dut.request_express) == '0);
       if (u_dut.cand_valid_r) begin
         a_cand_queue :
         assert (u_dut.cand_queue_r < NUM_QUEUES &&

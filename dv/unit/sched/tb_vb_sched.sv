@@ -706,6 +706,30 @@ module tb_vb_sched
         measure_from = 2000;
       end
 
+      // Eight tenants at weight 1 with three queues each post a job of one
+      // 64-byte chunk 40 to 80 cycles after their last grant, so each of them
+      // asks for express jobs at several times its share. Eight tenants at
+      // weight 8 keep two queues each full. The express jobs of a light tenant
+      // are charged to it, so every heavy tenant keeps its share.
+      "express_light": begin
+        if (NUM_QUEUES < 40) $fatal(1, "scenario %s needs 40 queues", scenario);
+        for (int t = 0; t < NUM_TENANTS; t++) tenant_cfg[t].weight = (t < 8) ? 1 : 8;
+        for (int q = 0; q < 24; q++) begin
+          set_queue(q, q / 3, 1, QUEUE_PERIODIC, 64, 64, 1, 1);
+          period[q] = 80;
+        end
+        for (int q = 24; q < 40; q++) begin
+          set_queue(q, 8 + (q - 24) / 2, 1, QUEUE_SATURATE, 256, 256, 4, 4);
+        end
+        tag_delay_min = 20;
+        tag_delay_max = 40;
+        land_delay_min = 30;
+        land_delay_max = 50;
+        retire_delay_max = 20;
+        run_cycles = 150000;
+        measure_from = 10000;
+      end
+
       // Landing slots of each pipe are scarce, and a candidate refused only by
       // its pipe's room must get the next slot of that pipe. Four tenants of
       // equal weight with two queues each, one key slot per queue so that the
@@ -1595,6 +1619,33 @@ module tb_vb_sched
     if (got < share * 0.5) fail("ringing queue starved");
   endtask
 
+  // light tenants that ring often stay within their shares, heavy ones keep
+  // theirs
+  task automatic check_light();
+    real weight_sum;
+    real share;
+    real got;
+    real light_max;
+    real heavy_min;
+    weight_sum = 0.0;
+    light_max  = 0.0;
+    heavy_min  = 1.0;
+    for (int t = 0; t < tenant_count; t++)
+      weight_sum += real'(weight_of(int'(tenant_cfg[t].weight)));
+    for (int t = 0; t < tenant_count; t++) begin
+      share = real'(weight_of(int'(tenant_cfg[t].weight))) / weight_sum;
+      got   = real'(tenant_bytes[t]) / real'(total_bytes);
+      $display("light: tenant %0d weight %0d got %0.2f%% of %0d bytes, share %0.2f%%", t,
+               weight_of(int'(tenant_cfg[t].weight)), 100.0 * got, total_bytes, 100.0 * share);
+      if (t < 8 && got / share > light_max) light_max = got / share;
+      if (t >= 8 && got / share < heavy_min) heavy_min = got / share;
+    end
+    $display("light: most of a light tenant %0.3f of its share, least of a heavy tenant %0.3f",
+             light_max, heavy_min);
+    if (light_max > 1.0 + SHARE_TOLERANCE) fail("a light tenant above its share");
+    if (heavy_min < 1.0 - SHARE_TOLERANCE) fail("a heavy tenant below its share");
+  endtask
+
   initial begin
     queue_count  = NUM_QUEUES;
     tenant_count = NUM_TENANTS;
@@ -1681,6 +1732,7 @@ module tb_vb_sched
       $display("service: longest wait %0d cycles, bound %0d", wait_max, service_bound);
     if (check_fairness) check_windows();
     if (scenario == "late") check_late();
+    if (scenario == "express_light") check_light();
     if (scenario == "isolate") check_watch();
     if (express_queue >= 0) check_express();
     if (scenario == "zero") check_zero();

@@ -19,7 +19,8 @@ endef
 # scenario:seed per configuration
 SCHED_RUNS_sched_q64 := legal:1 legal:2 legal:3 caps:1 caps:2 pins:1 pins:2 bind:1 bind:2 \
 	service:1 service:2 small_cap:1 small_cap:2 zero:1 fair:1 fair:2 fair4:1 fair8:1 fair_gap:1 \
-	fair8_gap:1 late:1 isolate:1 hold:1 hold_abort:1 reset:1 reset:2 express_w32:1 express_debt:1
+	fair8_gap:1 late:1 isolate:1 hold:1 hold_abort:1 reset:1 reset:2 express_w32:1 express_debt:1 \
+	express_light:1
 SCHED_RUNS_sched_q8p1 := legal:1 caps:1 pins:1 service:1 small_cap:1 hold:1 hold_abort:1 reset:1
 SCHED_RUNS_sched_q4p1 := legal:1 legal:2 caps:1 pins:1 bind:1 service:1 small_cap:1 reset:1
 
