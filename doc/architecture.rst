@@ -1653,9 +1653,11 @@ flag. A job that has started therefore does not fall back to the tenant round
 for its last chunk. A queue that starts without debt takes at most 768 bytes
 in one express job, and a 64-byte GCM job with its tag chunk and a chunk of
 additional data always fits. The job ends at a grant of the queue outside the
-express class, at a discard or tenant clear, or when one of its chunks is
-eligible while the queue's deficit is at or below -512. It does not end at a
-round end or a period end. A queue that is idle therefore gets a whole short
+express class, at a discard or tenant clear, when the queue's held backlog
+falls, or when one of its chunks is eligible while the queue's deficit is at
+or below -512. It does not end at a round end or a period end. A queue that
+runs out of work may have its debt dropped, and a job that went on after that
+would take another 768 bytes each time. A queue that is idle therefore gets a whole short
 job ahead of the round, such as a 64-byte GCM decryption whose tag is a second
 chunk, or GCM with additional data in its own chunk. Skipping the tenant round
 saves up to 15 tenant quanta behind busy tenants.

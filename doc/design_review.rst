@@ -976,7 +976,7 @@ Findings
      - The budget and the tenant flag gate only the start of a job. Its
        later chunks stay express while the queue's deficit is above -512, so
        a job takes at most 768 bytes, and the job ends at a grant outside the
-       express class, at a discard or clear, or at that queue debt, not at a
-       round or period end.
+       express class, at a discard or clear, when the queue runs out of work
+       or at that queue debt, not at a round or period end.
      - tb_measure_isolation_gap_1k_w100_weight32 and _weight8,
        sched_q64_express_w32.

@@ -294,9 +294,9 @@ counted by their charge) since the last period end. Both conditions apply to
 the start of a job only. Its later chunks are express while the queue's
 deficit is above -512 bytes, and their charges count toward the tenant's
 express bytes of the period. The job ends at a grant of the queue outside the
-express class, at a discard or tenant reset, or when one of its chunks is
-offered while the queue's deficit is at or below -512 bytes, so one express
-job takes at most 768 bytes. It does not end at a round end or a period end.
+express class, at a discard or tenant reset, when the queue has run out of
+work, or when one of its chunks is offered while the queue's deficit is at or
+below -512 bytes, so one express job takes at most 768 bytes. It does not end at a round end or a period end.
 
 A queue that has run out of work and has no granted chunk outstanding drops
 its debt at once, so a queue that is idle at its doorbell starts its job

@@ -2069,8 +2069,8 @@ check applies whenever the rule leaves the budget open, that is, when
 16,640 bytes or more of normal grants lie between the grant of the job
 before the last one and the new job, and at least 90% of the jobs must
 qualify. The debt run must also find tenant 0 at or below -256 at 50 of its
-doorbells or more. In ``sched_q64_express_w32_s1`` all 638 jobs were
-checked and in ``sched_q64_express_debt_s1`` all 427, 182 of them with tenant
+doorbells or more. In ``sched_q64_express_w32_s1`` all 639 jobs were
+checked and in ``sched_q64_express_debt_s1`` all 428, 184 of them with tenant
 0 at or below -256, and at most four grants passed a job in either.
 
 The light express run (``sched_q64_express_light``) gives eight tenants at

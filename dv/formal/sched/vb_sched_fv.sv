@@ -332,9 +332,11 @@ module vb_sched_fv
   localparam int JOB_ROOM = 3 * int'(CHUNK_MAX_BYTES);
   localparam int START_FLOOR = -(TENANT_QUANTUM + int'(CHUNK_MAX_BYTES));
 
-  int   tenant_deficit_prev_r[NUM_TENANTS];
-  int   job_room             [NUM_TENANTS];
-  logic start_pick_r;
+  typedef logic signed [15:0] debt_t;
+
+  debt_t tenant_deficit_prev_r[NUM_TENANTS];
+  debt_t job_room             [NUM_TENANTS];
+  logic  start_pick_r;
 
   always_ff @(posedge i_clk) begin
     start_pick_r <= rst_n && u_dut.u_select.select_queue_express &&
@@ -343,16 +345,16 @@ module vb_sched_fv
 
   always_ff @(posedge i_clk) begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      tenant_deficit_prev_r[t] <= rst_n ? int'(u_dut.u_tenant_credit.deficit_r[t]) : 0;
+      tenant_deficit_prev_r[t] <= rst_n ? debt_t'(u_dut.u_tenant_credit.deficit_r[t]) : '0;
     end
   end
 
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      job_room[t] = 0;
+      job_room[t] = '0;
       for (int q = 0; q < NUM_QUEUES; q++) begin
         if (q / 2 == t && u_dut.u_request.express_job_r[q]) begin
-          job_room[t] += int'(u_dut.u_queue_credit.deficit_r[q]) + JOB_ROOM;
+          job_room[t] += debt_t'(u_dut.u_queue_credit.deficit_r[q]) + debt_t'(JOB_ROOM);
         end
       end
     end
@@ -366,9 +368,9 @@ module vb_sched_fv
           a_quantum : assert (u_dut.u_tenant_credit.quantum_r[t] == TENANT_QUANTUM);
           a_debt_low :
           assert (u_dut.u_tenant_credit.debt_low_r[t] ==
-              (tenant_deficit_prev_r[t] > -TENANT_QUANTUM));
+              (tenant_deficit_prev_r[t] > -debt_t'(TENANT_QUANTUM)));
           a_job_room :
-          assert (int'(u_dut.u_tenant_credit.deficit_r[t]) - job_room[t] > TENANT_FLOOR);
+          assert (debt_t'(u_dut.u_tenant_credit.deficit_r[t]) - job_room[t] > debt_t'(TENANT_FLOOR));
           a_ceiling : assert (int'(u_dut.u_tenant_credit.deficit_r[t]) <= TENANT_CREDIT_MAX);
           a_positive :
           assert (u_dut.tenant_positive[t] == (int'(u_dut.u_tenant_credit.deficit_r[t]) > 0));
