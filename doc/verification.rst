@@ -2022,12 +2022,9 @@ The 40 cycles hold one whole tenant round after the first offers in cycle 3.
 In a round each tenant takes a turn of one quantum (512 bytes), which for
 tenant 1 is at most four grants of queue 2, five cycles apart, and for tenant
 0 at most four grants that alternate between queues 0 and 1. ``sched_share``
-took about 11 minutes alone with the invariants asserted. With them assumed
-from ``sched_safety`` and the design's retry period it took 254 s in abc
-(334 s wall time) while the machine ran at a load average of 34 on 8 cores,
-and on the current tree 991 s in abc (1,177 s wall time) at a load average of
-about 45, over the proof time limit of 15 minutes. It has not been timed on
-an idle machine.
+passes in 42 s (``make formal.sched__sched_share``, 31 s in abc) and
+``sched`` in 14 s (``make formal.sched__sched``) at a load average of about 8
+on 8 cores.
 
 The scheduler's unit testbench checks the case at 64 queues in
 ``sched_q64_fair_gap`` and ``sched_q64_fair8_gap``: the fairness layouts of
