@@ -9,7 +9,8 @@ abc pdr
 read_slang -DFORMAL vb_pkg.sv vb_up_cycles.sv vb_sched_pick.sv vb_sched_credit.sv vb_sched_count.sv vb_sched_request.sv vb_sched_select.sv vb_sched.sv vb_sched_fv.sv --top vb_sched_fv -G NUM_QUEUES=3 -G PIN_RETRY_CYCLES=6 -G ROUND_HOLD_CYCLES=3 -G LEN_MIN=256
 prep -top vb_sched_fv
 chformal -assert -remove c:a_share_bound
-chformal -assert2assume t:$assert c:a_service_* %d
+# read_slang makes every assertion a $check cell
+chformal -assert2assume t:$check c:a_service_* %d
 
 [files]
 rtl/common/vb_pkg.sv
