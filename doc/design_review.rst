@@ -30,9 +30,11 @@ through every stage and of the shared reserve of payload write IDs, made
 before their RTL and folded into it after. Rows O1 to O5 come from a review
 of the claim holds of the dispatcher, the share of output slots and the
 buffer cap of tenants with slow writes, made after their RTL was written.
+Rows B1 to B3 come from a review of the express budget period and the debt
+rule of the scheduler, made before its RTL was final.
 Each finding below was worked as
-a concrete case and the plan was changed, except C3 and E3, which are
-recorded without a fix, and the second case of E1. H2 was recorded without a
+a concrete case and the plan was changed, except C3, which is recorded
+without a fix, and the second case of E1. H2 was recorded without a
 fix and is mended by the reserve of X1 to X3. The last column
 names the test or run that covers the case, or says that none does yet.
 
@@ -341,9 +343,9 @@ Findings
        cycles.
      - missed target
      - An express job keeps its later chunks express, within a budget of 512
-       bytes of express grants per tenant and tenant round. A client idle at
-       a round end drops its debt, so the budget is not spent once and then
-       lost. The service bounds and the deficit floor grow with the budget.
+       bytes of express grants per tenant and budget period. A queue drops
+       its debt as soon as it is idle, so the budget is not spent once and
+       then lost. The service bounds grow with the budget.
        An express job also needs its queue to have had no backlog since its
        last grant, so a backlogged queue of low weight does not start every
        job ahead of the round.
@@ -368,7 +370,7 @@ Findings
      - missed target
      - No rank for turning backlogged. An idle queue is served early only by
        the express rule, which needs no chunk in flight and is limited per
-       round.
+       budget period.
      - tb_queues64_one_pipe, scheduler unit test scenarios late and isolate.
    * - W1
      - The flight budget applies only while bursts wait in the burst FIFO.
@@ -442,7 +444,7 @@ Findings
      - minor
      - An express candidate is charged to its tenant's express budget whether
        or not its commit succeeds, so a tenant takes at most
-       ``256 / L + 1`` express picks per tenant round. The wait bound of the
+       ``256 / L + 1`` express picks per budget period. The wait bound of the
        interface specification counts these picks and the refused picks of
        the other clients.
      - sched proof with the old harness bound of 36 cycles (no longer wait
@@ -850,10 +852,12 @@ Findings
        tenant's express budget is not spent. Its job then goes through every
        stage as a normal job.
      - medium
-     - No fix: the deficit floor of the credit registers (-768) rests on the
-       condition. The interface states the condition under Scheduling and
-       Completions.
-     - None. No test makes the case.
+     - A new express job needs its tenant's deficit above ``-512 * W``, a
+       quantum rather than a chunk, and the later chunks of a job need
+       neither (B1 to B3). The credit registers are sized for the debt this
+       leaves (Scheduler).
+     - sched_q64_express_debt, where each 256-byte express job leaves the
+       tenant at or below -256 until its next turn.
    * - E4
      - The broadcast of a second express job of a queue arrives in the cycle
        in which ``CMPL_FINISH`` of a run that took the first one clears the
@@ -936,3 +940,43 @@ Findings
      - medium
      - A tenant in reset is held by the reserve at 16 or more issued.
      - None. No test resets a tenant with the reserve in use.
+   * - B1
+     - With the tenant's debt raised to ``-(512 * W + 256)`` and the whole
+       debt of a tenant without backlog dropped at a round end, the express
+       bytes of a light tenant with several queues of short jobs are never
+       charged. Eight tenants at weight 1 with three such queues each beside
+       eight backlogged tenants at weight 8 leave the weight-8 tenants 10%
+       under their share, and one tenant at weight 1 beside 15 at weight 255
+       gets 116 times its share.
+     - high
+     - No raise of the debt. A new express job starts only while its
+       tenant's deficit is above ``-512 * W``, read from a registered flag,
+       and a tenant without backlog at a round end that had no turn in it is
+       forgiven one quantum of debt instead of all of it.
+     - sched_q64_express_light_s1 (the first case, every tenant within 0.1%
+       of its share, where the raised debt gave the light tenants 1.177
+       times theirs). No test has tenants at weight 255.
+   * - B2
+     - With the raised debt, a backlogged queue of a tenant whose sibling
+       queues keep starting express jobs is never granted, because the
+       tenant never owes enough to stop them and they take its turn-start
+       grants.
+     - high
+     - The tenant flag of B1 also keeps the request stage from asking for an
+       express start, so the tenant's turn-start grant goes to its queues in
+       the queue order. The wait bound counts one grant per tenant round in
+       which the tenant is ready.
+     - None. No test has siblings that start express jobs beside a
+       backlogged queue.
+   * - B3
+     - An express job whose later chunk finds its tenant's budget closed
+       falls back to the normal class and waits for the tenant's turn, more
+       than 10,000 cycles at weight 32.
+     - medium
+     - The budget and the tenant flag gate only the start of a job. Its
+       later chunks stay express while the queue's deficit is above -512, so
+       a job takes at most 768 bytes, and the job ends at a grant outside the
+       express class, at a discard or clear, when the queue runs out of work
+       or at that queue debt, not at a round or period end.
+     - tb_measure_isolation_gap_1k_w100_weight32 and _weight8,
+       sched_q64_express_w32.

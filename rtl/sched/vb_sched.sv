@@ -63,6 +63,10 @@ module vb_sched
   localparam int unsigned QUEUE_QUANTUM = 256;
   localparam int unsigned RETRY_W = $clog2(PIN_RETRY_CYCLES);
   localparam int unsigned NUM_CLIENTS = NUM_TENANTS + 1;
+  // A tenant starts express jobs only while it owes less than a quantum, and
+  // every queue of it may have a job of at most three chunks under way.
+  localparam int unsigned TENANT_DEBT_MAX = TENANT_QUANTUM * ((1 << WEIGHT_W) - 1) +
+      NUM_QUEUES * 3 * CHUNK_MAX_BYTES + CHUNK_MAX_BYTES;
 
   typedef logic [NUM_QUEUES-1:0] queue_vec_t;
   typedef logic [NUM_TENANTS-1:0] tenant_vec_t;
@@ -98,6 +102,7 @@ module vb_sched
   // round state
   client_vec_t                 tenant_had;
   client_vec_t                 tenant_solvent;
+  client_vec_t                 tenant_debt_low;
   client_vec_t                 tenant_positive;
   client_vec_t                 tenant_ample;
   client_vec_t                 tenant_after;
@@ -106,6 +111,7 @@ module vb_sched
   queue_vec_t                  queue_positive;
   queue_vec_t                  queue_had_nxt;
   queue_vec_t                  queue_solvent_nxt;
+  queue_vec_t                  queue_afloat_nxt;
   queue_vec_t                  queue_positive_nxt;
   queue_vec_t                  queue_after;
   queue_vec_t                  queue_last;
@@ -261,6 +267,8 @@ module vb_sched
       .i_queue_had_nxt      (queue_had_nxt),
       .i_queue_positive_nxt (queue_positive_nxt),
       .i_queue_solvent_nxt  (queue_solvent_nxt),
+      .i_queue_afloat_nxt   (queue_afloat_nxt),
+      .i_tenant_debt_low    (tenant_debt_low[NUM_TENANTS-1:0]),
       .i_grant              (grant),
       .i_queue_grant        (queue_grant),
       .i_cand_valid         (cand_valid_r),
@@ -313,6 +321,7 @@ module vb_sched
       .i_client_backlog_held(client_backlog_held),
       .i_tenant_had         (tenant_had),
       .i_tenant_solvent     (tenant_solvent),
+      .i_tenant_debt_low    (tenant_debt_low[NUM_TENANTS-1:0]),
       .i_tenant_positive    (tenant_positive),
       .i_tenant_ample       (tenant_ample),
       .i_tenant_after       (tenant_after),
@@ -445,8 +454,10 @@ module vb_sched
   // open.
   /* verilator lint_off PINCONNECTEMPTY */
   vb_sched_credit #(
-      .CLIENTS(NUM_CLIENTS),
-      .QUANTUM(TENANT_QUANTUM)
+      .CLIENTS        (NUM_CLIENTS),
+      .QUANTUM        (TENANT_QUANTUM),
+      .QUANTUM_FORGIVE(1'b1),
+      .DEBT_MAX       (TENANT_DEBT_MAX)
   ) u_tenant_credit (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -454,6 +465,7 @@ module vb_sched
       .i_round_clear  ({NUM_CLIENTS{tenant_round_end}}),
       .i_forgive      ({NUM_CLIENTS{tenant_round_end}}),
       .i_clear        (client_clear),
+      .i_weight       ({i_inline_weight, i_tenant_weight}),
       .i_grant        (grant),
       .i_grant_express(cand_tenant_express_r),
       .i_grant_client (cand_client_oh_r),
@@ -466,15 +478,19 @@ module vb_sched
       .o_ample        (tenant_ample),
       .o_after        (tenant_after),
       .o_last         (tenant_last),
+      .o_debt_low     (tenant_debt_low),
       .o_had_nxt      (),
       .o_solvent_nxt  (),
-      .o_positive_nxt ()
+      .o_positive_nxt (),
+      .o_afloat_nxt   ()
   );
 
   // Every queue is charged with the same chunk, and a queue is never the
   // candidate in two cycles in a row, so its ample flag is not needed. A
-  // tenant whose only queue is idle has no level two round ends, so an idle
-  // queue's debt is also dropped at the level one round end.
+  // queue without backlog drops its debt once no chunk of it is in flight,
+  // so an idle queue starts its next express job without debt. A queue that
+  // runs dry while its chunks are out keeps the debt until a round end, or
+  // every job it posts behind a chunk in flight would be express.
   vb_sched_credit #(
       .CLIENTS(NUM_QUEUES),
       .QUANTUM(QUEUE_QUANTUM)
@@ -483,8 +499,9 @@ module vb_sched
       .i_rst_n        (i_rst_n),
       .i_backlog      (queue_backlog_held),
       .i_round_clear  (queue_round_clear),
-      .i_forgive      (queue_round_clear | {NUM_QUEUES{tenant_round_end}}),
+      .i_forgive      (queue_idle | queue_round_clear | {NUM_QUEUES{tenant_round_end}}),
       .i_clear        (queue_clear),
+      .i_weight       (i_queue_weight),
       .i_grant        (queue_grant),
       .i_grant_express(cand_queue_express_r),
       .i_grant_client (cand_queue_oh_r),
@@ -497,11 +514,17 @@ module vb_sched
       .o_ample        (),
       .o_after        (queue_after),
       .o_last         (queue_last),
+      .o_debt_low     (),
       .o_had_nxt      (queue_had_nxt),
       .o_solvent_nxt  (queue_solvent_nxt),
-      .o_positive_nxt (queue_positive_nxt)
+      .o_positive_nxt (queue_positive_nxt),
+      .o_afloat_nxt   (queue_afloat_nxt)
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  // the inline port is never express
+  logic unused_inline_debt;
+  assign unused_inline_debt = tenant_debt_low[NUM_TENANTS];
 
   // usage counters
   vb_sched_count #(
@@ -624,9 +647,9 @@ module vb_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       request_room_wait == (ready_ref_r & ~room_ref & ~(granted1_r | granted2_r | granted3_ref_r) &
       ~pin_wait_r));
-  a_request_express_more :
+  a_request_express :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (request_express_more & ~(eligible_ref & ~first_ref_r)) == '0);
+      (request_express & ~(eligible_ref & (~first_ref_r | queue_idle))) == '0);
 
   initial begin
     a_pipes_supported : assert (NUM_PIPES >= 1 && NUM_PIPES <= MAX_PIPES);

@@ -33,6 +33,8 @@ module vb_sched_request
     input  logic       [ NUM_QUEUES-1:0] i_queue_had_nxt,
     input  logic       [ NUM_QUEUES-1:0] i_queue_positive_nxt,
     input  logic       [ NUM_QUEUES-1:0] i_queue_solvent_nxt,
+    input  logic       [ NUM_QUEUES-1:0] i_queue_afloat_nxt,
+    input  logic       [NUM_TENANTS-1:0] i_tenant_debt_low,
     // grant and hazards
     input  logic                         i_grant,
     input  logic                         i_queue_grant,
@@ -65,6 +67,7 @@ module vb_sched_request
 );
 
   localparam int unsigned EXPRESS_W = $clog2(2 * CHUNK_MAX_BYTES + 1);
+  localparam int unsigned REFILL_W = $clog2(EXPRESS_REFILL_BYTES + CHUNK_MAX_BYTES);
 
   typedef logic [NUM_QUEUES-1:0] queue_vec_t;
   typedef logic [NUM_TENANTS-1:0] tenant_vec_t;
@@ -76,7 +79,10 @@ module vb_sched_request
   queue_vec_t                  room_wait;
   queue_vec_t                  express_start;
   queue_vec_t                  express_more;
+  queue_vec_t                  express_chunk;
+  queue_vec_t                  express_stop;
   queue_vec_t                  express_room;
+  queue_vec_t                  express_credit;
   logic        [NUM_PIPES-1:0] land_room;
   logic        [NUM_PIPES-1:0] tag_room;
   logic        [NUM_PIPES-1:0] free_zero;
@@ -91,6 +97,11 @@ module vb_sched_request
   logic        [EXPRESS_W-1:0] express_bytes_nxt [NUM_TENANTS];
   logic        [EXPRESS_W-1:0] express_bytes_kept[NUM_TENANTS];
   tenant_vec_t                 express_open;
+  logic        [ REFILL_W-1:0] refill_bytes_r;
+  logic        [ REFILL_W-1:0] refill_bytes_nxt;
+  logic        [ REFILL_W-1:0] refill_sum;
+  logic                        refill;
+  logic                        period_end;
   tenant_vec_t                 queue_tenant_r    [ NUM_QUEUES];
   queue_vec_t                  eligible_r;
   queue_vec_t                  credit_r;
@@ -145,12 +156,67 @@ module vb_sched_request
   // express state
   // A queue that stays backlogged but is granted rarely retires its chunks
   // between turns. It must have run dry since its last grant to start an
-  // express job, or every job of it would go ahead of the round. An express
-  // job ends with a grant outside the express class or with the tenant round
-  // it started in, so its debt stays within one budget.
+  // express job, or every job of it would go ahead of the round.
   assign queue_dry_nxt = (queue_dry_r & ~(i_grant_queue & {NUM_QUEUES{i_queue_grant}})) |
       ~i_queue_backlog_held;
 
+  // budget period
+  // The budgets are refilled at every tenant round end and after every
+  // EXPRESS_REFILL_BYTES of normal grants, so a long round at high weights
+  // still leaves express room for an idle queue.
+  assign refill = refill_bytes_r >= REFILL_W'(EXPRESS_REFILL_BYTES);
+  assign period_end = i_tenant_round_end || refill;
+
+  // The sum is formed from registers, and the grant and the late round end
+  // only select the result.
+  assign refill_sum = refill_bytes_r + REFILL_W'(i_grant_charge);
+
+  always_comb begin
+    if (i_grant && !i_grant_express) begin
+      refill_bytes_nxt = period_end ? REFILL_W'(i_grant_charge) : refill_sum;
+    end else begin
+      refill_bytes_nxt = period_end ? '0 : refill_bytes_r;
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_TENANTS; t++) begin
+      // An express candidate spends the budget also when its commit fails. A
+      // refused pin would otherwise let the queue take the commit slot ahead of
+      // its siblings and the other tenants on every retry. Once the budget is
+      // closed the count stays, because only the start of a job reads it.
+      if (i_cand_valid && i_grant_express && i_grant_tenant[t] &&
+          express_bytes_r[t] <= EXPRESS_W'(CHUNK_MAX_BYTES)) begin
+        express_bytes_kept[t] = express_bytes_r[t] + EXPRESS_W'(i_grant_charge);
+      end else begin
+        express_bytes_kept[t] = express_bytes_r[t];
+      end
+      express_bytes_nxt[t] = (period_end || i_tenant_clear[t]) ? '0 : express_bytes_kept[t];
+      express_open[t] = i_tenant_clear[t] || refill ||
+          express_bytes_kept[t] <= EXPRESS_W'(CHUNK_MAX_BYTES);
+    end
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      express_room[q]   = |(i_queue_tenant[q] & express_open);
+      express_credit[q] = |(i_queue_tenant[q] & i_tenant_debt_low);
+    end
+  end
+
+  // level two classes
+  // An express job starts on a queue with nothing in flight that offers the
+  // first chunk of a job and owes less than a chunk, while its tenant owes
+  // less than a quantum and has budget left. Its later chunks stay express
+  // while the queue owes less than two chunks, whatever the budget and the
+  // tenant's debt, so a job that has started is not left to wait for a
+  // round. A tenant round end, which comes late from the select, opens every
+  // budget, so it only selects between the results.
+  assign express_start = eligible & i_offer_first & i_queue_idle_nxt & queue_dry_nxt &
+      i_queue_solvent_nxt & express_credit;
+  assign express_chunk = eligible & ~i_offer_first & express_job_kept;
+  assign express_more = express_chunk & i_queue_afloat_nxt;
+  assign express_stop = express_chunk & ~i_queue_afloat_nxt;
+
+  // A job that finds its queue two chunks in debt is over, so it never
+  // resumes after the queue's debt is dropped.
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (i_queue_clear[q] || i_queue_discard[q]) begin
@@ -160,48 +226,28 @@ module vb_sched_request
       end else begin
         express_job_kept[q] = express_job_r[q];
       end
-      express_job_nxt[q] = express_job_kept[q] && !i_tenant_round_end;
-    end
-    for (int t = 0; t < NUM_TENANTS; t++) begin
-      // An express candidate spends the budget also when its commit fails. A
-      // refused pin would otherwise let the queue take the commit slot ahead of
-      // its siblings and the other tenants on every retry.
-      if (i_cand_valid && i_grant_express && i_grant_tenant[t]) begin
-        express_bytes_kept[t] = express_bytes_r[t] + EXPRESS_W'(i_grant_charge);
-      end else begin
-        express_bytes_kept[t] = express_bytes_r[t];
-      end
-      express_bytes_nxt[t] = (i_tenant_round_end || i_tenant_clear[t]) ? '0 : express_bytes_kept[t];
-      express_open[t] = i_tenant_clear[t] || express_bytes_kept[t] <= EXPRESS_W'(CHUNK_MAX_BYTES);
-    end
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      express_room[q] = |(i_queue_tenant[q] & express_open);
     end
   end
 
+  // A job also ends when its queue runs out of work, because the queue's
+  // debt may be dropped then and the job would go on without it.
+  assign express_job_nxt = express_job_kept & ~express_stop & i_queue_backlog_held;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      queue_dry_r   <= '1;
-      express_job_r <= '0;
+      queue_dry_r    <= '1;
+      express_job_r  <= '0;
+      refill_bytes_r <= '0;
       for (int t = 0; t < NUM_TENANTS; t++) begin
         express_bytes_r[t] <= '0;
       end
     end else begin
       queue_dry_r     <= queue_dry_nxt;
       express_job_r   <= express_job_nxt;
+      refill_bytes_r  <= refill_bytes_nxt;
       express_bytes_r <= express_bytes_nxt;
     end
   end
-
-  // level two classes
-  // An express job starts on a queue with nothing in flight that offers the
-  // first chunk of a job and owes less than a chunk. Its later chunks stay
-  // express while the tenant's express budget for the round lasts. A tenant
-  // round end, which comes late from the select, clears every budget and
-  // ends every express job, so it only selects between the two results.
-  assign express_start = eligible & i_offer_first & i_queue_idle_nxt & queue_dry_nxt &
-      i_queue_solvent_nxt;
-  assign express_more = eligible & ~i_offer_first & express_job_kept;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -219,8 +265,9 @@ module vb_sched_request
       eligible_r <= eligible;
       credit_r <= eligible & i_queue_had_nxt & i_queue_positive_nxt;
       fresh_r <= eligible & ~i_queue_had_nxt;
-      express_r <= i_tenant_round_end ? express_start : (express_start | express_more) & express_room;
-      express_more_r <= express_more & ~{NUM_QUEUES{i_tenant_round_end}};
+      express_r <= (express_start & (express_room | {NUM_QUEUES{i_tenant_round_end}})) |
+          express_more;
+      express_more_r <= express_more;
       room_wait_r <= room_wait;
       inline_eligible_r <= inline_eligible;
       queue_tenant_r <= i_queue_tenant;
@@ -246,16 +293,40 @@ module vb_sched_request
     end
   end
 
+  // express starts of the select and of the commit
+  queue_vec_t start_r;
+  queue_vec_t start_pick_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_r      <= '0;
+      start_pick_r <= '0;
+    end else begin
+      start_r      <= express_start & (express_room | {NUM_QUEUES{i_tenant_round_end}});
+      start_pick_r <= start_r;
+    end
+  end
+
   a_express_budget :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_queue_grant && i_grant_express |->
+      i_queue_grant && i_grant_express && (start_pick_r & i_grant_queue) != '0 |->
       32'(express_bytes_r[grant_tenant_index]) <= CHUNK_MAX_BYTES);
   a_request_classes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (credit_r & fresh_r) == '0 && ((credit_r | fresh_r | express_r | express_more_r) &
-      ~eligible_r) == '0);
+      (credit_r & fresh_r) == '0 && ((credit_r | fresh_r | express_r) & ~eligible_r) == '0 &&
+      (express_more_r & ~express_r) == '0);
+  a_refill_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(refill_bytes_r) < EXPRESS_REFILL_BYTES + CHUNK_MAX_BYTES);
   a_room_wait_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (room_wait_r & eligible_r) == '0);
+
+  // at most two chunks of express grants per tenant and budget period
+  for (genvar t = 0; t < NUM_TENANTS; t++) begin : g_tenant_check
+    a_express_spent :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        32'(express_bytes_r[t]) <= 2 * CHUNK_MAX_BYTES);
+  end
 `endif
 
 endmodule

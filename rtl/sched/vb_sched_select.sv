@@ -26,6 +26,7 @@ module vb_sched_select
     input  logic       [NUM_CLIENTS-1:0]               i_client_backlog_held,
     input  logic       [NUM_CLIENTS-1:0]               i_tenant_had,
     input  logic       [NUM_CLIENTS-1:0]               i_tenant_solvent,
+    input  logic       [NUM_TENANTS-1:0]               i_tenant_debt_low,
     input  logic       [NUM_CLIENTS-1:0]               i_tenant_positive,
     input  logic       [NUM_CLIENTS-1:0]               i_tenant_ample,
     input  logic       [NUM_CLIENTS-1:0]               i_tenant_after,
@@ -80,7 +81,6 @@ module vb_sched_select
   queue_vec_t                 queue_credit;
   queue_vec_t                 queue_fresh;
   queue_vec_t                 queue_express;
-  queue_vec_t                 queue_express_more;
   queue_vec_t                 queue_holding;
   queue_vec_t                 queue_waiting;
   queue_vec_t                 queue_pick             [NUM_TENANTS];
@@ -150,16 +150,19 @@ module vb_sched_select
   assign cand_mask = cand_queue_oh_r & {NUM_QUEUES{cand_valid_r}};
   assign express_blocked = committing_tenant[NUM_TENANTS-1:0] & {NUM_TENANTS{cand_queue_express_r}};
 
+  // A new express job also needs its tenant to owe less than a quantum. The
+  // later chunks of a job that has started do not.
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       eligible[q] = i_eligible[q] && !cand_mask[q];
-      queue_express[q] = i_express[q] && !cand_mask[q] && !(|(i_queue_tenant[q] & express_blocked));
+      queue_express[q] = i_express[q] && !cand_mask[q] &&
+          !(|(i_queue_tenant[q] & express_blocked)) &&
+          (i_express_more[q] || |(i_queue_tenant[q] & i_tenant_debt_low));
     end
   end
 
   assign queue_credit = i_credit & ~cand_mask;
   assign queue_fresh = i_fresh & ~cand_mask;
-  assign queue_express_more = i_express_more & ~cand_mask;
   assign inline_eligible = i_inline_eligible && !(cand_valid_r && cand_inline_r);
 
   // the queue being committed starts or continues a turn
@@ -245,14 +248,10 @@ module vb_sched_select
   // credit, which a tenant in debt from express grants may not.
   assign tenant_fresh = client_ready & ~i_tenant_had & (~committing_tenant | i_tenant_solvent);
 
-  // A tenant takes express grants while it has spent at most one chunk of its
-  // budget in this round, so a round holds two chunks of them at most. A new
-  // express job also needs the tenant to owe less than a chunk. The tenant
-  // being committed sits out, because its charge is not known yet.
+  // The tenant being committed sits out, because its charge is not known yet.
   always_comb begin
     for (int t = 0; t < NUM_TENANTS; t++) begin
-      tenant_express[t] = |(queue_express & member[t]) && !committing_tenant[t] &&
-          (i_tenant_solvent[t] || |(queue_express_more & member[t]));
+      tenant_express[t] = |(queue_express & member[t]) && !committing_tenant[t];
     end
     tenant_express[INLINE_CLIENT] = 1'b0;
   end
