@@ -198,8 +198,7 @@ Each line is explained in `dv/known_issues.txt`, `doc/verification.rst` or
 | The default whole build misses the clock by 264.2 ps in two runs, on the path from the inline port through the chunk head lookup into the dispatcher of pipe 0, and by up to 193.9 ps in vb_keycache, vb_dma and vb_sched. Both runs are of an earlier tree. The small build misses it by 16.8 ps on the same path (present tree before the key store's admission lookup was written as one function). | `doc/implementation.rst` |
 | One queue whose completion writes are answered slowly can hold seven of the eight completion write IDs, so the completions of other queues outside the express class wait for its responses. No test measures it. | `doc/design_review.rst`, C3 |
 | `make pnr` with the present constraints has laid out sixteen units and parts, of which five have changed since their runs (vb_desc_offer, vb_mode_post, vb_mode_dispatch, vb_desc_cmpl, vb_sched). The changed units, the other units and parts and the small whole build have not been laid out with them, and vb_keycache, vb_keystore at 1,024 slots and vb_inline on a 140 µm die were stopped under the former constraints. | `doc/implementation.rst` |
-| The completion class per express job keeps busy queues out by their job count only. A tenant whose queues each drain between jobs can take an express completion run at every other claim, within the scheduler's express budget of 512 bytes per tenant and tenant round. No test measures it. | `doc/design_review.rst`, E1 |
-| A queue that is idle gets no express job while its tenant's deficit is at or below -256 bytes, and its job then takes the normal class in every stage. No test makes the case. | `doc/design_review.rst`, E3 |
+| The completion class per express job keeps busy queues out by their job count only. A tenant whose queues each drain between jobs can take an express completion run at every other claim, within the scheduler's express budget of 256 bytes of job starts per tenant and budget period. No test measures it. | `doc/design_review.rst`, E1 |
 | The scheduler's proofs run with the room hold of the rounds equal to the round hold (8 cycles), not with its 32 cycles. | `doc/verification.rst` |
 | The default build is at 120.2 Gb/s of SM4-XTS with 16 queues, above the 100 Gb/s target, against 133.3 Gb/s before the room hold of the rounds, which keeps rounds open while a pipe's pools are full. | `doc/architecture.rst` |
 | Caps left at their reset values keep a quarter of each pool from any one tenant. Software writes 0 to a cap to lift it. | `doc/interface.rst` |
