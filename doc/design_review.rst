@@ -31,7 +31,8 @@ before their RTL and folded into it after. Rows O1 to O5 come from a review
 of the claim holds of the dispatcher, the share of output slots and the
 buffer cap of tenants with slow writes, made after their RTL was written.
 Rows B1 to B3 come from a review of the express budget period and the debt
-rule of the scheduler, made before its RTL was final.
+rule of the scheduler, made before its RTL was final, and rows V1 and V2 from
+the same review of the waiter per pipe.
 Each finding below was worked as
 a concrete case and the plan was changed, except C3, which is recorded
 without a fix, and the second case of E1. H2 was recorded without a
@@ -980,3 +981,21 @@ Findings
        or at that queue debt, not at a round or period end.
      - tb_measure_isolation_gap_1k_w100_weight32 and _weight8,
        sched_q64_express_w32.
+   * - V1
+     - A waiter whose pin is refused sits out until the retry counter wraps,
+       up to ``2 * NUM_QUEUES`` cycles, and keeps every landing slot and read
+       tag that frees on its pipe meanwhile, up to eight chunks of pipe work
+       per refusal.
+     - medium
+     - The hold of the pipe ends while the waiter's pin retry is set.
+     - None. The waiter is not in the present scheduler.
+   * - V2
+     - The inline port is kept out of pipe 0 by a waiter but is never one
+       itself. A queue refused in the two cycles of the port's rest after a
+       grant becomes the waiter and takes the next landing slot of pipe 0
+       during the port's own turn, after every grant of the port.
+     - medium
+     - The waiter of pipe 0 is a client index that includes the inline
+       client, set by rank, or the port is neither kept out by the waiter nor
+       one.
+     - None. The waiter is not in the present scheduler.
