@@ -153,6 +153,7 @@ is the test run of `make coverage` in the last `.ci/run` on the current RTL.
 | The same beside 63 queues of CBC encryption | 1,004 and 1,011 cycles at seed 1, 960 and 1,073 at seed 2 | 1,500 cycles (for GCM) | CI run, tb_measure_isolation_cbc |
 | The same beside 63 queues of 16 tenants kept full of 256-byte ECB and CTR jobs, writes answered after 267 cycles, after 100 cycles, and with 4 KiB jobs | 1,036, 1,022 and 1,026 cycles | 1,500 cycles | CI run, tb_measure_isolation_full_256, _full_256_w100, _full_4k |
 | 64-byte GCM encryption from an idle queue beside 63 full queues, eight samples a run at seeds 1 and 2: rung 66 to 400 cycles after the queue's last completion (256-byte busy jobs, writes after 267 cycles; 1 KiB jobs, writes after 100), the first of two jobs of one doorbell, a source 14 bytes before a 4 KiB boundary (1 KiB jobs, writes after 100; 4 KiB jobs, writes after 267) | worst 1,081, 947, 1,197, 1,011 and 1,128 cycles | 1,500 cycles | CI run, tb_measure_isolation_gap_256, _gap_1k_w100, _pair_256, _page_1k_w100, _page_4k |
+| The gap case with 1 KiB busy jobs and writes after 100 cycles, every tenant at weight 8 and at weight 32, eight samples a run at seeds 1 and 2 | weight 8: worst 984 and 971 cycles, weight 32: worst 966 and 978 cycles | 1,500 cycles | `make test`, tb_measure_isolation_gap_1k_w100_weight8, _weight32 |
 | 64-byte ECB job, then 64-byte CTR job, idle engine | 926 and 926 cycles | none | CI run, tb_measure_latency_idle |
 | Six tenants beside a tenant whose destination SGL tables answer after 5 us | throughput +19.5%, mean completion latency -5.6% | -10% and +20% | CI run, tb_measure_slow_sgl |
 | Six tenants beside a tenant whose writes are answered after 5 us | throughput +11.0%, mean completion latency -3.6% | -10% and +20% | CI run, tb_measure_slow_write |
