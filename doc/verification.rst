@@ -1074,19 +1074,46 @@ tb_measure_slow_write_sgl_k2           F 63 jobs (seed 1) and 68 (seed 2) agains
 tb_measure_slow_write_sgl_k3           F 58 and 26 jobs against 122, share 30          no
 tb_measure_slow_write_sgl_k5           F 24 and 22 jobs against 122, share 20          yes
 tb_measure_slow_write_sgl_k5_buf2k     F 119 and 76 jobs against 122, share 20         yes
-tb_measure_fair_full_one_queue_s1      38,376 windows, over the span weight 1 -57.6%,  no
-                                       weight 2 +35.7%, weight 4 +32.8%, weight 8
-                                       -18.1%, weight 1 between -58.9% and -56.4% in
-                                       every window
-tb_measure_fair_full_one_queue_min_s1  41,562 windows, weight 1 -34.8%, weight 2       no
-                                       +30.5%, weight 4 +30.4%, weight 8 -18.5%,
-                                       weight 1 between -40.1% and -28.0% in every
-                                       window
-tb_measure_fair_full_two_queues_s1     34,509 windows, weight 1 -30.7%, weight 2       no
-                                       +2.9%, weight 4 +2.9%, weight 8 +1.7%, weight
-                                       1 between -40.4% and -19.7% and the others
-                                       within 6.9% in every window
 =====================================  ==============================================  ======
+
+The table below gives the figures of the ``fair_full`` tests at seeds 1 to 8
+on the present tree (``make test TESTS="tb_measure_fair_full_one_queue_s1
+..."`` with all 24 runs). Seeds 2 to 8 are the runs of ``make sweep``. Each cell
+gives the lowest and the highest deviation from the share over the span among
+the eight seeds, and below it in parentheses the most negative and the most
+positive deviation of any window of any seed. No seed meets the target.
+
+==================================  ================  ================  ================  ================  ================
+Test                                Windows per seed  Weight 1 (%)      Weight 2 (%)      Weight 4 (%)      Weight 8 (%)
+==================================  ================  ================  ================  ================  ================
+tb_measure_fair_full_one_queue      38,358 to 38,862  -58.2 to -57.3    +34.2 to +35.8    +32.4 to +33.3    -18.1 to -17.9
+                                                      (-60.1 to -56.0)  (+23.0 to +43.6)  (+28.5 to +38.2)  (-18.7 to -16.1)
+tb_measure_fair_full_one_queue_min  38,694 to 41,562  -34.8 to -29.9    +26.5 to +30.5    +26.2 to +30.4    -18.5 to -16.0
+                                                      (-40.7 to -24.2)  (+20.1 to +37.0)  (+20.7 to +36.0)  (-22.1 to -12.6)
+tb_measure_fair_full_two_queues     29,769 to 37,805  -33.8 to -21.5    +2.1 to +3.2      +1.6 to +3.2      +1.3 to +2.2
+                                                      (-44.8 to -15.0)  (-2.6 to +8.4)    (-1.5 to +8.4)    (-0.6 to +3.9)
+==================================  ================  ================  ================  ================  ================
+
+Seed 1, the seed of ``make test``, gives the following figures. The weight-1
+tenant of tb_measure_fair_full_two_queues ranges most widely between seeds,
+from -21.5% over the span at seed 8 to -33.8% at seed 5.
+
+==================================  ===============================================  ======
+Test                                Figure at seed 1                                 Met
+==================================  ===============================================  ======
+tb_measure_fair_full_one_queue      38,376 windows, over the span weight 1 -57.6%,   no
+                                    weight 2 +35.7%, weight 4 +32.8%, weight 8
+                                    -18.1%, weight 1 between -58.9% and -56.4% in
+                                    every window
+tb_measure_fair_full_one_queue_min  41,562 windows, weight 1 -34.8%, weight 2        no
+                                    +30.5%, weight 4 +30.4%, weight 8 -18.5%,
+                                    weight 1 between -40.1% and -28.0% in every
+                                    window
+tb_measure_fair_full_two_queues     34,509 windows, weight 1 -30.7%, weight 2        no
+                                    +2.9%, weight 4 +2.9%, weight 8 +1.7%, weight
+                                    1 between -40.4% and -19.7% and the others
+                                    within 6.9% in every window
+==================================  ===============================================  ======
 
 The slow tenant tests time each job of the six tenants from its doorbell to
 its completion entry. The throughput of a run is its payload bytes over the
@@ -2438,7 +2465,8 @@ Isolation case                     Seeds in CI
   ``_weight32``) run at seeds 3 to 6, beside seeds 1 and 2 in ``make test``.
 * The ``fair_full`` tests (``tb_measure_fair_full_one_queue``, ``_min`` and
   ``tb_measure_fair_full_two_queues``) run at seeds 2 to 8, beside seed 1 in
-  ``make test``.
+  ``make test``. Every seed misses the 5% target, and the figures of seeds 1
+  to 8 are under Further isolation scenarios.
 
 Coverage measurement
 --------------------
