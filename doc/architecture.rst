@@ -1621,7 +1621,7 @@ the tenants bound to that pipe while the tenants of the other pipe start new
 turns. In ``make test TESTS=tb_measure_fair_full_two_queues_s1`` (16-byte
 jobs at weight 1 beside 4 KiB jobs at weights 2, 4 and 8, two queues each)
 the tenants of 4 KiB jobs were up to 13.5% over their share in a window
-without the hold and are within 6.2% with it. With one pipe every queue lacks
+without the hold and are within 6.9% with it (8.4% over seeds 1 to 8). With one pipe every queue lacks
 room at the same time, so no level is blocked and the hold never counts.
 
 Clients are picked in this order at each level:

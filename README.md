@@ -142,7 +142,7 @@ is the test run of `make coverage` in the last `.ci/run` on the current RTL.
 | Tenant reset requested 3,000 to 4,000 cycles into traffic of 16 queues of 8 tenants, W stalled, first host access right after the reset | 488 cycles, other tenants' output unchanged | 3,000 cycles | CI run, tb_treset_stages |
 | Tenant reset of a tenant whose 4-entry completion ring is full with five done jobs waiting, beside a tenant of 40 jobs, default and min builds, seeds 1 to 3 | 26 to 31 cycles, the other tenant's output unchanged | 3,000 cycles | CI run, tb_treset_cq_full, _min |
 | Bytes per tenant over the span, weights 1:2:4:8, 16-byte jobs at weight 1, two queues per tenant | weight 1 -32.1% (-34.9% to -27.0% in the windows), weight 2 +14.6%, weight 4 +14.6%, weight 8 -6.9%, missed | within 5% of the share in every 256 KiB window | CI run, tb_measure_fair |
-| The same with every ring filled to capacity, reads after 267 cycles and writes after 20 | two queues per tenant: weight 1 -30.7% (-40.4% to -19.7%), weights 2 and 4 +2.9%, weight 8 +1.7%, the three within 6.9% in every window; one queue per tenant: weight 1 -57.6%, weight 2 +35.7%, weight 4 +32.8%, weight 8 -18.1%; one queue per tenant with one pipe and 4 queues: -34.8%, +30.5%, +30.4%, -18.5%, missed | within 5% in every window | CI run, tb_measure_fair_full_two_queues, _one_queue, _one_queue_min |
+| The same with every ring filled to capacity, reads after 267 cycles and writes after 20, seeds 1 to 8 | two queues per tenant: weight 1 -21.5% to -33.8% over the span (-15.0% to -44.8% in the windows), weight 2 +2.1% to +3.2%, weight 4 +1.6% to +3.2%, weight 8 +1.3% to +2.2%, the three up to 8.4% off in a window; one queue per tenant: weight 1 -57.3% to -58.2%, weight 2 +34.2% to +35.8%, weight 4 +32.4% to +33.3%, weight 8 -17.9% to -18.1%; one queue per tenant with one pipe and 4 queues: -29.9% to -34.8%, +26.5% to +30.5%, +26.2% to +30.4%, -16.0% to -18.5%, missed | within 5% in every window | CI run (seed 1) and `make sweep` (seeds 2 to 8), tb_measure_fair_full_two_queues, _one_queue, _one_queue_min |
 | The same with the 16-byte jobs at weight 8 | weight 8 -89.5%, weight 1 +197.6%, weight 2 +174.6%, weight 4 +42.2%, missed | within 5% in every window | CI run, tb_measure_fair_w8 |
 | The same weights with one queue per tenant, 16-byte jobs at weight 1, reads after 267 cycles | default build: weight 1 -57.6%, weight 2 +39.1%, weight 4 +30.6%, weight 8 -17.9%; one pipe and 4 queues: -28.8%, +26.7%, +25.1%, -15.6%, missed | within 5% in every window | CI run, tb_measure_fair_one_queue, _min |
 | Bytes written per tenant, weights 1:2:4:8, 4 KiB jobs, W stalled in 30% of the cycles | 30,374 windows, weight 8 -35.2% over the span (-37.6% to -31.7% in the windows), weight 1 +51.1%, weight 2 +44.2%, weight 4 +35.6%, missed | within 5% in every window | CI run, tb_measure_fair_writes |
@@ -189,7 +189,7 @@ Each line is explained in `dv/known_issues.txt`, `doc/verification.rst` or
 
 | Issue | Listed as |
 |---|---|
-| The tenants' bytes miss their weighted shares at weights 1:2:4:8. With two queues per tenant the tenant of 16-byte jobs at weight 1 gets 30.7% to 32.1% less than its share, held by its job entries (64 per queue) and the payload read tags of its pipe, and with one queue per tenant 57.6% less in the default build and 28.8% to 34.8% less with one pipe, where the first grants bind the weight-8 tenant to the pipe of the weight-1 tenant. At weight 8 the 16-byte tenant gets 89.5% less, where its job cap and the limit of 12 descriptor reads sit below its need. | tb_measure_fair, tb_measure_fair_full_two_queues, tb_measure_fair_full_one_queue, _min, tb_measure_fair_one_queue, _min, tb_measure_fair_w8 |
+| The tenants' bytes miss their weighted shares at weights 1:2:4:8. With two queues per tenant the tenant of 16-byte jobs at weight 1 gets 21.5% to 33.8% less than its share over seeds 1 to 8 (32.1% in tb_measure_fair), held by its job entries (64 per queue) and the payload read tags of its pipe, and with one queue per tenant 57.3% to 58.2% less in the default build and 28.8% to 34.8% less with one pipe, where the first grants bind the weight-8 tenant to the pipe of the weight-1 tenant. At weight 8 the 16-byte tenant gets 89.5% less, where its job cap and the limit of 12 descriptor reads sit below its need. | tb_measure_fair, tb_measure_fair_full_two_queues, tb_measure_fair_full_one_queue, _min, tb_measure_fair_one_queue, _min, tb_measure_fair_w8 |
 | Payload writes are not shared by weight when they are the bottleneck. | tb_measure_fair_writes |
 | The inline port gets 38.1% less than its share beside four weighted tenants, because each pipe serves its landed chunks round robin by stream. | tb_measure_inline_fair |
 | Beside three tenants whose writes are answered after 5 us into small destination elements, a tenant of weight 1 completes 26 jobs in 6,000 cycles at seed 2 against a share of 30 (58 at seed 1), because the output slots above two per tenant go to whichever tenant claims first. | tb_measure_slow_write_sgl_k3 |
