@@ -107,7 +107,9 @@ entry (a flip-flop per queue in vb_csr and the queues of dropped error events
 in vb_err). The rows of vb_sched are of the RTL before a tenant that holds no
 buffer slot was given room under any cap and before the room hold of its
 rounds (a compare with zero per tenant count, a registered bit per queue and
-a select of the hold length). The dispatcher was synthesized with its express
+a select of the hold length), and before the express budget period and the
+debt rule (a refill counter, a registered quantum and debt flag per tenant
+and a second debt flag per queue). The dispatcher was synthesized with its express
 class but before it held back the claims of tenants whose writes wait (a
 16-way select per stream in front of the registered claim requests), the
 take with the express records and the completion writer with its express
@@ -350,19 +352,26 @@ Each row is from ``make pnr-report`` after ``make pnr UNIT=<unit>``. Slacks
 are in ps and cells are the count after the flow's synthesis. The flow time
 is the sum of the stage times on a machine shared with other jobs.
 
-The rows below are of the present constraints, with ``NUM_CORES`` of 4 to 6
+The rows below are of the present constraints, with ``NUM_CORES`` of 2 to 6
 while the load average of the eight cores was about 4 to 29. vb_dma_axi_wr
-needed no hold buffer. The first seven rows were laid out on the present
-RTL of their units, whose files have not changed since, and the packages they
-read have gained only types and parameters that they do not use. vb_err,
-vb_desc_fetch and vb_dma_rd have changed since their runs only in
-assertions and in a list of unused bits. vb_desc_admit was laid out on the
-RTL before the completion writer's express class and the destination hold,
-and has changed since only in assertions and in two package parameters that
-it does not read. vb_desc_offer, vb_mode_post, vb_mode_dispatch,
-vb_desc_cmpl and vb_sched have changed since their runs (the express class
-of every stage, the claim holds of the dispatcher and the room hold of the
-scheduler), so their rows are not a sign-off of the present RTL.
+needed no hold buffer. Every row but the last two was laid out on the present
+RTL of its unit, whose files have not changed since, and the packages they
+read have gained only types and parameters that they do not use. vb_err and
+vb_desc_fetch have changed since their runs only in assertions and in a list
+of unused bits. vb_desc_admit was laid out on the RTL before the completion
+writer's express class and the destination hold, and has changed since only
+in assertions and in two package parameters that it does not read.
+vb_desc_cmpl and vb_sched have changed since their runs (the completion
+writer's express class per job and the scheduler's express rule and room
+hold), so their rows are not a sign-off of the present RTL.
+
+vb_dma_wr_take misses the clock at the slow corner. Its worst path starts at
+``i_rst_n``, whose input delay is 375 ps, and runs through the open flags
+of the queues, which the take gates with the reset, and the old and young
+picks into ``shared_full_r``. ``make synth`` does not time reset paths, so
+its figure for the take (+279.3 ps) does not include this path. The path
+needs the reset gate moved to the end of the cone, at the pick's outputs
+and writes, so that the picks are formed from registers alone.
 
 ===================  ======  =========  =======  =========  =======  ===  ========  =========  ======
 Unit                 Cells   WC setup   WC hold  BC setup   BC hold  DRC  Unrouted  Flow time  Result
@@ -376,12 +385,14 @@ slots
 vb_dma_land_buf      6,300   +671.6     +104.1   +1,061.8   +50.9    0    0         24 min     pass
 vb_desc_store        3,093   +538.4     +104.4   +955.2     +23.3    0    0         14 min     pass
 vb_desc_admit        1,225   +706.0     +60.0    +1,019.9   +33.5    0    0         12 min     pass
-vb_dma_rd            10,561  +577.1     +79.2    +981.9     +10.5    0    0         56 min     pass
+vb_dma_rd            10,590  +695.5     +75.0    +957.7     +9.5     0    0         23 min     pass
 vb_err               7,861   +723.9     +85.2    +943.1     +41.8    0    0         69 min     pass
 vb_desc_fetch        12,641  +246.3     +73.7    +757.5     +38.4    0    0         48 min     pass
-vb_desc_offer        14,359  +468.1     +102.7   +843.7     +50.8    0    0         21 min     pass
-vb_mode_post         2,391   +775.4     +81.3    +1,083.6   +38.8    0    0         6 min      pass
-vb_mode_dispatch     13,845  +333.1     +90.4    +820.2     +45.0    0    0         24 min     pass
+vb_desc_offer        14,363  +595.5     +103.0   +846.7     +50.8    0    0         21 min     pass
+vb_mode_post         2,729   +739.9     +89.2    +1,074.4   +44.4    0    0         6 min      pass
+vb_mode_dispatch     14,639  +290.3     +104.4   +832.8     +51.7    0    0         26 min     pass
+vb_dma_wr_take, one  50,214  -200.5     +92.2    +695.5     +42.2    0    0         103 min    fail
+pipe
 vb_desc_cmpl, 8      18,365  +120.3     +90.7    +751.2     +38.5    0    0         56 min     pass
 queues, 64 jobs
 vb_sched, 8 queues,  23,809  +168.9     +82.5    +683.2     +37.2    0    0         52 min     pass
@@ -426,13 +437,12 @@ delays from the clock port nearly every such input bit took hold buffers.
 been run.
 
 Not laid out with the present constraints are vb_csr (on its 180 µm die),
-vb_inline (on its 200 µm die), vb_ghash (its run was paused during the CI
-run and had not finished), vb_keycache, vb_sm4_iter, vb_desc_dst,
-vb_desc_cut, vb_desc_jobs, vb_dma_out_buf, vb_dma_wr_take, vb_dma_records,
-the rest of vb_dma_wr_ctrl, vb_mode_chunks, vb_mode_tweak, vb_mode_pre,
-vb_mode_gcm and the small whole build. Nor are the five units and parts
-named above that changed after their runs. The small build, at about 700,000
-cells, needs more memory than the machine had free beside the other runs.
+vb_inline (on its 200 µm die), vb_ghash, vb_keycache, vb_sm4_iter,
+vb_desc_dst, vb_desc_cut, vb_desc_jobs, vb_dma_out_buf, vb_dma_records, the
+rest of vb_dma_wr_ctrl, vb_mode_chunks, vb_mode_tweak, vb_mode_pre,
+vb_mode_gcm and the small whole build, nor vb_desc_cmpl and vb_sched on
+their present RTL. The small build, at about 700,000 cells, needs more
+memory than the machine had free beside the other runs.
 
 Gate-level checks
 -----------------
