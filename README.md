@@ -191,7 +191,7 @@ Each line is explained in `dv/known_issues.txt`, `doc/verification.rst` or
 | Issue | Listed as |
 |---|---|
 | The tenants' bytes miss their weighted shares at weights 1:2:4:8. With two queues per tenant the tenant of 16-byte jobs at weight 1 gets 21.5% to 33.8% less than its share over seeds 1 to 8 (32.1% in tb_measure_fair), held by its job entries (64 per queue) and the payload read tags of its pipe, and with one queue per tenant 57.3% to 58.2% less in the default build and 28.8% to 34.8% less with one pipe, where the first grants bind the weight-8 tenant to the pipe of the weight-1 tenant. At weight 8 the 16-byte tenant gets 89.5% less, where its job cap and the limit of 12 descriptor reads sit below its need. | tb_measure_fair, tb_measure_fair_full_two_queues, tb_measure_fair_full_one_queue, _min, tb_measure_fair_one_queue, _min, tb_measure_fair_w8 |
-| Beside five tenants whose writes are answered after 5 us into small destination elements, a tenant of weight 1 completes 18 jobs in 6,000 cycles at seeds 1 and 2 against a share of 20. It completed 24 and 22 under the scheduler's former express rule. Neither the budget period nor the forgiveness of an idle tenant's debt is the cause, and the other parts of the rule have not been tried apart. | tb_measure_slow_write_sgl_k5 |
+| Beside five tenants whose writes are answered after 5 us into small destination elements, a tenant of weight 1 completes 18 jobs in 6,000 cycles at seeds 1 and 2 against a share of 20. The express rule of the scheduler causes it. Neither its budget period nor the forgiveness of an idle tenant's debt is the cause, and the other parts of the rule have not been tried apart. | tb_measure_slow_write_sgl_k5 |
 | Payload writes are not shared by weight when they are the bottleneck. | tb_measure_fair_writes |
 | The inline port gets 38.1% less than its share beside four weighted tenants, because each pipe serves its landed chunks round robin by stream. | tb_measure_inline_fair |
 | Beside three tenants whose writes are answered after 5 us into small destination elements, a tenant of weight 1 completes 26 jobs in 6,000 cycles at seed 2 against a share of 30 (58 at seed 1), because the output slots above two per tenant go to whichever tenant claims first. | tb_measure_slow_write_sgl_k3 |
