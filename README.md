@@ -153,17 +153,17 @@ is the test run of `make coverage` in the last `.ci/run` on the current RTL.
 | The same beside 63 queues of CBC encryption | 1,004 and 1,011 cycles at seed 1, 960 and 1,073 at seed 2 | 1,500 cycles (for GCM) | CI run, tb_measure_isolation_cbc |
 | The same beside 63 queues of 16 tenants kept full of 256-byte ECB and CTR jobs, writes answered after 267 cycles, after 100 cycles, and with 4 KiB jobs | 1,036, 1,022 and 1,026 cycles | 1,500 cycles | CI run, tb_measure_isolation_full_256, _full_256_w100, _full_4k |
 | 64-byte GCM encryption from an idle queue beside 63 full queues, eight samples a run at seeds 1 and 2: rung 66 to 400 cycles after the queue's last completion (256-byte busy jobs, writes after 267 cycles; 1 KiB jobs, writes after 100), the first of two jobs of one doorbell, a source 14 bytes before a 4 KiB boundary (1 KiB jobs, writes after 100; 4 KiB jobs, writes after 267) | worst 1,081, 947, 1,197, 1,011 and 1,128 cycles | 1,500 cycles | CI run, tb_measure_isolation_gap_256, _gap_1k_w100, _pair_256, _page_1k_w100, _page_4k |
-| The gap case with 1 KiB busy jobs and writes after 100 cycles, every tenant at weight 8 and at weight 32, eight samples a run at seeds 1 and 2 | weight 8: worst 984 and 971 cycles, weight 32: worst 966 and 978 cycles | 1,500 cycles | `make test`, tb_measure_isolation_gap_1k_w100_weight8, _weight32 |
+| The gap case with 1 KiB busy jobs and writes after 100 cycles, every tenant at weight 8 and at weight 32, eight samples a run at seeds 1 and 2 | weight 8: worst 984 and 971 cycles, weight 32: worst 966 and 978 cycles | 1,500 cycles | CI run, tb_measure_isolation_gap_1k_w100_weight8, _weight32 |
 | 64-byte ECB job, then 64-byte CTR job, idle engine | 926 and 926 cycles | none | CI run, tb_measure_latency_idle |
 | Six tenants beside a tenant whose destination SGL tables answer after 5 us | throughput +19.5%, mean completion latency -5.6% | -10% and +20% | CI run, tb_measure_slow_sgl |
 | Six tenants beside a tenant whose writes are answered after 5 us | throughput +11.0%, mean completion latency -3.6% | -10% and +20% | CI run, tb_measure_slow_write |
 | Jobs a tenant of 1 KiB CTR jobs completes in 6,000 cycles beside a tenant whose writes are answered after 5 us into 16 to 48-byte destination elements, against alone | 122 of 122 (100.0%) | at least 50%, the case's limit for no tenant slowing another past its share | CI run, tb_measure_slow_write_sgl |
 | The same beside two, three and five such tenants, and five with CAP_BUF_BYTES of 2,048, seeds 1 and 2 | 63 and 68 jobs (share 40), 58 and 26 (share 30, missed at seed 2), 18 and 18 (share 20, missed), 119 and 76 (share 20) | the tenant's share of its jobs alone | CI run, tb_measure_slow_write_sgl_k2, _k3, _k5, _k5_buf2k |
-| RTL lines and branch arms hit, 405 tests with coverage data | 99.7% of lines, 99.7% of branch arms | 90% each | CI run |
+| RTL lines and branch arms hit, 417 tests with coverage data | 99.7% of lines, 99.7% of branch arms | 90% each | CI run |
 | Covergroup bins hit | 179 of 179 | every bin | CI run |
 | Proofs | keystore (abc pdr, unbounded), ownership at 2, 4 and 8 cache entries (k-induction, depth 3), sched_safety (k-induction, depth 4), sched (bmc, 60 cycles), sched_share (bmc, 40 cycles), order_jobs over whole jobs of all five modes (bmc, 20 steps), order_jobs_output (bmc, 23 steps) and order_jobs_cover pass; the induction of order fails in its step and sched_bound is undecided, both listed | every proof passes | `make formal` in `.ci/run` |
 | Mutants, 39 rows | 36 killed by their tests, M006, M015 and M032 proved equivalent | every row killed or proved | `make mutants` on the present tree, outside `.ci/run` |
-| CI times on 8 cores | lint 44 s, elab 1 min 12 s, coverage 65 min 7 s, formal 3 min 0 s, mutants 5 min 12 s, 75 min 15 s in all, 339 CPU minutes, on the tree before the data mover testbench formed its late flags once per cycle, when that testbench took 64 minutes to compile and 37 s after, missed | lint, elab and test in 10 min, all six in 30 min | `.ci/run` |
+| CI times on 8 cores | lint 47 s, elab 1 min 8 s, coverage 33 min 38 s, formal 3 min 1 s, mutants 4 min 26 s, 43 min 2 s in all, 203 CPU minutes, beside two layout runs; coverage failed on tb_measure_slow_write_sgl_k5, which is listed since | lint, elab and test in 10 min, all six in 30 min | `.ci/run` |
 | CI times on 2 cores (`taskset -c 0,1`), on an earlier tree with fewer test runs, not measured on this one | lint 1 min 15 s, elab 1 min 17 s, coverage 43 min 12 s, formal 3 min 36 s, mutants 9 min 38 s, 59 min 1 s in all, 116 CPU minutes | 110 minutes, about 180 CPU minutes | `.ci/run` |
 | SM4 pipe, slow corner | +447 ps, 46,916 cells | 1,875 ps | `make synth UNIT=vb_sm4_pipe` |
 | Scheduler, dispatcher and descriptor engine alone at the default size, hierarchy kept | vb_sched +147.6 ps (91,958 cells), vb_mode_dispatch +179.3 ps, vb_desc +146.0 ps (fetch +158.7, control reads +543.7, destination mapper +322.0, cutter +554.4, completion writer +89.2) | 1,875 ps | `make synth UNIT=<unit> HIERARCHY=1` |
