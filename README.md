@@ -159,7 +159,7 @@ is the test run of `make coverage` in the last `.ci/run` on the current RTL.
 | Six tenants beside a tenant whose writes are answered after 5 us | throughput +11.0%, mean completion latency -3.6% | -10% and +20% | CI run, tb_measure_slow_write |
 | Jobs a tenant of 1 KiB CTR jobs completes in 6,000 cycles beside a tenant whose writes are answered after 5 us into 16 to 48-byte destination elements, against alone | 122 of 122 (100.0%) | at least 50%, the case's limit for no tenant slowing another past its share | CI run, tb_measure_slow_write_sgl |
 | The same beside two, three and five such tenants, and five with CAP_BUF_BYTES of 2,048, seeds 1 and 2 | 63 and 68 jobs (share 40), 58 and 26 (share 30, missed at seed 2), 18 and 18 (share 20, missed), 119 and 76 (share 20) | the tenant's share of its jobs alone | CI run, tb_measure_slow_write_sgl_k2, _k3, _k5, _k5_buf2k |
-| RTL lines and branch arms hit, 417 tests with coverage data | 99.7% of lines, 99.7% of branch arms | 90% each | CI run |
+| RTL lines and branch arms hit, 413 of 417 tests with coverage data | 99.7% of lines, 99.7% of branch arms | 90% each | CI run |
 | Covergroup bins hit | 179 of 179 | every bin | CI run |
 | Proofs | keystore (abc pdr, unbounded), ownership at 2, 4 and 8 cache entries (k-induction, depth 3), sched_safety (k-induction, depth 4), sched (bmc, 60 cycles), sched_share (bmc, 40 cycles), order_jobs over whole jobs of all five modes (bmc, 20 steps), order_jobs_output (bmc, 23 steps) and order_jobs_cover pass; the induction of order fails in its step and sched_bound is undecided, both listed | every proof passes | `make formal` in `.ci/run` |
 | Mutants, 39 rows | 36 killed by their tests, M006, M015 and M032 proved equivalent | every row killed or proved | `make mutants` on the present tree, outside `.ci/run` |
