@@ -354,16 +354,15 @@ is the sum of the stage times on a machine shared with other jobs.
 
 The rows below are of the present constraints, with ``NUM_CORES`` of 2 to 6
 while the load average of the eight cores was about 4 to 29. vb_dma_axi_wr
-needed no hold buffer. Every row but the last two was laid out on the present
+needed no hold buffer. Every row but vb_desc_cmpl was laid out on the present
 RTL of its unit, whose files have not changed since, and the packages they
 read have gained only types and parameters that they do not use. vb_err and
 vb_desc_fetch have changed since their runs only in assertions and in a list
 of unused bits. vb_desc_admit was laid out on the RTL before the completion
 writer's express class and the destination hold, and has changed since only
 in assertions and in two package parameters that it does not read.
-vb_desc_cmpl and vb_sched have changed since their runs (the completion
-writer's express class per job and the scheduler's express rule and room
-hold), so their rows are not a sign-off of the present RTL.
+vb_desc_cmpl has changed since its run (the completion writer's express
+class per job), so its row is not a sign-off of the present RTL.
 
 vb_dma_wr_take misses the clock at the slow corner. Its worst path starts at
 ``i_rst_n``, whose input delay is 375 ps, and runs through the open flags
@@ -395,7 +394,7 @@ vb_dma_wr_take, one  50,214  -200.5     +92.2    +695.5     +42.2    0    0     
 pipe
 vb_desc_cmpl, 8      18,365  +120.3     +90.7    +751.2     +38.5    0    0         56 min     pass
 queues, 64 jobs
-vb_sched, 8 queues,  23,809  +168.9     +82.5    +683.2     +37.2    0    0         52 min     pass
+vb_sched, 8 queues,  25,700  +150.4     +85.2    +712.2     +40.5    0    0         49 min     pass
 one pipe
 ===================  ======  =========  =======  =========  =======  ===  ========  =========  ======
 
@@ -440,8 +439,8 @@ Not laid out with the present constraints are vb_csr (on its 180 µm die),
 vb_inline (on its 200 µm die), vb_ghash, vb_keycache, vb_sm4_iter,
 vb_desc_dst, vb_desc_cut, vb_desc_jobs, vb_dma_out_buf, vb_dma_records, the
 rest of vb_dma_wr_ctrl, vb_mode_chunks, vb_mode_tweak, vb_mode_pre,
-vb_mode_gcm and the small whole build, nor vb_desc_cmpl and vb_sched on
-their present RTL. The small build, at about 700,000 cells, needs more
+vb_mode_gcm and the small whole build, nor vb_desc_cmpl on its present
+RTL. The small build, at about 700,000 cells, needs more
 memory than the machine had free beside the other runs.
 
 Gate-level checks

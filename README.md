@@ -170,13 +170,13 @@ is the test run of `make coverage` in the last `.ci/run` on the current RTL.
 | Data mover, key cache, register block, inline port, key store and error log alone at the default size, hierarchy kept | vb_dma +188.7 ps (215,752 cells, its take alone +279.3 ps), vb_keycache +288.0 ps, vb_csr +363.8 ps, vb_inline +488.0 ps, vb_keystore +704.7 ps, vb_err +1,043.4 ps | 1,875 ps | `make synth UNIT=<unit> HIERARCHY=1` (vb_csr with `PARAMS="NUM_QUEUES=64"`) |
 | Default whole build, hierarchy kept | 1,644,367 cells, -264.2 ps on 2,769 endpoints (vb_mode of pipe 0 -264.2, vb_keycache -193.9, vb_dma -166.6, vb_sched -66.0), missed | 1,875 ps | `make synth UNIT=vb_top HIERARCHY=1` |
 | Small whole build, hierarchy kept | 700,266 cells, -16.8 ps on 40 of 110,660 endpoints (all in the dispatcher), missed | 1,875 ps | `make synth UNIT=vb_top HIERARCHY=1 SYNTH_NAME=vb_top_small PARAMS=...` |
-| Layout with the present constraints of vb_sm4_round, vb_dma_axi_wr, vb_dma_wr_data, vb_desc_ctrl_rd, vb_keystore at 64 slots, vb_dma_land_buf, vb_desc_store, vb_desc_admit, vb_dma_rd, vb_err, vb_desc_fetch, vb_desc_offer, vb_mode_post and vb_mode_dispatch on their present RTL (assertions aside), and of vb_desc_cmpl and vb_sched at 8 queues and one pipe on earlier RTL | no negative slack at either corner, no DRC violation, no unrouted net | no violation | `make pnr UNIT=...`, `make pnr-report` |
+| Layout with the present constraints of vb_sm4_round, vb_dma_axi_wr, vb_dma_wr_data, vb_desc_ctrl_rd, vb_keystore at 64 slots, vb_dma_land_buf, vb_desc_store, vb_desc_admit, vb_dma_rd, vb_err, vb_desc_fetch, vb_desc_offer, vb_mode_post, vb_mode_dispatch and vb_sched at 8 queues and one pipe on their present RTL (assertions aside), and of vb_desc_cmpl on earlier RTL | no negative slack at either corner, no DRC violation, no unrouted net | no violation | `make pnr UNIT=...`, `make pnr-report` |
 | Layout of vb_dma_wr_take at one pipe, present RTL | 50,214 cells, -200.5 ps setup at the slow corner on the path from `i_rst_n` through its picks, hold met at both corners, DRC 0, missed | no violation | `make pnr UNIT=vb_dma_wr_take`, `make pnr-report` |
 | Small whole build as gates | `smoke_regs_small` passes in Verilator, all 26 control outputs known after reset from X and from random starts (seeds 1 to 8), 1,010 reset bits of the take proved | every control output known | `make gls` |
 
 Not measured on the current RTL: the synthesis of the default whole build,
 the gate-level checks, the layout of every unit and part other than the
-fourteen named above as on their present RTL and vb_dma_wr_take, and the seeds of `make sweep` other than those of the share cases. The
+fifteen named above as on their present RTL and vb_dma_wr_take, and the seeds of `make sweep` other than those of the share cases. The
 synthesis rows of vb_sched, vb_csr, vb_err, vb_dma, vb_desc as a whole and
 the dispatcher and completion writer, the whole-build rows and the
 gate-level row are of earlier trees, and `doc/implementation.rst` says what
@@ -200,7 +200,7 @@ Each line is explained in `dv/known_issues.txt`, `doc/verification.rst` or
 | The scheduler's unbounded wait proof is undecided within its time limit. | formal:sched/sched_bound |
 | The default whole build misses the clock by 264.2 ps in two runs, on the path from the inline port through the chunk head lookup into the dispatcher of pipe 0, and by up to 193.9 ps in vb_keycache, vb_dma and vb_sched. Both runs are of an earlier tree. The small build misses it by 16.8 ps on the same path (present tree before the key store's admission lookup was written as one function). | `doc/implementation.rst` |
 | One queue whose completion writes are answered slowly can hold seven of the eight completion write IDs, so the completions of other queues outside the express class wait for its responses. No test measures it. | `doc/design_review.rst`, C3 |
-| `make pnr` with the present constraints has laid out seventeen units and parts. vb_dma_wr_take misses the clock by 200.5 ps at the slow corner on a path from the reset input, which its picks use as data. vb_desc_cmpl and vb_sched have changed since their runs. The other units and parts and the small whole build have not been laid out with these constraints, and vb_keycache, vb_keystore at 1,024 slots and vb_inline on a 140 µm die were stopped under the former constraints. | `doc/implementation.rst` |
+| `make pnr` with the present constraints has laid out seventeen units and parts. vb_dma_wr_take misses the clock by 200.5 ps at the slow corner on a path from the reset input, which its picks use as data. vb_desc_cmpl has changed since its run. The other units and parts and the small whole build have not been laid out with these constraints, and vb_keycache, vb_keystore at 1,024 slots and vb_inline on a 140 µm die were stopped under the former constraints. | `doc/implementation.rst` |
 | The completion class per express job keeps busy queues out by their job count only. A tenant whose queues each drain between jobs can take an express completion run at every other claim, within the scheduler's express budget of 256 bytes of job starts per tenant and budget period. No test measures it. | `doc/design_review.rst`, E1 |
 | The scheduler's proofs run with the room hold of the rounds equal to the round hold (8 cycles), not with its 32 cycles. | `doc/verification.rst` |
 | The default build is at 120.2 Gb/s of SM4-XTS with 16 queues, above the 100 Gb/s target, against 133.3 Gb/s before the room hold of the rounds, which keeps rounds open while a pipe's pools are full. | `doc/architecture.rst` |
