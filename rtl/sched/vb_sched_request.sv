@@ -83,6 +83,7 @@ module vb_sched_request
   queue_vec_t                  express_stop;
   queue_vec_t                  express_room;
   queue_vec_t                  express_credit;
+  queue_vec_t                  start_open;
   logic        [NUM_PIPES-1:0] land_room;
   logic        [NUM_PIPES-1:0] tag_room;
   logic        [NUM_PIPES-1:0] free_zero;
@@ -211,6 +212,7 @@ module vb_sched_request
   // budget, so it only selects between the results.
   assign express_start = eligible & i_offer_first & i_queue_idle_nxt & queue_dry_nxt &
       i_queue_solvent_nxt & express_credit;
+  assign start_open = express_start & (express_room | {NUM_QUEUES{i_tenant_round_end}});
   assign express_chunk = eligible & ~i_offer_first & express_job_kept;
   assign express_more = express_chunk & i_queue_afloat_nxt;
   assign express_stop = express_chunk & ~i_queue_afloat_nxt;
@@ -265,8 +267,7 @@ module vb_sched_request
       eligible_r <= eligible;
       credit_r <= eligible & i_queue_had_nxt & i_queue_positive_nxt;
       fresh_r <= eligible & ~i_queue_had_nxt;
-      express_r <= (express_start & (express_room | {NUM_QUEUES{i_tenant_round_end}})) |
-          express_more;
+      express_r <= start_open | express_more;
       express_more_r <= express_more;
       room_wait_r <= room_wait;
       inline_eligible_r <= inline_eligible;
@@ -302,7 +303,7 @@ module vb_sched_request
       start_r      <= '0;
       start_pick_r <= '0;
     end else begin
-      start_r      <= express_start & (express_room | {NUM_QUEUES{i_tenant_round_end}});
+      start_r      <= start_open;
       start_pick_r <= start_r;
     end
   end
